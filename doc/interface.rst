@@ -1,0 +1,460 @@
+Forging-VRC interface specification
+===================================
+
+Forging-VRC controls a buck converter of one to eight interleaved phases. This document gives everything that can be seen at the ports and registers, with the fixed latencies, the number formats and the outcome wherever two requests meet on one register or resource. The reference model and the tests are written from it. The design itself is explained in the architecture document.
+
+Clock counts below are counted in clocks of ``clk``. "Clock t" is the clock period in which a port or signal holds a value, and an action "at clock t" takes effect on the edge that ends clock t, so its result is seen from clock t+1.
+
+Build parameters
+----------------
+
+============  =======  =======  ==================================================
+parameter     range    default  meaning
+============  =======  =======  ==================================================
+NUM_PHASES    1 to 8   6        phases built; ``NUM_LANES`` is NUM_PHASES / 4 rounded up
+SAMPLE_WIDTH  8 to 12  10       current ADC code width
+WINDOW        4 to 8   6        longest slope window, in samples
+============  =======  =======  ==================================================
+
+The trimmed current is a signed number of ``CUR_W = SAMPLE_WIDTH + 2`` bits. Fields of the register map that hold a current are 14 bits wide and are read and written sign-extended from CUR_W bits.
+
+Ports
+-----
+
+===============  ===  =========================  =====================================================
+port             dir  width                      meaning
+===============  ===  =========================  =====================================================
+clk              in   1                          controller clock, near 450 MHz
+rst_n            in   1                          synchronous reset, active low
+paddr            in   12                         APB4 address
+psel             in   1                          APB4 select
+penable          in   1                          APB4 enable
+pwrite           in   1                          APB4 write
+pwdata           in   32                         APB4 write data
+pstrb            in   4                          APB4 byte strobes
+pprot            in   3                          APB4 protection, ignored
+pready           out  1                          APB4 ready
+prdata           out  32                         APB4 read data
+pslverr          out  1                          APB4 error
+isense_strobe    out  NUM_PHASES                 conversion strobe per phase, one clock wide
+isense_valid     in   NUM_PHASES                 sample valid per phase
+isense_code      in   NUM_PHASES x SAMPLE_WIDTH  unsigned code, phase p at ``[p*SAMPLE_WIDTH +: SAMPLE_WIDTH]``
+verr_valid       in   1                          error ADC sample valid
+verr_code        in   9                          signed code of Vref minus Vout
+vin_valid        in   1                          Vin telemetry valid
+vin_code         in   12                         unsigned Vin code
+vref_code        out  12                         reference DAC code, the error ADC's reference
+hs_on            out  NUM_PHASES                 high-side gate enable, straight from a flop
+ls_on            out  NUM_PHASES                 low-side gate enable, straight from a flop
+irq              out  1                          interrupt, active high
+pgood            out  1                          power good
+===============  ===  =========================  =====================================================
+
+Every output comes from a flop except ``pready``, ``prdata`` and ``pslverr``, which are decoded from flops and the APB inputs.
+
+Reset
+-----
+
+The block has one clock domain and one reset. While ``rst_n`` is low at a clock edge, every flop takes its reset value on that edge. During reset and in the first clock after it, ``hs_on``, ``ls_on``, ``isense_strobe``, ``vref_code``, ``irq`` and ``pgood`` are low. ``pready``, ``prdata`` and ``pslverr`` are low in every clock in which ``rst_n`` is low, and every input valid (``isense_valid``, ``verr_valid``, ``vin_valid``) is ignored. A valid that arrives in the first clock with ``rst_n`` high is taken normally, and an APB transfer whose access phase is in that clock completes in it.
+
+A reset in mid-traffic therefore abandons every conversion in flight, every pending commit, the fault log and every learned value. The register sets return to the reset values in the register tables.
+
+APB access
+----------
+
+The slave has no wait states. In every clock with ``rst_n`` high, ``pready`` equals ``psel and penable``, so every access phase completes in its first clock. A write takes effect on the edge that ends its access phase. A read returns, in its access phase, the register contents as they were in that clock, and a read side effect (the fault-log pop) takes place on the edge that ends the access phase. ``prdata`` is zero outside a read's access phase.
+
+Byte strobes select the bytes that a write changes. Writes with no strobe set change nothing and report no error. ``pprot`` is ignored.
+
+``pslverr`` is high in the access phase, and the access has no effect, when any of these holds:
+
+- the address is not a multiple of four;
+- the address is not in the register map, including the per-phase block of a phase at or above NUM_PHASES;
+- the access writes a read-only register;
+- the access writes ``COMMIT`` with bit 0 set while a commit is in flight.
+
+A read with ``pslverr`` returns zero.
+
+Register sets and the commit
+----------------------------
+
+Settings have three copies. Software writes and reads the programmed set. Writing ``COMMIT`` with bit 0 set copies the programmed set into the pending set on the edge that ends the write. The pending set is then prepared for ``PREP_CLOCKS`` = 32 clocks, in which the period reciprocal, the sense offset terms and the interleave offsets are computed. The pending set becomes the active set on the first master wrap edge that comes at least 32 clocks after the copy edge. ``COMMIT`` bit 0 reads one from the clock after the copy until the clock of the activating edge, inclusive, and zero from the clock after it.
+
+Writes to the programmed set while a commit is in flight change only the programmed set and belong to the next commit. A second commit while one is in flight is refused with ``pslverr``.
+
+The units use only the active set. Every phase latches the settings that it uses for a switching cycle at that cycle's start, so a new active set reaches each phase at its next start. Registers marked "live" in the tables below are not shadowed and act on the edge that ends the write.
+
+Values are clamped when they are copied into the pending set. A clamp sets ``STATUS.CFG_ERR`` on the copy edge. The programmed set keeps the value that was written.
+
+=====================  ==========================================================================
+field                  clamp at the copy
+=====================  ==========================================================================
+PERIOD                 to 112 to 1500
+DT_LH, DT_HL           to 4 to 63
+MIN_ON, MIN_OFF        zero becomes 1
+MAX_ON                 to MIN_ON to PERIOD (after PERIOD is clamped)
+ADC_LAT                zero becomes 1
+PHASE_EN               bits at NUM_PHASES and above are cleared; a mask that is then empty becomes 1
+MIN_PHASES             to 1 to NUM_PHASES
+PERSIST                to 1 to 4
+timing as a whole      if PERIOD - DT_LH - DT_HL - MIN_OFF < MIN_ON, the four fields DT_LH, DT_HL,
+                       MIN_OFF and MIN_ON take their reset values
+=====================  ==========================================================================
+
+Register map
+------------
+
+Addresses are byte offsets. Access types: RW read and write, RO read only (a write is an error), W1C read, write one to clear, RC read, any write clears, POP read removes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+=======  ===========  ====  =========================================================================
+offset   name         type  contents
+=======  ===========  ====  =========================================================================
+0x000    ID           RO    [7:0] 0x46, [11:8] NUM_PHASES, [15:12] SAMPLE_WIDTH, [19:16] WINDOW, [31:24] version 0x01
+0x004    CTRL         RW    live. [0] EN, converter enable
+0x008    COMMIT       RW    [0] write 1 to commit, reads 1 while a commit is in flight
+0x00C    STATUS       W1C   sticky event bits, see below
+0x010    IRQ_EN       RW    live. [15:0] one enable per STATUS bit
+0x014    STATE        RO    [2:0] sequencer state, [15:8] active phase mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear path engaged, [30] Vin seen, [31] commit in flight
+0x018    FAULT_LOG    POP   oldest log entry, zero when the log is empty
+0x01C    LOG_STATUS   RO    [3:0] entries held
+0x020    SHED         W1C   [7:0] shed bits; writing one re-enables that phase
+0x024    DUTY         RO    [15:0] duty command
+=======  ===========  ====  =========================================================================
+
+Shadowed settings
+~~~~~~~~~~~~~~~~~
+
+All fields below are RW in the programmed set and act through the commit. Unused bits read zero.
+
+=======  ============  ==========================================================  ==================
+offset   name          fields                                                      reset
+=======  ============  ==========================================================  ==================
+0x040    PERIOD        [10:0] PERIOD, switching period in clocks                   450
+0x044    DEADTIME      [5:0] DT_LH, [13:8] DT_HL, clocks                           8, 8
+0x048    ON_LIMITS     [7:0] MIN_ON, [15:8] MIN_OFF, clocks                        4, 8
+0x04C    MAX_ON        [10:0] MAX_ON, clocks                                       1500
+0x050    SENSE         [6:0] BLANK, clocks; [12:8] ADC_LAT, clocks                 12, 4
+0x054    PHASE_CFG     [7:0] PHASE_EN, [11:8] MIN_PHASES, [12] AUTO_PHASE,         all built, 1, 0, 0
+                       [13] BAL_EN
+0x058    SAT_CFG       [7:0] RATIO (Q4.4), [15:8] CURV_MIN (Q4.4),                 0x18, 0x04, 2, 0,
+                       [18:16] PERSIST, [19] PEAK_BACKSTOP, [22:20] KNEE_SHIFT,    2, 3
+                       [26:24] BASE_SHIFT
+0x05C    KNEE_MARGIN   [13:0] current                                              0
+0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
+0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [15:8] NL_THRESH     0, 0, 0, 64
+0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
+0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
+0x074    ADD_TH        [13:0] current                                              0x1FFF
+0x078    DROP_TH       [13:0] current                                              0
+0x07C    BALANCE       [7:0] BAL_GAIN, [10:8] AVG_SHIFT, [26:16] TRIM_MAX          0, 4, 256
+0x080    PHASE_TIMING  [7:0] DWELL, frames; [15:8] SHED_COUNT, cycles              8, 0
+0x084    VREF_TARGET   [11:0] DAC code                                             0
+0x088    SLEW          [15:0] SS_INTERVAL, [31:16] DVFS_INTERVAL, clocks per code  64, 64
+0x08C    VPROT         [7:0] OVP_TH, [15:8] UVP_TH, [19:16] VDEB                   64, 64, 4
+0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
+0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
+0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
+0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
+0x0E0    COEF_B        six words, as COEF_A                                        0
+=======  ============  ==========================================================  ==================
+
+Counters
+~~~~~~~~
+
+Counters are 16 bits and stop at 0xFFFF. A write of any value clears one. An event in the same clock as the clearing write is counted, so the counter reads one afterwards. Events of several phases in one clock all count.
+
+=======  =================  =====================================================
+offset   name               counts
+=======  =================  =====================================================
+0x0A0    CNT_SAMPLE_ERR     current-ADC valids with no sample due
+0x0A4    CNT_STALE          truncation requests for an older cycle
+0x0A8    CNT_DEFER          deferred starts
+0x0AC    CNT_START_DROP     starts dropped while another was deferred
+0x0B0    CNT_LATE           truncation requests after their pulse had ended
+0x0B4    CNT_VERR_EARLY     error samples sooner than 16 clocks after the last
+=======  =================  =====================================================
+
+Per-phase registers
+~~~~~~~~~~~~~~~~~~~
+
+Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed.
+
+=======  ==========  ====  ===================================================================  =======
+offset   name        type  contents                                                             reset
+=======  ==========  ====  ===================================================================  =======
++0x00    GAIN        RW    [11:0] unsigned Q1.11                                                0x800
++0x04    OFFSET      RW    [12:0] signed, ADC codes                                             0
++0x08    INV_L       RW    [15:0] expected slope per volt code, see Baseline                    0
++0x0C    KNEE_INIT   RW    [13:0] signed current                                                0x1FFF
++0x10    KNEE        RO    [13:0] learned knee current                                          KNEE_INIT
++0x14    BASE        RO    [15:0] signed baseline correction, Q.4                               0
++0x18    AVG_TRIM    RO    [13:0] average current, [27:16] signed balance trim                  0
++0x1C    COUNT       RC    [15:0] truncated cycles, [23:16] dropped samples; both stop at max  0
+=======  ==========  ====  ===================================================================  =======
+
+STATUS bits
+~~~~~~~~~~~
+
+===  ============  ========================================================
+bit  name          set by
+===  ============  ========================================================
+0    CFG_ERR       a clamp at a commit copy
+1    SAMPLE_DROP   a due current sample that did not arrive
+2    SAMPLE_ERR    a current valid with no sample due
+3    VERR_EARLY    an error sample sooner than 16 clocks after the last
+4    STALE         a truncation request for an older cycle
+5    DEFER         a deferred start
+6    START_DROP    a dropped start
+7    LATE          a truncation request after its pulse ended
+8    TRUNC         a truncated or cancelled pulse
+9    SHED          a phase shed
+10   OVP           overvoltage fault
+11   UVP           undervoltage fault
+12   OCP           overcurrent fault
+13   SAT_FAULT     saturation fault (sheds would empty the phase set)
+14   LOG_OVF       a fault-log entry dropped because the log was full
+15   PGOOD_FALL    ``pgood`` fell
+===  ============  ========================================================
+
+A hardware set and a software clear of the same bit in one clock leave the bit set. ``irq`` is the OR of ``STATUS and IRQ_EN``, registered, so it follows a change of either by one clock.
+
+Fault log
+~~~~~~~~~
+
+The log holds eight entries. An entry is [31:28] cause, [27:24] phase (0xF when the cause has none), [23:0] bits [31:8] of a free-running clock counter that starts at zero after reset, taken in the clock of the push. Causes are 1 OVP, 2 UVP, 3 OCP, 4 saturation fault and 5 shed.
+
+Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. A pending bit that is raised again before it is pushed is pushed once. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
+
+Shed bits and knee registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writing one to a ``SHED`` bit clears it, and the phase may return to the active set at the next frame evaluation. A new shed of the same phase in the same clock wins and the bit stays set.
+
+A write to ``KNEE_INIT`` marks the phase. At the activation of the next commit, the learned knee of every marked phase is loaded from the active ``KNEE_INIT`` and the marks are cleared. A load and a learning update of the same phase in one clock give the loaded value.
+
+Current sensing
+---------------
+
+Slots and strobes
+~~~~~~~~~~~~~~~~~
+
+A two-bit slot counter runs from reset release: the first clock with ``rst_n`` high has slot 0 and every clock adds one. Phase p's strobe is high in every clock whose slot equals ``(p - ADC_LAT) mod 4``, with the active ADC_LAT, from the first clock after reset on, whether or not the converter is enabled. A strobe in clock t makes a sample due in clock t + ADC_LAT, with the ADC_LAT of clock t, so the samples of phase p are always due in slot ``p mod 4`` and the four phases of a lane never meet.
+
+In the clock in which a sample is due, ``isense_valid[p]`` high delivers it. A due sample without a valid is a dropped sample: the phase's drop counter and ``STATUS.SAMPLE_DROP`` are raised, and the phase's slope window restarts. A valid in a clock when no sample of that phase is due is discarded, counted in ``CNT_SAMPLE_ERR``, and sets ``STATUS.SAMPLE_ERR``. A change of ADC_LAT while switching moves the due clocks, and samples due within 32 clocks of the activation may be counted as dropped or as errors.
+
+Tag
+~~~
+
+Each sample carries the PWM position of its phase in the clock of its strobe:
+
+=======  ================================================================================
+field    meaning
+=======  ================================================================================
+cyc      the phase's cycle id (four bits, see the PWM section)
+on       ``hs_on[p]`` was high
+blanked  on, and fewer than BLANK clocks had passed since ``hs_on[p]`` rose
+idx      strobes of this phase in this on-time before this one, stopping at 31; zero when not on
+=======  ================================================================================
+
+With ``hs_on[p]`` first high in clock r, a strobe in clock t ≥ r of the same on-time is blanked when ``t - r < BLANK``. BLANK is latched at the phase's start. A sample that is on and not blanked is post-blanking. Blanked samples never feed slope, peak or OCP decisions but do feed the phase's average current.
+
+Trim
+~~~~
+
+The trimmed current of code c is
+
+``x = sat( floor( (c * GAIN - OFS_TERM + 1024) / 2048 ) )``
+
+where ``OFS_TERM = OFFSET * GAIN`` is prepared during the commit and ``sat`` limits to the signed CUR_W range. GAIN and OFFSET are the active values in the clock after the valid.
+
+Lane timing
+~~~~~~~~~~~
+
+A sample whose valid is at the ports in clock t is on its lane in clock t + 3. A dropped sample appears on the lane as a drop marker in clock d + 3, where d is its due clock.
+
+Saturation detection
+--------------------
+
+Window and fit
+~~~~~~~~~~~~~~
+
+The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
+
+- slope ``w_k = 2k - (m - 1)``, normalizer ``N_m = m (m^2 - 1) / 6`` (10, 20, 35, 56, 84 for m = 4 to 8),
+- quadratic ``q_k``: (1 -1 -1 1), (2 -1 -2 -1 2), (5 -1 -4 -4 -1 5), (5 0 -3 -4 -3 0 5), (7 1 -3 -5 -5 -3 1 7), normalizer ``NQ_m`` = 4, 14, 56, 84, 168,
+
+the sums are ``S = sum(w_k x_k)`` and ``Q = sum(q_k x_k)``. The fitted slope is ``S / N_m`` LSB per sample and the quadratic coefficient is ``Q / NQ_m``. The Q.4 slope readout is ``floor((S * R_m + 32768) / 65536)`` with ``R_m`` = 104858, 52429, 29959, 18725, 12483, and it is within one LSB of a floating-point least-squares fit of the same samples.
+
+Baseline
+~~~~~~~~
+
+The expected slope of phase p, in Q.4 LSB per sample, is
+
+``E_p = min(32767, floor( max(0, VIN - floor(VREF * VREF_SCALE / 1024)) * INV_L_p / 4096 ))``
+
+where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock c uses the newest Vin code whose valid was at clock c - 4 or earlier, ``vref_code`` of clock c - 4 and the active settings of clock c - 4 (``EXP_SLOPE_LAT`` = 4). Until the first Vin valid after reset, the slope tests are disarmed and never confirm, while the peak tests run.
+
+Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
+
+A cycle teaches the correction when its slope tests were armed, it raised no truncation request, at least four post-blanking samples arrived before any restart, the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
+
+``C_p = clamp(C_p + floor((F - E_cycle - C_p) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``
+
+where E_cycle is the E_p latched at that cycle's start.
+
+Tests and confirmation
+~~~~~~~~~~~~~~~~~~~~~~
+
+For a decision sample (n ≥ 3):
+
+- ratio test: ``256 S >= RATIO * B * N_m``;
+- curvature test: ``16 Q >= CURV_MIN * NQ_m``.
+
+The sample confirms a knee when the cycle is in slope mode, the tests are armed, no request has been raised in this cycle, the ratio test passed on this sample and on the PERSIST - 1 decision samples before it in the same window run, and the curvature test passed on at least one of the last ``PERSIST + WINDOW - 1`` decision samples of the run, this one included. Requiring the curvature test on every sample of the run would make PERSIST = 4 unreachable at WINDOW = 4, because a bend stays inside a four-sample window for at most three samples.
+
+Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
+
+Mode
+~~~~
+
+With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in clock t is useful when ``t + ADC_LAT + 5 < r + TON``, that is, its truncation would shorten the pulse. The cycle is in slope mode when it has at least ``3 + PERSIST`` useful strobes and in peak mode otherwise.
+
+In peak mode the phase also checks before the pulse. Let x be the newest off-time sample of the phase on its lane by the clock of the cycle's ``ton_valid``. When ``x + floor(B * TON / 64) >= KNEE - KNEE_MARGIN``, a request is raised for the new cycle in clock ``start + PRECHECK_LAT``, which cancels the pulse or cuts it at once. This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
+
+Requests and learning
+~~~~~~~~~~~~~~~~~~~~~
+
+The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
+
+A slope confirmation also teaches the knee. With x the confirming sample, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. Peak hits teach nothing.
+
+PWM
+---
+
+Master counter
+~~~~~~~~~~~~~~
+
+A master counter runs from 0 to PERIOD - 1 whenever the block is out of reset. The clock in which it holds PERIOD - 1 is the wrap clock, and the edge that ends it is the wrap edge, where the active set, the phase mask and the interleave offsets change. A frame is the time from one wrap edge to the next.
+
+Cycle
+~~~~~
+
+Phase p starts in the clock in which the master counter equals its offset, the phase is in the active mask, the sequencer runs and no kill is asserted. Let s be that clock. On the edge ending s the phase latches its settings and the cycle id steps by one, modulo 16. ``ls_on`` is low from clock s + 1. ``hs_on`` is high from clock ``r = s + 1 + DT_LH`` for TON clocks, and ``ls_on`` rises ``DT_HL`` clocks after ``hs_on`` falls and stays high until the next start.
+
+The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
+
+1. ``y = floor((D + T) * PERIOD / 4096)``, a Q.4 count of clocks. When ``D + T <= 0`` the pulse is skipped.
+2. ``y`` is clamped to ``[16 MIN_ON, 16 UB]`` with ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``.
+3. A four-bit accumulator per phase, zero after reset, adds ``y mod 16``. TON is ``floor(y / 16)`` plus its carry. Skipped pulses leave it unchanged.
+
+Over 16 consecutive cycles with one command, the average of TON equals ``y / 16`` exactly.
+
+A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL.
+
+In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time. That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``.
+
+Truncation
+~~~~~~~~~~
+
+A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if ``hs_on`` has not risen by then. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. Truncation overrides MIN_ON. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
+
+Kill
+~~~~
+
+A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP, ``ls_on`` rises through the normal DT_HL timer, and stays low on a phase that is out of the active mask. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
+
+Reports
+~~~~~~~
+
+In the clock after ``hs_on`` falls, or after a pulse is cancelled or skipped, the phase reports its cycle id, the commanded TON (zero when skipped), the delivered on-time (clocks ``hs_on`` was high) and whether a truncation request ended it. A truncated report counts in the phase's COUNT register and sets ``STATUS.TRUNC``.
+
+Inactive phases
+~~~~~~~~~~~~~~~
+
+A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock of its next would-be start.
+
+Voltage loop
+------------
+
+Error intake
+~~~~~~~~~~~~
+
+An error valid in clock t is accepted when no sample was accepted in clocks t - 15 to t - 1, and otherwise discarded and counted in ``CNT_VERR_EARLY``. Accepted samples are numbered n and feed both the compensator and the protection.
+
+Compensator
+~~~~~~~~~~~
+
+The loop works in duty, so a change of period leaves the output voltage undisturbed. Values are fixed point in units of 2^-32 duty. For accepted sample n with code e[n]:
+
+``u[n] = sum_{k=0..2} 16 * b_k * e[n-k] + sum_{k=1..3} floor(a_k * v[n-k] / 2^22)``
+
+with b_k and a_k the signed 24-bit coefficients of the selected set. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise.
+
+The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is ``g[n] = sign(e[n]) * NL_GAIN * (|e[n]| - NL_THRESH) * 65536``. It acts outside the recursion.
+
+The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is applied in clock ``t + VLOOP_LAT`` for a valid in clock t.
+
+The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of an active phase adds ``TON_cmd - TON_dlv`` to P once, and P is cleared when it is used, so one truncation lowers the history once. Reports in the same clock as sample n's use count towards sample n + 1.
+
+The history and the error samples are cleared while the sequencer is not in soft start or run, and the command is then zero. An engaged nonlinear path also asks phase management to add every enabled phase at the next frame.
+
+Phase management
+----------------
+
+Each phase keeps an exponential average of every trimmed sample on its lane, in 1/256 units: ``A = A + floor((256 x - A) / 2^AVG_SHIFT)``. AVG_TRIM reads ``floor(A / 256)``.
+
+Frames are evaluated on the average values of the wrap clock. With M the mean of the active phases, ``floor(sum(A) * CR / 2^24)``:
+
+- balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor(BAL_GAIN * (M - floor(A/256)) / 64), -TRIM_MAX, TRIM_MAX)``, and inactive phases' trims are zero. New trims are used from ``PHASE_LAT`` clocks after the wrap edge;
+- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or it acts. A nonlinear-path request adds every enabled, unshed phase at the next evaluation;
+- without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
+
+A phase that reports SHED_COUNT consecutive truncated pulses (SHED_COUNT not zero) is shed: its SHED bit is set and it leaves the active set. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal. A drop that would go below MIN_PHASES is cancelled. When the sheds would leave no active phase, the mask is kept and the sequencer takes a saturation fault. The resolved mask and its offsets take effect at the next wrap edge. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+
+The interleave offset of an active phase with rank k (the number of active phases of lower index) is ``floor(k * PERIOD * CR / 65536)``, with the PERIOD that is active after the wrap edge where the mask takes effect.
+
+Sequencing and protection
+-------------------------
+
+=============  ===================================================================================
+state          behaviour
+=============  ===================================================================================
+OFF            CTRL.EN is low. No switching, ``vref_code`` is zero, retries are reset.
+PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps from zero by one code every SS_INTERVAL clocks. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches VREF_TARGET.
+SOFT_START     switching, ramp continues to VREF_TARGET, UVP masked. Moves to run when it arrives.
+RUN            the reference follows VREF_TARGET by one code every DVFS_INTERVAL clocks.
+FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then back to PREBIAS.
+LATCHED        kill held until EN is cleared.
+=============  ===================================================================================
+
+A precharged output therefore starts without a false OVP. Clearing EN in any state returns to OFF.
+
+Protections act in soft start and run:
+
+- OVP: VDEB consecutive accepted error samples with ``e <= -OVP_TH``;
+- UVP: VDEB consecutive accepted error samples with ``e >= UVP_TH`` (run only);
+- OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``;
+- saturation fault: requested by phase management.
+
+A debounce count of zero acts as one. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault.
+
+``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``. It falls at the first sample outside the window or when the state leaves run.
+
+Fixed latencies
+---------------
+
+==============  ======  ================================================================
+name            clocks  from, to
+==============  ======  ================================================================
+TRUNC_LAT       5       confirming sample's valid at the ports, to ``hs_on`` low
+LANE_LAT        3       sample valid at the ports, to the lane
+EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expected slope
+PREP_CLOCKS     32      commit copy, to earliest activation
+VLOOP_LAT       t.b.d.  accepted error valid, to the duty command
+PHASE_LAT       t.b.d.  wrap edge of a frame evaluation, to new trims
+PRECHECK_LAT    t.b.d.  start, to the peak-mode pre-check request
+==============  ======  ================================================================

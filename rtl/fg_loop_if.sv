@@ -1,0 +1,29 @@
+// Voltage loop outputs: duty command, accepted error samples, fast add
+interface fg_loop_if;
+  import fg_pkg::*;
+
+  logic [DUTY_W-1:0]        duty;
+  logic                     duty_update;
+  logic                     err_valid;
+  logic signed [VERR_W-1:0] err;
+  logic                     nl_active;
+  logic                     add_all;
+
+  modport source(
+      output duty,
+      output duty_update,
+      output err_valid,
+      output err,
+      output nl_active,
+      output add_all
+  );
+
+  modport sink(
+      input duty,
+      input duty_update,
+      input err_valid,
+      input err,
+      input nl_active,
+      input add_all
+  );
+endinterface

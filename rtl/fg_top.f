@@ -1,0 +1,17 @@
+fg_pkg.sv
+fg_cfg_if.sv
+fg_stat_if.sv
+fg_lane_if.sv
+fg_pwm_if.sv
+fg_trunc_if.sv
+fg_loop_if.sv
+fg_phase_if.sv
+fg_seq_if.sv
+fg_regs.sv
+fg_sense.sv
+fg_satdet.sv
+fg_vloop.sv
+fg_phase.sv
+fg_dpwm.sv
+fg_seq.sv
+fg_top.sv
