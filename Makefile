@@ -1,0 +1,66 @@
+# Forging-VRC build and check targets
+
+include tools/tools.mk
+
+BUILD ?= build
+RTL_FILES := $(addprefix rtl/,$(shell cat rtl/fg_top.f))
+CHECKER_FILES := $(addprefix rtl/,$(shell cat rtl/fg_checkers.f 2>/dev/null))
+
+# Build corners: name and parameter overrides
+BUILDS := default p1 p4 p5 p8 s8 s12 w4 w8
+params_default :=
+params_p1 := NUM_PHASES=1
+params_p4 := NUM_PHASES=4
+params_p5 := NUM_PHASES=5
+params_p8 := NUM_PHASES=8
+params_s8 := SAMPLE_WIDTH=8
+params_s12 := SAMPLE_WIDTH=12
+params_w4 := WINDOW=4
+params_w8 := WINDOW=8
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module fg_top
+SLANG_LINT := slang --top fg_top --error-limit 50
+
+.PHONY: all lint test elab synth formal coverage mutants ci clean
+
+all: lint test elab
+
+# Lint: every build corner with both linters; waivers sit in the RTL with a reason
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@echo "lint $* ($(params_$*))"
+	@$(VERILATOR_LINT) $(addprefix -G,$(params_$*)) $(RTL_FILES)
+	@$(SLANG_LINT) $(addprefix -G,$(params_$*)) $(RTL_FILES) > $(BUILD)/slang-$*.log 2>&1 \
+	  || { cat $(BUILD)/slang-$*.log; exit 1; }
+	@! grep -q "warning:" $(BUILD)/slang-$*.log || { cat $(BUILD)/slang-$*.log; exit 1; }
+
+$(addprefix lint-,$(BUILDS)): | $(BUILD)
+
+# Self-checking unit and top-level tests; TESTS selects by regular expression
+test: | $(BUILD)
+	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(TESTS)
+
+# Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
+elab: | $(BUILD)
+	$(ELAB_CHECK) fg_top $(RTL_FILES) > $(BUILD)/elab.log 2>&1 || { cat $(BUILD)/elab.log; exit 1; }
+	@! grep -E "^(ERROR|Warning)" $(BUILD)/elab.log || { echo "elab: findings above"; exit 1; }
+	@echo "elab: clean"
+
+# Synthesis and timing of the default build at the slow corner
+synth: | $(BUILD)
+	$(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
+
+# Formal proofs of the PWM invariants at two phases
+formal: | $(BUILD)
+	cd formal && sby -f -d ../$(BUILD)/formal fg_dpwm.sby
+
+# Planted faults: see dv/mutants
+mutants: | $(BUILD)
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANTS)
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+clean:
+	rm -rf $(BUILD)

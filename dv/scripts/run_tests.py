@@ -1,0 +1,139 @@
+#!/usr/bin/env python3
+"""Run every test listed in dv/**/tests.txt and print one summary line."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def load_known_issues():
+    known = {}
+    path = ROOT / "dv" / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def load_tests(selection):
+    tests = []
+    for listing in sorted((ROOT / "dv").rglob("tests.txt")):
+        folder = listing.parent
+        group = folder.name if folder.parent.name == "unit" else "top"
+        for number, line in enumerate(listing.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            command, _, post = line.partition("::")
+            words = shlex.split(command)
+            if len(words) < 3:
+                sys.exit(f"{listing}:{number}: expected '<name> <top> <seed> [args]'")
+            name, top, seed, *args = words
+            key = f"{group}.{name}"
+            if selection and not any(re.search(pattern, key) for pattern in selection):
+                continue
+            tests.append(dict(key=key, name=name, top=top, seed=seed, args=args,
+                              post=post.strip(), filelist=folder / "files.f"))
+    return tests
+
+
+def expand(args):
+    # Tool-specific spellings come from the make include through the environment
+    result = []
+    for word in args:
+        if word == "@random_init":
+            result += shlex.split(os.environ.get("SIM_RANDOM_INIT", ""))
+        else:
+            result.append(word)
+    return result
+
+
+def run_one(test, build, timeout):
+    work = build / test["key"]
+    work.mkdir(parents=True, exist_ok=True)
+    log = work / "sim.log"
+    command = shlex.split(os.environ["SIM_RUN"]) + [
+        "-F", str(test["filelist"]),
+        os.environ.get("SIM_TOP_FLAG", "--top"), test["top"],
+        os.environ.get("SIM_SEED_FLAG", "--seed"), test["seed"],
+        f"+TEST={test['name']}",
+    ]
+    command += [word.replace("{seed}", test["seed"]) for word in expand(test["args"])]
+    command = [w.replace("{seed}", test["seed"]) for w in command]
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            handle.write(" ".join(shlex.quote(w) for w in command) + "\n")
+            handle.flush()
+            result = subprocess.run(command, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        return test, False, f"wall-clock time-out after {timeout} s", time.time() - start
+    text = log.read_text(errors="replace")
+    if code != 0:
+        return test, False, f"simulator exit {code}", time.time() - start
+    if re.search(rf"^FAIL {re.escape(test['name'])}\b", text, re.M):
+        return test, False, "FAIL line", time.time() - start
+    if not re.search(rf"^PASS {re.escape(test['name'])}\b", text, re.M):
+        return test, False, "no PASS line", time.time() - start
+    if test["post"]:
+        post = subprocess.run(test["post"], shell=True, cwd=work, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True,
+                              env=dict(os.environ, ROOT=str(ROOT)))
+        with open(log, "a") as handle:
+            handle.write(post.stdout)
+        if post.returncode != 0:
+            return test, False, f"post-check exit {post.returncode}", time.time() - start
+    return test, True, "", time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("select", nargs="*", help="regular expressions on group.name")
+    options = parser.parse_args()
+
+    known = load_known_issues()
+    tests = load_tests(options.select)
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+    build = pathlib.Path(options.build)
+    passed, failed, known_failed = 0, 0, 0
+    with concurrent.futures.ThreadPoolExecutor(options.jobs) as pool:
+        futures = [pool.submit(run_one, test, build, options.timeout) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, ok, why, seconds = future.result()
+            if ok:
+                passed += 1
+                print(f"pass  {test['key']:40s} {seconds:6.1f} s", flush=True)
+            elif test["key"] in known:
+                known_failed += 1
+                print(f"known {test['key']:40s} {seconds:6.1f} s  {why} ({known[test['key']]})", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {test['key']:40s} {seconds:6.1f} s  {why}  see {build / test['key'] / 'sim.log'}",
+                      flush=True)
+    if known_failed:
+        print(f"{known_failed} failing tests are listed known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
