@@ -86,6 +86,8 @@ package fg_pkg;
   localparam int PREP_CLOCKS = 32;  // commit copy to earliest activation
   localparam int TRUNC_LAT = 5;  // port valid to hs_on low
   localparam int EXP_SLOPE_LAT = 4;  // vin valid or vref change to expected slope
+  localparam int PRECHECK_LAT = 6;  // start to the peak-mode pre-check request
+  localparam int VLOOP_LAT = 6;  // accepted error valid to the duty command
 
   // Register map (byte addresses)
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -280,6 +282,56 @@ package fg_pkg;
     logic [INV_L_W-1:0]          inv_l;
     logic signed [CUR_MAX_W-1:0] knee_init;
   } phase_cfg_t;
+
+  // Register reset values of one settings set
+  function automatic cfg_t cfg_reset(input int phases);
+    cfg_t c;
+    c = '0;
+    c.period = PERIOD_W'(450);
+    c.dt_lh = DT_W'(8);
+    c.dt_hl = DT_W'(8);
+    c.min_on = MIN_ON_W'(4);
+    c.min_off = MIN_OFF_W'(8);
+    c.max_on = TON_W'(1500);
+    c.blank = BLANK_W'(12);
+    c.adc_lat = ADC_LAT_W'(4);
+    c.phase_en = MAX_PHASES'((1 << phases) - 1);
+    c.min_phases = 4'd1;
+    c.ratio = RATIO_W'('h18);
+    c.curv_min = CURV_W'('h04);
+    c.persist = PERSIST_W'(2);
+    c.knee_shift = SHIFT_W'(2);
+    c.base_shift = SHIFT_W'(3);
+    c.base_bound = BASE_W'('h0100);
+    c.vref_scale = VREF_SCALE_W'('h400);
+    c.nl_thresh = 8'd64;
+    c.duty_max = DUTY_W'('hE000);
+    c.add_th = CUR_MAX_W'('h1FFF);
+    c.avg_shift = SHIFT_W'(4);
+    c.trim_max = (TRIM_W - 1)'(256);
+    c.dwell = DWELL_W'(8);
+    c.ss_interval = INTERVAL_W'(64);
+    c.dvfs_interval = INTERVAL_W'(64);
+    c.ovp_th = PROT_TH_W'(64);
+    c.uvp_th = PROT_TH_W'(64);
+    c.vdeb = DEB_W'(4);
+    c.ocp_limit = CUR_MAX_W'('h1FFF);
+    c.ocp_deb = DEB_W'(4);
+    c.hiccup_time = HICCUP_W'(1024);
+    c.retry_max = RETRY_W'(3);
+    c.pg_win = PG_W'(16);
+    c.pg_deb = PG_W'(16);
+    return c;
+  endfunction
+
+  function automatic phase_cfg_t phase_cfg_reset();
+    phase_cfg_t c;
+    c.gain = GAIN_W'('h800);
+    c.offset = '0;
+    c.inv_l = '0;
+    c.knee_init = CUR_MAX_W'('h1FFF);
+    return c;
+  endfunction
 
   // Sample tag: PWM position of its phase at the conversion strobe
   typedef struct packed {

@@ -10,6 +10,7 @@ fg_seq_if.sv
 fg_regs.sv
 fg_sense.sv
 fg_satdet.sv
+fg_vloop_mul.sv
 fg_vloop.sv
 fg_phase.sv
 fg_dpwm.sv

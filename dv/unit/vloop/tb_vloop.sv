@@ -1,0 +1,462 @@
+// Unit testbench of fg_vloop against the clock-level reference model
+module tb_vloop;
+  import fg_pkg::*;
+  import vloop_ref_pkg::*;
+
+  parameter int NUM_PHASES = 6;
+  localparam int PERIOD_LO = 112;
+  localparam int PERIOD_HI = 1500;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic verr_valid;
+  logic [VERR_W-1:0] verr_code;
+
+  fg_cfg_if #(.NUM_PHASES(NUM_PHASES)) cfg_bus ();
+  fg_pwm_if #(.NUM_PHASES(NUM_PHASES)) pwm_bus ();
+  fg_phase_if #(.NUM_PHASES(NUM_PHASES)) phase_bus ();
+  fg_seq_if seq_bus ();
+  fg_loop_if loop_bus ();
+  fg_stat_if #(.NUM_PHASES(NUM_PHASES)) stat_bus ();
+
+  fg_vloop #(
+      .NUM_PHASES(NUM_PHASES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .verr_valid(verr_valid),
+      .verr_code(verr_code),
+      .cfg(cfg_bus.sink),
+      .pwm(pwm_bus.sink),
+      .phases(phase_bus.sink),
+      .seq(seq_bus.sink),
+      .loop(loop_bus.source),
+      .stat(stat_bus.vloop)
+  );
+
+  always #5 clk = ~clk;
+
+  // Scenario knobs
+  string test_name;
+  int budget;
+  int want_samples;
+  int gap_min;
+  int gap_max;
+  int extra_valid_pct;
+  int err_mode;
+  int coef_mode;
+  int cfg_change_per_10k;
+  bit nl_random;
+  int report_pct;
+  int stop_per_10k;
+  int restart_per_10k;
+  bit duty_max_random;
+  string dump_name;
+  int dump_file;
+
+  localparam int ERR_FULL = 0;
+  localparam int ERR_SMALL = 1;
+  localparam int ERR_BIASED = 2;
+  localparam int ERR_ONE = 3;
+
+  localparam int COEF_FULL = 0;
+  localparam int COEF_MODERATE = 1;
+  localparam int COEF_MIXED = 2;
+  localparam int COEF_FILTER = 3;
+  localparam int COEF_INTEGRATOR = 4;
+
+  // Driven state
+  cfg_t active;
+  int period;
+  int gap_left;
+  int stop_left;
+  seq_state_e stop_state;
+  int errors;
+  longint cycles;
+  vloop_ref model;
+  ref_out_t expected;
+
+  function automatic int pick(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int per_10k);
+    return $urandom_range(9999) < per_10k;
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] random_coef(int bits);
+    int value;
+    value = pick(-(1 << (bits - 1)), (1 << (bits - 1)) - 1);
+    return COEF_W'(value);
+  endfunction
+
+  function automatic logic signed [COEF_W-1:0] real_coef(real value, int frac);
+    return COEF_W'($rtoi(value * (2.0 ** frac)));
+  endfunction
+
+  function automatic coef_set_t make_set(int mode);
+    coef_set_t set;
+    case (mode)
+      COEF_FULL: begin
+        set.b0 = random_coef(COEF_W);
+        set.b1 = random_coef(COEF_W);
+        set.b2 = random_coef(COEF_W);
+        set.a1 = random_coef(COEF_W);
+        set.a2 = random_coef(COEF_W);
+        set.a3 = random_coef(COEF_W);
+      end
+      COEF_FILTER: begin
+        // Poles at 0.95, 0.5 and -0.3, no integrator, so random error keeps u inside the clamps
+        set.b0 = 24'sd40000;
+        set.b1 = -24'sd30000;
+        set.b2 = 24'sd5000;
+        set.a1 = real_coef(1.15, A_COEF_FRAC);
+        set.a2 = real_coef(-0.04, A_COEF_FRAC);
+        set.a3 = real_coef(-0.1425, A_COEF_FRAC);
+      end
+      COEF_INTEGRATOR: begin
+        // PI with a zero near one: one error LSB adds 160 units of 2^-32 per sample
+        set.b0 = 24'sd1000;
+        set.b1 = -24'sd990;
+        set.b2 = '0;
+        set.a1 = real_coef(1.0, A_COEF_FRAC);
+        set.a2 = '0;
+        set.a3 = '0;
+      end
+      default: begin
+        set.b0 = random_coef(18);
+        set.b1 = random_coef(18);
+        set.b2 = random_coef(16);
+        set.a1 = COEF_W'(pick(0, 1 << A_COEF_FRAC));
+        set.a2 = random_coef(21);
+        set.a3 = random_coef(20);
+      end
+    endcase
+    return set;
+  endfunction
+
+  function automatic void new_settings();
+    int mode;
+    mode = coef_mode;
+    if (mode == COEF_MIXED) mode = chance(5000) ? COEF_FULL : COEF_MODERATE;
+    active.coef_a   = make_set(mode);
+    active.coef_b   = make_set(mode);
+    active.duty_max = 16'hE000;
+    if (duty_max_random) begin
+      case ($urandom_range(
+          3
+      ))
+        0: active.duty_max = '0;
+        1: active.duty_max = 16'hFFFF;
+        default: active.duty_max = DUTY_W'($urandom);
+      endcase
+    end
+    active.coef_sel = 1'b0;
+    active.nl_en = 1'b0;
+    active.nl_use_b = 1'b0;
+    active.nl_thresh = 8'd64;
+    active.nl_gain = '0;
+    if (nl_random) begin
+      active.coef_sel = chance(2500);
+      active.nl_en = chance(8000);
+      active.nl_use_b = chance(5000);
+      active.nl_thresh = 8'($urandom_range(chance(2000) ? 255 : 120));
+      active.nl_gain = chance(2000) ? 16'hFFFF : NL_GAIN_W'($urandom_range(4000));
+    end
+    period = pick(PERIOD_LO, PERIOD_HI);
+    cfg_bus.active = active;
+    cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
+    phase_bus.count = 4'($urandom_range(8));
+    phase_bus.mask = NUM_PHASES'($urandom);
+  endfunction
+
+  function automatic int new_error();
+    case (err_mode)
+      ERR_SMALL: return pick(-20, 20);
+      ERR_BIASED: return pick(50, 250);
+      ERR_ONE: return 1;
+      default: return chance(1000) ? (chance(5000) ? -256 : 255) : pick(-256, 255);
+    endcase
+  endfunction
+
+  // Drive the inputs of the coming clock and return them for the model
+  function automatic ref_in_t drive();
+    ref_in_t in;
+
+    // Error samples
+    verr_valid = 1'b0;
+    if (gap_left <= 1) begin
+      verr_valid = 1'b1;
+      gap_left   = pick(gap_min, gap_max);
+    end else begin
+      gap_left--;
+      verr_valid = $urandom_range(99) < extra_valid_pct;
+    end
+    verr_code = VERR_W'(new_error());
+
+    // Settings, as a commit activation would change them
+    if (chance(cfg_change_per_10k)) new_settings();
+
+    // Sequencer
+    seq_bus.restart = 1'b0;
+    if (stop_left > 0) begin
+      stop_left--;
+    end else if (chance(stop_per_10k)) begin
+      stop_left = pick(1, 40);
+      case ($urandom_range(
+          3
+      ))
+        0: stop_state = SEQ_OFF;
+        1: stop_state = SEQ_PREBIAS;
+        2: stop_state = SEQ_FAULT_WAIT;
+        default: stop_state = SEQ_LATCHED;
+      endcase
+    end else if (chance(restart_per_10k)) begin
+      seq_bus.restart = 1'b1;
+    end
+    seq_bus.state = stop_left > 0 ? stop_state : (chance(5000) ? SEQ_RUN : SEQ_SOFT_START);
+
+    // Pulse reports
+    in.shortfall  = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      pwm_bus.report_valid[p] = $urandom_range(99) < report_pct;
+      pwm_bus.report[p].cyc = CYC_W'($urandom);
+      pwm_bus.report[p].trunc = 1'($urandom);
+      pwm_bus.report[p].ton_cmd = TON_W'(pick(0, PERIOD_HI));
+      pwm_bus.report[p].ton_dlv = chance(500) ? TON_W'(pick(0, PERIOD_HI)) :
+          TON_W'(pick(0, int'(pwm_bus.report[p].ton_cmd)));
+      if (pwm_bus.report_valid[p] && phase_bus.mask[p]
+          && pwm_bus.report[p].ton_cmd > pwm_bus.report[p].ton_dlv) begin
+        in.shortfall += longint'(pwm_bus.report[p].ton_cmd) - longint'(pwm_bus.report[p].ton_dlv);
+      end
+    end
+
+    in.valid = verr_valid;
+    in.code = int'($signed(verr_code));
+    in.running = (seq_bus.state == SEQ_SOFT_START || seq_bus.state == SEQ_RUN) && !seq_bus.restart;
+    in.coef_a = active.coef_a;
+    in.coef_b = active.coef_b;
+    in.coef_sel = active.coef_sel;
+    in.nl_en = active.nl_en;
+    in.nl_use_b = active.nl_use_b;
+    in.nl_thresh = int'(active.nl_thresh);
+    in.nl_gain = longint'(active.nl_gain);
+    in.duty_max = longint'(active.duty_max);
+    in.recip = (64'd1 << 32) / 64'(period);
+    in.count = int'(phase_bus.count);
+    return in;
+  endfunction
+
+  function automatic void mismatch(string what, longint seen, longint want);
+    errors++;
+    if (errors <= 10) begin
+      $display("[%0d] %s: seen %0d, expected %0d", cycles, what, seen, want);
+    end
+  endfunction
+
+  function automatic void compare();
+    if (loop_bus.duty !== DUTY_W'(expected.duty)) mismatch("duty", loop_bus.duty, expected.duty);
+    if (loop_bus.duty_update !== expected.duty_update) begin
+      mismatch("duty_update", loop_bus.duty_update, expected.duty_update);
+    end
+    if (loop_bus.nl_active !== expected.nl_active) begin
+      mismatch("nl_active", loop_bus.nl_active, expected.nl_active);
+    end
+    if (loop_bus.add_all !== expected.add_all)
+      mismatch("add_all", loop_bus.add_all, expected.add_all);
+    if (loop_bus.err_valid !== expected.err_valid) begin
+      mismatch("err_valid", loop_bus.err_valid, expected.err_valid);
+    end
+    if (expected.err_valid && $signed(loop_bus.err) !== VERR_W'(expected.err)) begin
+      mismatch("err", $signed(loop_bus.err), expected.err);
+    end
+    if (stat_bus.verr_early !== expected.verr_early) begin
+      mismatch("verr_early", stat_bus.verr_early, expected.verr_early);
+    end
+    if (dump_file != 0 && expected.from_sample) begin
+      $fwrite(dump_file, "%0d %0d %0d\n", expected.sample_err, loop_bus.duty, dut.u_sum);
+    end
+  endfunction
+
+  function automatic void set_knobs();
+    budget = 200_000;
+    want_samples = 5000;
+    gap_min = 16;
+    gap_max = 30;
+    extra_valid_pct = 0;
+    err_mode = ERR_SMALL;
+    coef_mode = COEF_MODERATE;
+    cfg_change_per_10k = 0;
+    nl_random = 0;
+    report_pct = 0;
+    stop_per_10k = 0;
+    restart_per_10k = 0;
+    duty_max_random = 0;
+    case (test_name)
+      "smoke": begin
+        budget = 50_000;
+        want_samples = 1000;
+        gap_max = 40;
+      end
+      "random": begin
+        want_samples = 6000;
+        extra_valid_pct = 3;
+        err_mode = ERR_FULL;
+        coef_mode = COEF_MIXED;
+        cfg_change_per_10k = 20;
+        nl_random = 1;
+        report_pct = 5;
+        stop_per_10k = 10;
+        restart_per_10k = 5;
+        duty_max_random = 1;
+      end
+      "nl_path": begin
+        want_samples = 4000;
+        err_mode = ERR_FULL;
+        cfg_change_per_10k = 30;
+        nl_random = 1;
+      end
+      "shortfall": begin
+        budget = 400_000;
+        want_samples = 3000;
+        gap_max = 200;
+        report_pct = 25;
+        cfg_change_per_10k = 30;
+      end
+      "early_valid": begin
+        budget = 150_000;
+        want_samples = 3000;
+        gap_min = 1;
+        gap_max = 20;
+        extra_valid_pct = 10;
+      end
+      "state_gate": begin
+        budget = 300_000;
+        want_samples = 5000;
+        stop_per_10k = 100;
+        restart_per_10k = 30;
+        report_pct = 5;
+      end
+      "clamp": begin
+        want_samples = 4000;
+        err_mode = ERR_FULL;
+        coef_mode = COEF_FULL;
+        cfg_change_per_10k = 40;
+        duty_max_random = 1;
+      end
+      "comp_random": begin
+        want_samples = 10_500;
+        gap_max = 16;
+        err_mode = ERR_BIASED;
+        coef_mode = COEF_FILTER;
+      end
+      "comp_const": begin
+        want_samples = 10_500;
+        gap_max = 16;
+        err_mode = ERR_ONE;
+        coef_mode = COEF_INTEGRATOR;
+      end
+      default: begin
+        $display("FAIL %s: unknown test", test_name);
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+  endfunction
+
+  // What each scenario must have reached
+  function automatic string missing();
+    int steps_hit;
+    if (model.commands < want_samples) return $sformatf("only %0d commands", model.commands);
+    case (test_name)
+      "nl_path": begin
+        if (model.engaged == 0 || model.engaged == model.samples) return "NL path not both ways";
+        if (model.set_b_used == 0 || model.set_b_used == model.samples) return "one set only";
+      end
+      "shortfall": begin
+        if (model.sf_used == 0) return "no shortfall used";
+        if (model.sf_limited == 0) return "shortfall never limited";
+        if (model.shortfall_same_clock == 0) return "no report in a sample clock";
+      end
+      "early_valid": if (model.early == 0) return "no early valid";
+      "state_gate": begin
+        steps_hit = 0;
+        for (int k = 1; k <= 17; k++) steps_hit += model.abort_step[k];
+        if (model.aborted == 0) return "no sample cut by a stop";
+        if (steps_hit < 17) return $sformatf("stops hit %0d of 17 schedule steps", steps_hit);
+      end
+      "clamp": begin
+        if (model.clamp_high == 0 || model.clamp_low == 0) return "command not clamped both ways";
+      end
+      "random": begin
+        if (model.early == 0 || model.engaged == 0 || model.sf_used == 0 || model.aborted == 0) begin
+          return "random run missed a feature";
+        end
+      end
+      default: ;
+    endcase
+    return "";
+  endfunction
+
+  initial begin
+    string reason;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    set_knobs();
+    dump_file = 0;
+    if ($value$plusargs("DUMP=%s", dump_name)) begin
+      dump_file = $fopen(dump_name, "w");
+      if (dump_file == 0) begin
+        $display("FAIL %s: cannot open %s", test_name, dump_name);
+        $fatal(1, "cannot open dump file");
+      end
+    end
+
+    active = '0;
+    stop_left = 0;
+    stop_state = SEQ_OFF;
+    gap_left = 1;
+    errors = 0;
+    cycles = 0;
+    new_settings();
+    if (dump_file != 0) begin
+      $fwrite(dump_file, "# b0 b1 b2 a1 a2 a3 duty_max\n# %0d %0d %0d %0d %0d %0d %0d\n", coef(
+              active.coef_a, 0), coef(active.coef_a, 1), coef(active.coef_a, 2), coef(
+              active.coef_a, 3), coef(active.coef_a, 4), coef(active.coef_a, 5), active.duty_max);
+    end
+    verr_valid = 1'b0;
+    verr_code = '0;
+    seq_bus.state = SEQ_RUN;
+    seq_bus.restart = 1'b0;
+    pwm_bus.report_valid = '0;
+    for (int p = 0; p < NUM_PHASES; p++) pwm_bus.report[p] = '0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    model = new();
+    expected = model.out;
+
+    while (model.commands < want_samples && cycles < budget) begin
+      compare();
+      expected = model.step(drive());
+      cycles++;
+      @(negedge clk);
+    end
+    compare();
+
+    if (dump_file != 0) $fclose(dump_file);
+    $display(
+        "%s: %0d clocks, %0d samples, %0d commands, %0d engaged, %0d set B, %0d early, %0d shortfalls (%0d limited), %0d clamped high, %0d low, %0d cut by a stop",
+        test_name, cycles, model.samples, model.commands, model.engaged, model.set_b_used,
+        model.early, model.sf_used, model.sf_limited, model.clamp_high, model.clamp_low,
+        model.aborted);
+    reason = missing();
+    if (cycles >= budget) reason = $sformatf("clock budget of %0d used up; %s", budget, reason);
+    if (errors != 0) reason = $sformatf("%0d mismatches", errors);
+    if (reason != "") begin
+      $display("FAIL %s: %s", test_name, reason);
+      $fatal(1, "%s failed", test_name);
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

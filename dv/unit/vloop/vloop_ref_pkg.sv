@@ -1,0 +1,239 @@
+// Clock-level reference model of the voltage loop, written from the interface specification
+package vloop_ref_pkg;
+  import fg_pkg::*;
+
+  localparam int REF_GAP = 16;
+  localparam int REF_LAT = 6;
+  localparam longint SHORTFALL_MAX = 65535;
+  localparam longint SF_LIMIT = 64'h1_0000_0000;
+
+  // Inputs of one clock
+  typedef struct {
+    bit        valid;
+    int        code;
+    bit        running;
+    coef_set_t coef_a;
+    coef_set_t coef_b;
+    bit        coef_sel;
+    bit        nl_en;
+    bit        nl_use_b;
+    int        nl_thresh;
+    longint    nl_gain;
+    longint    duty_max;
+    longint    recip;
+    int        count;
+    longint    shortfall;
+  } ref_in_t;
+
+  // Outputs expected in the following clock
+  typedef struct {
+    bit     err_valid;
+    int     err;
+    bit     verr_early;
+    int     duty;
+    bit     duty_update;
+    bit     nl_active;
+    bit     add_all;
+    bit     from_sample;
+    int     sample_err;
+    longint sample_u;
+  } ref_out_t;
+
+  typedef struct {
+    longint due;
+    int     duty;
+    bit     nl;
+    int     err;
+    longint u;
+  } pending_t;
+
+  // floor(num / den) for den > 0, without relying on arithmetic shifts
+  function automatic longint floor_div(longint num, longint den);
+    longint q;
+    q = num / den;
+    if (num % den != 0 && num < 0) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint clamp(longint x, longint lo, longint hi);
+    if (x < lo) return lo;
+    if (x > hi) return hi;
+    return x;
+  endfunction
+
+  function automatic longint active_recip(int n);
+    if (n < 1 || n > 8) return 0;
+    return (2 * 65536 + n) / (2 * n);
+  endfunction
+
+  function automatic longint coef(coef_set_t set, int index);
+    case (index)
+      0: return longint'(set.b0);
+      1: return longint'(set.b1);
+      2: return longint'(set.b2);
+      3: return longint'(set.a1);
+      4: return longint'(set.a2);
+      default: return longint'(set.a3);
+    endcase
+  endfunction
+
+  class vloop_ref;
+    longint   now;
+    int       quiet;
+    longint   shortfall;
+    longint   err_last;
+    longint   v_last;
+    longint   v_prev;
+    longint   hist                 [ 2];
+    pending_t pending              [ $];
+    ref_out_t out;
+
+    // Scenario counts, so a test can show that it reached what it was meant to
+    int       samples;
+    int       commands;
+    int       engaged;
+    int       set_b_used;
+    int       clamp_high;
+    int       clamp_low;
+    int       early;
+    int       sf_used;
+    int       sf_limited;
+    int       shortfall_same_clock;
+    int       gated_clocks;
+    int       aborted;
+    bit       abort_step           [32];
+    longint   last_start;
+
+    function new();
+      now = 0;
+      last_start = -1000;
+      quiet = REF_GAP;
+      out = '{default: 0};
+      clear_history();
+    endfunction
+
+    function void clear_history();
+      shortfall = 0;
+      err_last = 0;
+      v_last = 0;
+      v_prev = 0;
+      hist[0] = 0;
+      hist[1] = 0;
+    endfunction
+
+    // One clock: in holds the inputs of clock now; returns the outputs of clock now + 1
+    function ref_out_t step(ref_in_t in);
+      ref_out_t next;
+      bit accept;
+      next = out;
+      next.duty_update = 0;
+      next.add_all = 0;
+      next.from_sample = 0;
+
+      accept = in.valid && quiet >= REF_GAP;
+      next.err_valid = accept;
+      next.verr_early = in.valid && !accept;
+      if (accept) next.err = in.code;
+      if (next.verr_early) early++;
+
+      if (!in.running) begin
+        gated_clocks++;
+        if (pending.size() != 0) aborted++;
+        if (now - last_start < 32) abort_step[int'(now-last_start)] = 1;
+        pending.delete();
+        clear_history();
+        next.duty_update = out.duty != 0;
+        next.duty = 0;
+        next.nl_active = 0;
+      end else begin
+        if (pending.size() != 0 && pending[0].due == now + 1) begin
+          next.duty = pending[0].duty;
+          next.duty_update = 1;
+          next.nl_active = pending[0].nl;
+          next.add_all = pending[0].nl;
+          next.from_sample = 1;
+          next.sample_err = pending[0].err;
+          next.sample_u = pending[0].u;
+          commands++;
+          void'(pending.pop_front());
+        end
+        if (accept) begin
+          if (in.shortfall != 0) shortfall_same_clock++;
+          sample (in);
+        end
+        shortfall = shortfall + in.shortfall;
+        if (shortfall > SHORTFALL_MAX) shortfall = SHORTFALL_MAX;
+      end
+
+      if (accept) quiet = 1;
+      else if (quiet < REF_GAP) quiet++;
+      now++;
+      out = next;
+      return next;
+    endfunction
+
+    function void sample (ref_in_t in);
+      longint e;
+      longint magnitude;
+      bit engage;
+      bit use_b;
+      coef_set_t set;
+      longint u;
+      longint g;
+      longint d;
+      longint u_clamped;
+      longint sf;
+      longint v;
+      pending_t p;
+
+      samples++;
+      last_start = now;
+      e = in.code;
+      magnitude = e < 0 ? -e : e;
+      engage = in.nl_en && magnitude > in.nl_thresh;
+      use_b = in.coef_sel || (engage && in.nl_use_b);
+      set = use_b ? in.coef_b : in.coef_a;
+      if (engage) engaged++;
+      if (use_b) set_b_used++;
+
+      // Command
+      u = hist[use_b] + 16 * coef(set, 0) * e;
+      g = 0;
+      if (engage) g = (e > 0 ? 1 : -1) * in.nl_gain * (magnitude - in.nl_thresh) * 65536;
+      d = floor_div(u + g + 32768, 65536);
+      if (d > in.duty_max) clamp_high++;
+      if (d < 0) clamp_low++;
+      d = clamp(d, 0, in.duty_max);
+
+      // Delivered duty
+      u_clamped = clamp(u, 0, 65536 * in.duty_max);
+      sf = floor_div(shortfall * in.recip * active_recip(in.count), 65536);
+      if (sf > SF_LIMIT) begin
+        sf = SF_LIMIT;
+        sf_limited++;
+      end
+      if (sf != 0) sf_used++;
+      v = u_clamped - sf;
+
+      // History sums of both sets for the next sample
+      for (int s = 0; s < 2; s++) begin
+        set = s ? in.coef_b : in.coef_a;
+        hist[s] = floor_div(coef(set, 3) * v, 1 << 22) + floor_div(coef(set, 4) * v_last, 1 << 22) +
+            floor_div(coef(set, 5) * v_prev, 1 << 22) +
+            16 * (coef(set, 1) * e + coef(set, 2) * err_last);
+      end
+      v_prev = v_last;
+      v_last = v;
+      err_last = e;
+      shortfall = 0;
+
+      p.due = now + REF_LAT;
+      p.duty = int'(d);
+      p.nl = engage;
+      p.err = int'(e);
+      p.u = u;
+      pending.push_back(p);
+    endfunction
+  endclass
+
+endpackage
