@@ -5,7 +5,7 @@
 SIM_RUN ?= poppy sim
 SIM_TOP_FLAG = --top
 SIM_SEED_FLAG = --seed
-SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module fg_top
+SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 SIM_VERSION = poppy --version
 
 # Structural check of the whole design
