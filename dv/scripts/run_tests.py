@@ -52,8 +52,12 @@ def expand(args):
     # Tool-specific spellings come from the make include through the environment
     result = []
     for word in args:
-        if word == "@random_init":
-            result += shlex.split(os.environ.get("SIM_RANDOM_INIT", ""))
+        if word.startswith("@random_init"):
+            module = word.partition("=")[2] or "fg_top"
+            spelling = os.environ.get("SIM_RANDOM_INIT")
+            if not spelling:
+                sys.exit("SIM_RANDOM_INIT is not set; run the tests through make")
+            result += [part.replace("{module}", module) for part in shlex.split(spelling)]
         else:
             result.append(word)
     return result
@@ -67,8 +71,9 @@ def run_one(test, build, timeout):
         "-F", str(test["filelist"]),
         os.environ.get("SIM_TOP_FLAG", "--top"), test["top"],
         os.environ.get("SIM_SEED_FLAG", "--seed"), test["seed"],
-        f"+TEST={test['name']}",
     ]
+    if not any(word.startswith("+TEST=") for word in test["args"]):
+        command.append(f"+TEST={test['name']}")
     command += [word.replace("{seed}", test["seed"]) for word in expand(test["args"])]
     command = [w.replace("{seed}", test["seed"]) for w in command]
     start = time.time()
