@@ -53,7 +53,8 @@ synth: | $(BUILD)
 
 # Formal proofs of the PWM invariants at two phases
 formal: | $(BUILD)
-	cd formal && sby -f -d ../$(BUILD)/formal fg_dpwm.sby
+	mkdir -p $(BUILD)/formal
+	cd formal && sby -f --prefix ../$(BUILD)/formal/fg_dpwm fg_dpwm.sby
 
 # Planted faults: see dv/mutants
 mutants: | $(BUILD)

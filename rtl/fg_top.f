@@ -13,6 +13,7 @@ fg_satdet.sv
 fg_vloop_mul.sv
 fg_vloop.sv
 fg_phase.sv
+fg_dpwm_phase.sv
 fg_dpwm.sv
 fg_seq.sv
 fg_top.sv

@@ -1,0 +1,85 @@
+// Flat-port wrapper of fg_dpwm for lint
+module dpwm_lint_top
+  import fg_pkg::*;
+#(
+    parameter int NUM_PHASES = 6
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  cfg_t                                             active,
+    input  logic        [                        DUTY_W-1:0] duty,
+    input  logic        [                    NUM_PHASES-1:0] mask,
+    input  logic        [           NUM_PHASES*PERIOD_W-1:0] offsets,
+    input  logic signed [             NUM_PHASES*TRIM_W-1:0] trims,
+    input  logic        [                    NUM_PHASES-1:0] req,
+    input  logic        [              NUM_PHASES*CYC_W-1:0] req_cycs,
+    input  logic                                             run,
+    input  kill_e                                            kill,
+    output logic        [                    NUM_PHASES-1:0] hs_on,
+    output logic        [                    NUM_PHASES-1:0] ls_on,
+    output logic        [                      PERIOD_W-1:0] master,
+    output logic                                             wrap,
+    output logic        [                    NUM_PHASES-1:0] start,
+    output logic        [                    NUM_PHASES-1:0] hs_rise,
+    output logic        [                    NUM_PHASES-1:0] ton_valid,
+    output logic        [                    NUM_PHASES-1:0] report_valid,
+    output logic        [NUM_PHASES*$bits(pwm_report_t)-1:0] reports,
+    output logic        [              NUM_PHASES*TON_W-1:0] tons,
+    output logic        [              NUM_PHASES*CYC_W-1:0] cycs,
+    output logic        [                  5*NUM_PHASES-1:0] events
+);
+
+  fg_cfg_if #(.NUM_PHASES(NUM_PHASES)) cfg_bus ();
+  fg_loop_if loop_bus ();
+  fg_phase_if #(.NUM_PHASES(NUM_PHASES)) phase_bus ();
+  fg_trunc_if #(.NUM_PHASES(NUM_PHASES)) trunc_bus ();
+  fg_seq_if seq_bus ();
+  fg_pwm_if #(.NUM_PHASES(NUM_PHASES)) pwm_bus ();
+  fg_stat_if #(.NUM_PHASES(NUM_PHASES)) stat_bus ();
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the PWM fields of the settings and the loop's duty reach fg_dpwm
+  assign cfg_bus.active = active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign loop_bus.duty = duty;
+  assign phase_bus.mask = mask;
+  assign trunc_bus.req = req;
+  assign seq_bus.run = run;
+  assign seq_bus.kill = kill;
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_flat
+    assign phase_bus.offset[p] = offsets[p*PERIOD_W+:PERIOD_W];
+    assign phase_bus.trim[p] = trims[p*TRIM_W+:TRIM_W];
+    assign trunc_bus.req_cyc[p] = req_cycs[p*CYC_W+:CYC_W];
+    assign reports[p*$bits(pwm_report_t)+:$bits(pwm_report_t)] = pwm_bus.report[p];
+    assign tons[p*TON_W+:TON_W] = pwm_bus.ton[p];
+    assign cycs[p*CYC_W+:CYC_W] = pwm_bus.cyc[p];
+  end
+
+  assign master = pwm_bus.master;
+  assign wrap = pwm_bus.wrap;
+  assign start = pwm_bus.start;
+  assign hs_rise = pwm_bus.hs_rise;
+  assign ton_valid = pwm_bus.ton_valid;
+  assign report_valid = pwm_bus.report_valid;
+  assign events = {
+    stat_bus.stale, stat_bus.late, stat_bus.defer, stat_bus.start_drop, stat_bus.trunc
+  };
+
+  fg_dpwm #(
+      .NUM_PHASES(NUM_PHASES)
+  ) u_dpwm (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .hs_on (hs_on),
+      .ls_on (ls_on),
+      .cfg   (cfg_bus.sink),
+      .loop  (loop_bus.sink),
+      .phases(phase_bus.sink),
+      .trunc (trunc_bus.sink),
+      .seq   (seq_bus.sink),
+      .pwm   (pwm_bus.source),
+      .stat  (stat_bus.dpwm)
+  );
+
+endmodule
