@@ -89,9 +89,11 @@ def run_one(test, build, timeout):
     text = log.read_text(errors="replace")
     if code != 0:
         return test, False, f"simulator exit {code}", time.time() - start
-    if re.search(rf"^FAIL {re.escape(test['name'])}\b", text, re.M):
+    names = {test["name"]} | {word[6:] for word in test["args"] if word.startswith("+TEST=")}
+    pattern = "|".join(re.escape(name) for name in names)
+    if re.search(rf"^FAIL ", text, re.M):
         return test, False, "FAIL line", time.time() - start
-    if not re.search(rf"^PASS {re.escape(test['name'])}\b", text, re.M):
+    if not re.search(rf"^PASS ({pattern})\b", text, re.M):
         return test, False, "no PASS line", time.time() - start
     if test["post"]:
         post = subprocess.run(test["post"], shell=True, cwd=work, stdout=subprocess.PIPE,
