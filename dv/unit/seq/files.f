@@ -1,0 +1,11 @@
+../../../rtl/fg_pkg.sv
+../../../rtl/fg_cfg_if.sv
+../../../rtl/fg_lane_if.sv
+../../../rtl/fg_loop_if.sv
+../../../rtl/fg_seq_if.sv
+../../../rtl/fg_phase_if.sv
+../../../rtl/fg_stat_if.sv
+../../../rtl/fg_seq.sv
+../../../rtl/checkers/fg_seq_checker.sv
+tb_seq_env.sv
+tb_seq.sv

@@ -1,0 +1,87 @@
+// Phase set invariants, bound into fg_phase
+module fg_phase_checker
+  import fg_pkg::*;
+#(
+    parameter int NUM_PHASES = 6
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  wrap,
+    input logic                  run,
+    input logic [NUM_PHASES-1:0] mask,
+    input logic [NUM_PHASES-1:0] shed,
+    input logic [NUM_PHASES-1:0] shed_clear,
+    input logic [           3:0] count,
+    input logic [  PERIOD_W-1:0] offset    [NUM_PHASES]
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Mask, count and offsets move only on a wrap edge
+  a_mask_on_wrap :
+  assert property ($past(rst_n) && $changed(mask) |-> $past(wrap))
+  else $error("phase mask changed off a wrap edge");
+
+  a_count_matches :
+  assert property (count == 4'($countones(mask)))
+  else $error("phase count %0d does not match mask %b", count, mask);
+
+  // Never an empty set while switching
+  a_count_running :
+  assert property (run |-> count != '0)
+  else $error("no active phase while running");
+
+  // A shed phase stays out until software clears its bit
+  a_shed_out :
+  assert property ((shed & mask) == '0)
+  else $error("shed phase in the mask: shed %b mask %b", shed, mask);
+
+  // Explicit history for the offsets, because $past of an unpacked port
+  // element reads zero in Verilator 5.052.
+  logic wrap_before;
+  logic rst_before;
+
+  always_ff @(posedge clk) begin
+    wrap_before <= wrap;
+    rst_before  <= rst_n;
+  end
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
+    logic [PERIOD_W-1:0] phase_offset;
+    logic [PERIOD_W-1:0] offset_before;
+
+    assign phase_offset = offset[p];
+
+    always_ff @(posedge clk) offset_before <= phase_offset;
+
+    a_offset_on_wrap :
+    assert property (rst_before && (phase_offset != offset_before) |-> wrap_before)
+    else $error("offset of phase %0d changed off a wrap edge", p);
+
+    a_shed_set :
+    assert property ($past(rst_n) && $rose(shed[p]) |-> $past(wrap))
+    else $error("shed bit %0d set off a wrap edge", p);
+
+    a_shed_cleared :
+    assert property ($past(rst_n) && $fell(shed[p]) |-> $past(shed_clear[p]))
+    else $error("shed bit %0d cleared without a clear", p);
+  end
+
+endmodule
+
+bind fg_phase fg_phase_checker #(
+    .NUM_PHASES(NUM_PHASES)
+) u_fg_phase_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .wrap(pwm.wrap),
+    .run(seq.run),
+    .mask(mask_q),
+    .shed(shed_q),
+    .shed_clear(cfg.shed_clear),
+    .count(count_q),
+    .offset(offset_q)
+);

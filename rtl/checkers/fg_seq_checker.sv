@@ -1,0 +1,72 @@
+// Sequencer invariants, bound into fg_seq
+module fg_seq_checker
+  import fg_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input seq_state_e              state,
+    input logic                    run,
+    input kill_e                   kill,
+    input logic       [VREF_W-1:0] vref,
+    input logic                    pgood,
+    input logic                    restart
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic stopped;
+
+  assign stopped = (state == SEQ_OFF) || (state == SEQ_FAULT_WAIT) || (state == SEQ_LATCHED);
+
+  a_kill_in_fault :
+  assert property ((state == SEQ_FAULT_WAIT || state == SEQ_LATCHED) == (kill != KILL_NONE))
+  else $error("kill %0d in state %0d", kill, state);
+
+  a_run_state :
+  assert property (run == (state == SEQ_SOFT_START || state == SEQ_RUN))
+  else $error("run %0d in state %0d", run, state);
+
+  a_run_no_kill :
+  assert property (run |-> kill == KILL_NONE)
+  else $error("run with kill");
+
+  a_vref_zero :
+  assert property (stopped |-> vref == '0)
+  else $error("reference %0d while stopped", vref);
+
+  // One code per clock at most, except the drop to zero on a stop
+  a_vref_step :
+  assert property ($past(
+      rst_n
+  ) && $changed(
+      vref
+  ) && !stopped |-> (vref == $past(
+      vref
+  ) + 1'b1) || (vref == $past(
+      vref
+  ) - 1'b1))
+  else $error("reference jumped from %0d to %0d", $past(vref), vref);
+
+  a_pgood_run :
+  assert property (pgood |-> state == SEQ_RUN)
+  else $error("pgood outside run");
+
+  a_restart :
+  assert property (restart |-> state == SEQ_PREBIAS && $past(state) != SEQ_PREBIAS)
+  else $error("restart without a pre-bias entry");
+
+endmodule
+
+bind fg_seq fg_seq_checker u_fg_seq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state_q),
+    .run(run_q),
+    .kill(kill_q),
+    .vref(vref_q),
+    .pgood(pgood_q),
+    .restart(restart_q)
+);

@@ -1,0 +1,305 @@
+// Sequencer and protection.
+// A small state machine walks the converter from OFF through pre-bias and soft
+// start to run, ramping the reference DAC code one step at a time. In soft start
+// and run the debounced OVP, UVP and OCP checks and the saturation fault from
+// phase management kill the gates on the next edge and lead to a hiccup wait or,
+// once the retries are used up, to the latched state.
+module fg_seq
+  import fg_pkg::*;
+#(
+    parameter int NUM_PHASES   = 6,
+    parameter int SAMPLE_WIDTH = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic [VREF_W-1:0] vref_code,
+    output logic              pgood,
+
+    fg_cfg_if.sink   cfg,
+    fg_loop_if.sink  loop,
+    fg_lane_if.sink  lane,
+    fg_phase_if.sink phases,
+    fg_seq_if.source seq,
+    fg_stat_if.seq   stat
+);
+
+  localparam int NUM_LANES = num_lanes(NUM_PHASES);
+  localparam int CUR_W = SAMPLE_WIDTH + 2;
+  localparam int CMP_W = CUR_MAX_W + 1;
+  localparam int ERR_CMP_W = VERR_W + 1;
+  localparam int WAIT_W = HICCUP_W + 8;
+
+  seq_state_e                   state_q;
+  seq_state_e                   state_next;
+  kill_e                        kill_q;
+  logic                         run_q;
+  logic                         restart_q;
+  logic       [     VREF_W-1:0] vref_q;
+  logic       [ INTERVAL_W-1:0] ramp_count;
+  logic       [     WAIT_W-1:0] wait_count;
+  logic       [    RETRY_W-1:0] retry_q;
+  logic       [      DEB_W-1:0] ovp_run;
+  logic       [      DEB_W-1:0] uvp_run;
+  logic       [      DEB_W-1:0] ocp_run     [NUM_PHASES];
+  logic       [       PG_W-1:0] pg_run;
+  logic                         pgood_q;
+  logic       [FAULT_KINDS-1:0] fault_q;
+  logic       [PHASE_IDX_W-1:0] ocp_phase_q;
+
+  // Debounce counts of zero act as one
+  function automatic logic [DEB_W-1:0] debounce(input logic [DEB_W-1:0] count);
+    return (count == '0) ? DEB_W'(1) : count;
+  endfunction
+
+  logic protect;
+  logic in_run;
+
+  assign protect = (state_q == SEQ_SOFT_START) || (state_q == SEQ_RUN);
+  assign in_run  = state_q == SEQ_RUN;
+
+  // -------------------------------------------------------------------------
+  // Voltage checks on accepted error samples
+  // -------------------------------------------------------------------------
+
+  logic signed [ERR_CMP_W-1:0] err;
+  logic                        ovp_hit;
+  logic                        uvp_hit;
+  logic                        pg_inside;
+  logic                        ovp_fault;
+  logic                        uvp_fault;
+
+  assign err = ERR_CMP_W'(loop.err);
+  assign ovp_hit = err <= -$signed(ERR_CMP_W'(cfg.active.ovp_th));
+  assign uvp_hit = err >= $signed(ERR_CMP_W'(cfg.active.uvp_th));
+  assign pg_inside = (err <= $signed(
+      ERR_CMP_W'(cfg.active.pg_win)
+  )) && (err >= -$signed(
+      ERR_CMP_W'(cfg.active.pg_win)
+  ));
+  assign ovp_fault = protect && loop.err_valid && ovp_hit && (ovp_run + 1'b1 >= {1'b0, debounce(
+      cfg.active.vdeb
+  )});
+  assign uvp_fault = in_run && loop.err_valid && uvp_hit && (uvp_run + 1'b1 >= {1'b0, debounce(
+      cfg.active.vdeb
+  )});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !protect) begin
+      ovp_run <= '0;
+    end else if (loop.err_valid) begin
+      if (!ovp_hit) ovp_run <= '0;
+      else if (ovp_run != '1) ovp_run <= ovp_run + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !in_run) begin
+      uvp_run <= '0;
+    end else if (loop.err_valid) begin
+      if (!uvp_hit) uvp_run <= '0;
+      else if (uvp_run != '1) uvp_run <= uvp_run + 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Overcurrent on post-blanking samples
+  // -------------------------------------------------------------------------
+
+  logic signed [      CMP_W-1:0] ocp_limit;
+  logic        [ NUM_PHASES-1:0] ocp_sample;
+  logic        [ NUM_PHASES-1:0] ocp_over;
+  logic        [ NUM_PHASES-1:0] ocp_trip;
+  logic                          ocp_fault;
+  logic        [PHASE_IDX_W-1:0] ocp_first;
+
+  logic signed [      CUR_W-1:0] lane_current[NUM_LANES];
+
+  assign ocp_limit = CMP_W'($signed(cfg.active.ocp_limit));
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    assign lane_current[l] = lane.current[l];
+  end
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_ocp
+    localparam int L = p / LANE_PHASES;
+
+    assign ocp_sample[p] = lane.valid[L] && (lane.phase[L] == PHASE_IDX_W'(p))
+                        && lane.tag[L].on && !lane.tag[L].blanked;
+    assign ocp_over[p] = CMP_W'(lane_current[L]) >= ocp_limit;
+    assign ocp_trip[p] = protect && ocp_sample[p] && ocp_over[p]
+                      && (ocp_run[p] + 1'b1 >= {1'b0, debounce(
+        cfg.active.ocp_deb
+    )});
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !protect) begin
+        ocp_run[p] <= '0;
+      end else if (ocp_sample[p]) begin
+        if (!ocp_over[p]) ocp_run[p] <= '0;
+        else if (ocp_run[p] != '1) ocp_run[p] <= ocp_run[p] + 1'b1;
+      end
+    end
+  end
+
+  assign ocp_fault = |ocp_trip;
+
+  always_comb begin
+    ocp_first = '0;
+    for (int p = NUM_PHASES - 1; p >= 0; p--) begin
+      if (ocp_trip[p]) ocp_first = PHASE_IDX_W'(p);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // State machine
+  // -------------------------------------------------------------------------
+
+  logic [FAULT_KINDS-1:0] fault_now;
+  logic                   any_fault;
+  logic                   ramp_done;
+  logic                   wait_done;
+  logic                   start_ok;
+
+  assign fault_now[FAULT_OVP] = ovp_fault;
+  assign fault_now[FAULT_UVP] = uvp_fault;
+  assign fault_now[FAULT_OCP] = ocp_fault;
+  assign fault_now[FAULT_SAT] = protect && phases.sat_fault;
+  assign any_fault = |fault_now;
+
+  assign ramp_done = vref_q == cfg.active.vref_target;
+  assign start_ok = ramp_done || (loop.err_valid && !loop.err[VERR_W-1]);
+  assign wait_done = (cfg.active.hiccup_time == '0)
+                  || (wait_count + 1'b1 == {cfg.active.hiccup_time, 8'h00});
+
+  always_comb begin
+    state_next = state_q;
+    if (!cfg.enable) begin
+      state_next = SEQ_OFF;
+    end else begin
+      unique case (state_q)
+        SEQ_OFF:        state_next = SEQ_PREBIAS;
+        SEQ_PREBIAS:    if (start_ok) state_next = SEQ_SOFT_START;
+        SEQ_SOFT_START, SEQ_RUN: begin
+          if (any_fault)
+            state_next = (retry_q < cfg.active.retry_max) ? SEQ_FAULT_WAIT : SEQ_LATCHED;
+          else if (ramp_done) state_next = SEQ_RUN;
+        end
+        SEQ_FAULT_WAIT: if (wait_done) state_next = SEQ_PREBIAS;
+        SEQ_LATCHED:    state_next = SEQ_LATCHED;
+        default:        state_next = SEQ_OFF;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q   <= SEQ_OFF;
+      run_q     <= 1'b0;
+      restart_q <= 1'b0;
+    end else begin
+      state_q   <= state_next;
+      run_q     <= (state_next == SEQ_SOFT_START) || (state_next == SEQ_RUN);
+      restart_q <= (state_next == SEQ_PREBIAS) && (state_q != SEQ_PREBIAS);
+    end
+  end
+
+  // Kill kind of the first fault in priority order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_q <= KILL_NONE;
+    end else if (state_next != SEQ_FAULT_WAIT && state_next != SEQ_LATCHED) begin
+      kill_q <= KILL_NONE;
+    end else if (kill_q == KILL_NONE) begin
+      kill_q <= fault_now[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_next == SEQ_OFF) begin
+      retry_q <= '0;
+    end else if (state_next == SEQ_FAULT_WAIT && state_q != SEQ_FAULT_WAIT) begin
+      retry_q <= retry_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_q != SEQ_FAULT_WAIT) wait_count <= '0;
+    else wait_count <= wait_count + 1'b1;
+  end
+
+  // Fault pulses are dropped when EN falls in the same clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_q     <= '0;
+      ocp_phase_q <= '0;
+    end else begin
+      fault_q <= cfg.enable ? fault_now : '0;
+      if (cfg.enable && ocp_fault) ocp_phase_q <= ocp_first;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Reference ramp
+  // -------------------------------------------------------------------------
+
+  logic [INTERVAL_W-1:0] interval;
+  logic                  ramping;
+
+  function automatic logic ramp_state(input seq_state_e state);
+    return (state == SEQ_PREBIAS) || (state == SEQ_SOFT_START) || (state == SEQ_RUN);
+  endfunction
+
+  // The ramp holds at zero in the clock that enters pre-bias, so the first
+  // step comes exactly one interval after the entry.
+  assign interval = in_run ? cfg.active.dvfs_interval : cfg.active.ss_interval;
+  assign ramping  = ramp_state(state_q) && ramp_state(state_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ramping) begin
+      vref_q     <= '0;
+      ramp_count <= '0;
+    end else if (ramp_done) begin
+      ramp_count <= '0;
+    end else if ({1'b0, ramp_count} + 1'b1 >= {1'b0, interval}) begin
+      ramp_count <= '0;
+      if (vref_q < cfg.active.vref_target) vref_q <= vref_q + 1'b1;
+      else vref_q <= vref_q - 1'b1;
+    end else begin
+      ramp_count <= ramp_count + 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Power good
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !in_run || state_next != SEQ_RUN) begin
+      pg_run  <= '0;
+      pgood_q <= 1'b0;
+    end else if (loop.err_valid) begin
+      if (!pg_inside) begin
+        pg_run  <= '0;
+        pgood_q <= 1'b0;
+      end else begin
+        if (pg_run != '1) pg_run <= pg_run + 1'b1;
+        if ({1'b0, pg_run} + 1'b1 >= {1'b0, cfg.active.pg_deb}) pgood_q <= 1'b1;
+      end
+    end
+  end
+
+  // Outputs
+  assign vref_code        = vref_q;
+  assign pgood            = pgood_q;
+  assign seq.state        = state_q;
+  assign seq.run          = run_q;
+  assign seq.kill         = kill_q;
+  assign seq.vref         = vref_q;
+  assign seq.restart      = restart_q;
+  assign stat.fault       = fault_q;
+  assign stat.ocp_phase   = ocp_phase_q;
+  assign stat.pgood       = pgood_q;
+  assign stat.retry_count = retry_q;
+
+endmodule
