@@ -7,6 +7,9 @@ fg_trunc_if.sv
 fg_loop_if.sv
 fg_phase_if.sv
 fg_seq_if.sv
+fg_regs_recip.sv
+fg_regs_log.sv
+fg_regs_commit.sv
 fg_regs.sv
 fg_sense.sv
 fg_satdet.sv
