@@ -92,7 +92,7 @@ field                  clamp at the copy
 PERIOD                 to 112 to 1500
 DT_LH, DT_HL           to 4 to 63
 MIN_ON, MIN_OFF        zero becomes 1
-MAX_ON                 to MIN_ON to PERIOD (after PERIOD is clamped)
+MAX_ON                 raised to MIN_ON (after the timing check); a value above PERIOD is legal
 ADC_LAT                zero becomes 1
 PHASE_EN               bits at NUM_PHASES and above are cleared; a mask that is then empty becomes 1
 MIN_PHASES             to 1 to NUM_PHASES
