@@ -64,13 +64,13 @@ APB access
 
 The slave has no wait states. In every clock with ``rst_n`` high, ``pready`` equals ``psel and penable``, so every access phase completes in its first clock. A write takes effect on the edge that ends its access phase. A read returns, in its access phase, the register contents as they were in that clock, and a read side effect (the fault-log pop) takes place on the edge that ends the access phase. ``prdata`` is zero outside a read's access phase.
 
-Byte strobes select the bytes that a write changes. Writes with no strobe set change nothing and report no error. ``pprot`` is ignored.
+Byte strobes select the bytes that a write changes. A write with no strobe set changes nothing and never reports an error, whatever its address. ``pprot`` is ignored. A commit needs ``pstrb[0]`` and ``pwdata[0]``.
 
 ``pslverr`` is high in the access phase, and the access has no effect, when any of these holds:
 
 - the address is not a multiple of four;
 - the address is not in the register map, including the per-phase block of a phase at or above NUM_PHASES;
-- the access writes a read-only register;
+- the access writes a read-only register (ID, STATE, FAULT_LOG, LOG_STATUS, DUTY, KNEE, BASE, AVG_TRIM);
 - the access writes ``COMMIT`` with bit 0 set while a commit is in flight.
 
 A read with ``pslverr`` returns zero.
@@ -84,7 +84,9 @@ Writes to the programmed set while a commit is in flight change only the program
 
 The units use only the active set. Every phase latches the settings that it uses for a switching cycle at that cycle's start, so a new active set reaches each phase at its next start. Registers marked "live" in the tables below are not shadowed and act on the edge that ends the write.
 
-Values are clamped when they are copied into the pending set. A clamp sets ``STATUS.CFG_ERR`` on the copy edge. The programmed set keeps the value that was written.
+With c the clock of the COMMIT write's access phase, the activating wrap clock w is the first wrap clock with ``w - c >= 32``. The new active set is used from clock w + 1. ``COMMIT`` reads one in clocks c + 1 to w.
+
+Values are clamped when they are copied into the pending set, in the order of the table. A clamp sets ``STATUS.CFG_ERR`` on the copy edge, and so does clearing PHASE_EN bits of phases that are not built. The programmed set keeps the value that was written.
 
 =====================  ==========================================================================
 field                  clamp at the copy
@@ -165,7 +167,7 @@ offset   name          fields                                                   
 Counters
 ~~~~~~~~
 
-Counters are 16 bits and stop at 0xFFFF. A write of any value clears one. An event in the same clock as the clearing write is counted, so the counter reads one afterwards. Events of several phases in one clock all count.
+Counters are 16 bits and stop at 0xFFFF. A write with ``pstrb[0]`` or ``pstrb[1]`` set clears one. An event in the same clock as the clearing write is counted, so the counter then holds the events of that clock. Events of several phases in one clock all count. Each event is counted on the edge that ends the clock of its event pulse, one clock after the event itself for the PWM's stale, late, defer and dropped-start events.
 
 =======  =================  =====================================================
 offset   name               counts
@@ -181,7 +183,7 @@ offset   name               counts
 Per-phase registers
 ~~~~~~~~~~~~~~~~~~~
 
-Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed.
+Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed. A current field keeps bits ``[CUR_W-1:0]`` of a write and reads them sign-extended to 14 bits. The reset values 0x1FFF are the exception and read as written.
 
 =======  ==========  ====  ===================================================================  =======
 offset   name        type  contents                                                             reset
@@ -193,7 +195,8 @@ offset   name        type  contents                                             
 +0x10    KNEE        RO    [13:0] learned knee current                                          KNEE_INIT
 +0x14    BASE        RO    [15:0] signed baseline correction, Q.4                               0
 +0x18    AVG_TRIM    RO    [13:0] average current, [27:16] signed balance trim                  0
-+0x1C    COUNT       RC    [15:0] truncated cycles, [23:16] dropped samples; both stop at max  0
++0x1C    COUNT       RC    [15:0] truncated cycles, [23:16] dropped samples; both stop at max;  0
+                           ``pstrb[1:0]`` clears the first and ``pstrb[2]`` the second
 =======  ==========  ====  ===================================================================  =======
 
 STATUS bits
@@ -225,16 +228,16 @@ A hardware set and a software clear of the same bit in one clock leave the bit s
 Fault log
 ~~~~~~~~~
 
-The log holds eight entries. An entry is [31:28] cause, [27:24] phase (0xF when the cause has none), [23:0] bits [31:8] of a free-running clock counter that starts at zero after reset, taken in the clock of the push. Causes are 1 OVP, 2 UVP, 3 OCP, 4 saturation fault and 5 shed.
+The log holds eight entries. An entry is [31:28] cause, [27:24] phase (0xF when the cause has none), [23:0] bits [31:8] of a free-running clock counter that reads zero in the first clock after reset, taken in the clock of the push. Causes are 1 OVP, 2 UVP, 3 OCP, 4 saturation fault and 5 shed.
 
-Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. A pending bit that is raised again before it is pushed is pushed once. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
+Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. An event in clock t is pushed in clock t + 1 at the earliest. A pending bit that is raised again before it is pushed is pushed once, and an OCP entry keeps the phase of its first raise. A source raised again in its own push clock gives a second entry. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
 
 Shed bits and knee registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Writing one to a ``SHED`` bit clears it, and the phase may return to the active set at the next frame evaluation. A new shed of the same phase in the same clock wins and the bit stays set.
 
-A write to ``KNEE_INIT`` marks the phase. At the activation of the next commit, the learned knee of every marked phase is loaded from the active ``KNEE_INIT`` and the marks are cleared. A load and a learning update of the same phase in one clock give the loaded value.
+A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value.
 
 Current sensing
 ---------------
@@ -242,9 +245,9 @@ Current sensing
 Slots and strobes
 ~~~~~~~~~~~~~~~~~
 
-A two-bit slot counter runs from reset release: the first clock with ``rst_n`` high has slot 0 and every clock adds one. Phase p's strobe is high in every clock whose slot equals ``(p - ADC_LAT) mod 4``, with the active ADC_LAT, from the first clock after reset on, whether or not the converter is enabled. A strobe in clock t makes a sample due in clock t + ADC_LAT, with the ADC_LAT of clock t, so the samples of phase p are always due in slot ``p mod 4`` and the four phases of a lane never meet.
+A two-bit slot counter runs from reset release: the first clock with ``rst_n`` high (clock 0) has slot 0 and every clock adds one. Phase p's strobe is high in every clock t from clock 1 on whose slot equals ``(p - L) mod 4``, where L is the ADC_LAT active in clock t - 1, whether or not the converter is enabled. That strobe makes a sample due in clock t + L, so the samples of phase p are always due in slot ``p mod 4`` and the four phases of a lane never meet.
 
-In the clock in which a sample is due, ``isense_valid[p]`` high delivers it. A due sample without a valid is a dropped sample: the phase's drop counter and ``STATUS.SAMPLE_DROP`` are raised, and the phase's slope window restarts. A valid in a clock when no sample of that phase is due is discarded, counted in ``CNT_SAMPLE_ERR``, and sets ``STATUS.SAMPLE_ERR``. A change of ADC_LAT while switching moves the due clocks, and samples due within 32 clocks of the activation may be counted as dropped or as errors.
+In the clock in which a sample is due, ``isense_valid[p]`` high delivers it. A due sample without a valid is a dropped sample: the phase's drop counter and ``STATUS.SAMPLE_DROP`` are raised, and the phase's slope window restarts. A valid in a clock when no sample of that phase is due is discarded, counted in ``CNT_SAMPLE_ERR``, and sets ``STATUS.SAMPLE_ERR``. A change of ADC_LAT moves the strobe slot from clock w + 2 of its activation on. A strobe that would come fewer than four clocks after the previous strobe of the same phase is skipped, so strobes stay at least four clocks apart. When two conversions of a phase fall due in the same clock, they count as one due sample with the newer strobe's tag. Samples due within 32 clocks of the activation may therefore be counted as dropped or as errors.
 
 Tag
 ~~~
@@ -260,7 +263,7 @@ blanked  on, and fewer than BLANK clocks had passed since ``hs_on[p]`` rose
 idx      strobes of this phase in this on-time before this one, stopping at 31; zero when not on
 =======  ================================================================================
 
-With ``hs_on[p]`` first high in clock r, a strobe in clock t ≥ r of the same on-time is blanked when ``t - r < BLANK``. BLANK is latched at the phase's start. A sample that is on and not blanked is post-blanking. Blanked samples never feed slope, peak or OCP decisions but do feed the phase's average current.
+With ``hs_on[p]`` first high in clock r, a strobe in clock t ≥ r of the same on-time is blanked when ``t - r < BLANK``. BLANK is latched at the phase's start and is zero until the first start after reset. A sample that is on and not blanked is post-blanking. Blanked samples never feed slope, peak or OCP decisions but do feed the phase's average current.
 
 Trim
 ~~~~
@@ -274,7 +277,7 @@ where ``OFS_TERM = OFFSET * GAIN`` is prepared during the commit and ``sat`` lim
 Lane timing
 ~~~~~~~~~~~
 
-A sample whose valid is at the ports in clock t is on its lane in clock t + 3. A dropped sample appears on the lane as a drop marker in clock d + 3, where d is its due clock.
+A sample whose valid is at the ports in clock t is on its lane in clock t + 3, provided ``rst_n`` is high at the edges ending clocks t, t + 1 and t + 2. A dropped sample appears on the lane as a drop marker in clock d + 3, where d is its due clock, with the tag of the missing conversion and a current of zero. The drop and error events reach the registers in clock d + 3 and t + 3. A lane with nothing to carry drives zero.
 
 Saturation detection
 --------------------
@@ -343,39 +346,39 @@ A master counter runs from 0 to PERIOD - 1 whenever the block is out of reset. T
 Cycle
 ~~~~~
 
-Phase p starts in the clock in which the master counter equals its offset, the phase is in the active mask, the sequencer runs and no kill is asserted. Let s be that clock. On the edge ending s the phase latches its settings and the cycle id steps by one, modulo 16. ``ls_on`` is low from clock s + 1. ``hs_on`` is high from clock ``r = s + 1 + DT_LH`` for TON clocks, and ``ls_on`` rises ``DT_HL`` clocks after ``hs_on`` falls and stays high until the next start.
+Phase p starts in the clock in which the master counter equals its offset, the phase is in the active mask, the sequencer runs and no kill is asserted. Let s be that clock. On the edge ending s the phase latches its settings and the cycle id steps by one, modulo 16. The cycle id is zero after reset, so the first cycle has id 1. The on-time of the cycle is known in clock s + 3. ``ls_on`` is low from clock s + 1. ``hs_on`` is high from clock ``r = s + 1 + DT_LH`` for TON clocks, and ``ls_on`` rises ``DT_HL`` clocks after ``hs_on`` falls and stays high until the next start.
 
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
 1. ``y = floor((D + T) * PERIOD / 4096)``, a Q.4 count of clocks. When ``D + T <= 0`` the pulse is skipped.
-2. ``y`` is clamped to ``[16 MIN_ON, 16 UB]`` with ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``.
-3. A four-bit accumulator per phase, zero after reset, adds ``y mod 16``. TON is ``floor(y / 16)`` plus its carry. Skipped pulses leave it unchanged.
+2. ``y`` is clamped to ``[16 MIN_ON, 16 UB]`` with ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``. When MIN_ON exceeds UB, TON is UB.
+3. A four-bit accumulator per phase, zero after reset, adds ``y mod 16``. TON is ``floor(y / 16)`` plus its carry. Skipped and clamped pulses leave it unchanged.
 
 Over 16 consecutive cycles with one command, the average of TON equals ``y / 16`` exactly.
 
 A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL.
 
-In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time. That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``.
+In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and a kill clears it without counting a drop.
 
 Truncation
 ~~~~~~~~~~
 
-A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if ``hs_on`` has not risen by then. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. Truncation overrides MIN_ON. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
+A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
 
 Kill
 ~~~~
 
-A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP, ``ls_on`` rises through the normal DT_HL timer, and stays low on a phase that is out of the active mask. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
+A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP, an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
 
 Reports
 ~~~~~~~
 
-In the clock after ``hs_on`` falls, or after a pulse is cancelled or skipped, the phase reports its cycle id, the commanded TON (zero when skipped), the delivered on-time (clocks ``hs_on`` was high) and whether a truncation request ended it. A truncated report counts in the phase's COUNT register and sets ``STATUS.TRUNC``.
+In the first clock in which ``hs_on`` is low again (r + TON for a full pulse, c + 1 after a truncation or kill in clock c, r for a skipped pulse, and s + 3 for a pulse cancelled before s + 3), the phase reports its cycle id, the commanded TON (zero when skipped), the delivered on-time (clocks ``hs_on`` was high) and whether a truncation request ended it. A pulse ended by a kill reports no truncation. A truncated report counts in the phase's COUNT register and sets ``STATUS.TRUNC``.
 
 Inactive phases
 ~~~~~~~~~~~~~~~
 
-A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock of its next would-be start.
+A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock after its next would-be start, when the master counter meets its offset. Inactive phases have offset zero. If the phase is still busy then, it parks as soon as it is done, and a start that comes while the parking is pending counts as a dropped start.
 
 Voltage loop
 ------------
@@ -383,7 +386,7 @@ Voltage loop
 Error intake
 ~~~~~~~~~~~~
 
-An error valid in clock t is accepted when no sample was accepted in clocks t - 15 to t - 1, and otherwise discarded and counted in ``CNT_VERR_EARLY``. Accepted samples are numbered n and feed both the compensator and the protection.
+An error valid in clock t is accepted when no sample was accepted in clocks t - 15 to t - 1, and otherwise discarded and counted in ``CNT_VERR_EARLY``. The first valid after reset is accepted. Accepted samples are numbered n and feed both the compensator and the protection. The sequencer acts on a sample in clock t + 1, so its state, kill and ``pgood`` change from clock t + 2. Samples are accepted in every sequencer state.
 
 Compensator
 ~~~~~~~~~~~
@@ -392,30 +395,32 @@ The loop works in duty, so a change of period leaves the output voltage undistur
 
 ``u[n] = sum_{k=0..2} 16 * b_k * e[n-k] + sum_{k=1..3} floor(a_k * v[n-k] / 2^22)``
 
-with b_k and a_k the signed 24-bit coefficients of the selected set. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise.
+with b_k and a_k the signed 24-bit coefficients of the selected set. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise. The settings are those active in clock t. The history part of u[n] (every term but ``b_0 e[n]``) is summed during the interval before sample n with the coefficients of sample n - 1's clock, for both sets, so a new coefficient set acts fully from the second accepted sample after its activation.
 
 The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is ``g[n] = sign(e[n]) * NL_GAIN * (|e[n]| - NL_THRESH) * 65536``. It acts outside the recursion.
 
-The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is applied in clock ``t + VLOOP_LAT`` for a valid in clock t.
+The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is on the duty output from clock ``t + VLOOP_LAT`` (6) for a valid in clock t, so a phase that starts in that clock uses it.
 
-The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of an active phase adds ``TON_cmd - TON_dlv`` to P once, and P is cleared when it is used, so one truncation lowers the history once. Reports in the same clock as sample n's use count towards sample n + 1.
+The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
 
-The history and the error samples are cleared while the sequencer is not in soft start or run, and the command is then zero. An engaged nonlinear path also asks phase management to add every enabled phase at the next frame.
+The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
 Phase management
 ----------------
 
-Each phase keeps an exponential average of every trimmed sample on its lane, in 1/256 units: ``A = A + floor((256 x - A) / 2^AVG_SHIFT)``. AVG_TRIM reads ``floor(A / 256)``.
+Each phase keeps an exponential average of every trimmed sample on its lane, in 1/256 units: ``A = A + floor((256 x - A) / 2^AVG_SHIFT)``. A sample on the lane in clock t is in the average from clock t + 3. AVG_TRIM reads ``floor(A / 256)``.
 
-Frames are evaluated on the average values of the wrap clock. With M the mean of the active phases, ``floor(sum(A) * CR / 2^24)``:
+Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. The mean is kept two bits wider than the current, and ADD_TH and DROP_TH are compared as signed 14-bit numbers. With M the mean of the active phases, ``floor(sum(A) * CR / 2^24)``:
 
-- balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor(BAL_GAIN * (M - floor(A/256)) / 64), -TRIM_MAX, TRIM_MAX)``, and inactive phases' trims are zero. New trims are used from ``PHASE_LAT`` clocks after the wrap edge;
-- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or it acts. A nonlinear-path request adds every enabled, unshed phase at the next evaluation;
+- balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor(BAL_GAIN * (M - floor(A/256)) / 64), -TRIM_MAX, TRIM_MAX)``, and inactive phases' trims are zero. New trims are on the trim outputs from clock W + 9 (``PHASE_LAT``). Trims are zero when BAL_EN is clear or the sequencer does not run;
+- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
-A phase that reports SHED_COUNT consecutive truncated pulses (SHED_COUNT not zero) is shed: its SHED bit is set and it leaves the active set. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal. A drop that would go below MIN_PHASES is cancelled. When the sheds would leave no active phase, the mask is kept and the sequencer takes a saturation fault. The resolved mask and its offsets take effect at the next wrap edge. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+A phase that reports SHED_COUNT consecutive truncated pulses while the sequencer runs (SHED_COUNT not zero) is shed. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask and its offsets take effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
-The interleave offset of an active phase with rank k (the number of active phases of lower index) is ``floor(k * PERIOD * CR / 65536)``, with the PERIOD that is active after the wrap edge where the mask takes effect.
+While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges. A change of PHASE_EN, SHED or the run state must come at least five clocks before a wrap clock to reach the mask on its edge. After reset the mask holds every built phase.
+
+The interleave offset of an active phase with rank k (the number of active phases of lower index) is ``floor(k * PERIOD * CR / 65536)``, with the PERIOD that is active after the wrap edge where the mask takes effect. Inactive phases have offset zero.
 
 Sequencing and protection
 -------------------------
@@ -431,7 +436,9 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. Clearing EN in any state returns to OFF.
+A precharged output therefore starts without a false OVP. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+
+The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 
 Protections act in soft start and run:
 
@@ -440,9 +447,9 @@ Protections act in soft start and run:
 - OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``;
 - saturation fault: requested by phase management.
 
-A debounce count of zero acts as one. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault.
+A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
 
-``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``. It falls at the first sample outside the window or when the state leaves run.
+``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
 
 Fixed latencies
 ---------------
@@ -454,7 +461,7 @@ TRUNC_LAT       5       confirming sample's valid at the ports, to ``hs_on`` low
 LANE_LAT        3       sample valid at the ports, to the lane
 EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expected slope
 PREP_CLOCKS     32      commit copy, to earliest activation
-VLOOP_LAT       t.b.d.  accepted error valid, to the duty command
-PHASE_LAT       t.b.d.  wrap edge of a frame evaluation, to new trims
-PRECHECK_LAT    t.b.d.  start, to the peak-mode pre-check request
+VLOOP_LAT       6       accepted error valid, to the duty command
+PHASE_LAT       9       wrap clock of a frame evaluation, to new trims
+PRECHECK_LAT    6       start, to the peak-mode pre-check request
 ==============  ======  ================================================================
