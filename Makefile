@@ -18,7 +18,7 @@ params_s12 := SAMPLE_WIDTH=12
 params_w4 := WINDOW=4
 params_w8 := WINDOW=8
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module fg_top
+VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats --top-module fg_top
 SLANG_LINT := slang --top fg_top --error-limit 50
 
 .PHONY: all lint test elab synth formal coverage mutants ci clean

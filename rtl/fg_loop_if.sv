@@ -3,7 +3,10 @@ interface fg_loop_if;
   import fg_pkg::*;
 
   logic [DUTY_W-1:0]        duty;
+  // Marks a new command for the checkers and testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                     duty_update;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                     err_valid;
   logic signed [VERR_W-1:0] err;
   logic                     nl_active;

@@ -1,6 +1,10 @@
 // Shared widths, register map, settings and constant tables
 package fg_pkg;
 
+  // The register map, latencies and formats serve the testbenches and the register header
+  // as well, so not every constant is read by the RTL.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build limits
   localparam int MAX_PHASES = 8;
   localparam int LANE_PHASES = 4;
@@ -360,6 +364,7 @@ package fg_pkg;
   endfunction
 
   // Quadratic weights per window size, oldest first
+  /* verilator lint_off UNUSEDSIGNAL */  // k is below eight
   function automatic int curv_weight(input int m, input int k);
     int table4[4] = '{1, -1, -1, 1};
     int table5[5] = '{2, -1, -2, -1, 2};
@@ -374,6 +379,7 @@ package fg_pkg;
       default: return table8[k];
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Quadratic normalizer: sum of q_k k^2
   function automatic int curv_norm(input int m);
@@ -417,5 +423,7 @@ package fg_pkg;
   function automatic int num_lanes(input int phases);
     return (phases + LANE_PHASES - 1) / LANE_PHASES;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

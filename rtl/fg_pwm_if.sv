@@ -5,7 +5,10 @@ interface fg_pwm_if #(
   import fg_pkg::*;
 
   // Master counter; wrap is high in its last clock
+  // The master count is read by the checkers and testbenches only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [PERIOD_W-1:0]   master;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  wrap;
 
   // Per phase

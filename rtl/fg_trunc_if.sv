@@ -7,8 +7,11 @@ interface fg_trunc_if #(
   logic [NUM_PHASES-1:0]       req;
   logic [CYC_W-1:0]            req_cyc  [NUM_PHASES];
 
+  // Read by the checkers and testbenches, not by another unit
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PHASES-1:0]       confirm;
   logic [NUM_PHASES-1:0]       peak_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [CUR_MAX_W-1:0] knee     [NUM_PHASES];
 
   modport source(
