@@ -1,4 +1,5 @@
 fg_pkg.sv
+fg_satdet_pkg.sv
 fg_cfg_if.sv
 fg_stat_if.sv
 fg_lane_if.sv
@@ -12,6 +13,8 @@ fg_regs_log.sv
 fg_regs_commit.sv
 fg_regs.sv
 fg_sense.sv
+fg_satdet_phase.sv
+fg_satdet_lane.sv
 fg_satdet.sv
 fg_vloop_mul.sv
 fg_vloop.sv

@@ -1,0 +1,220 @@
+// Saturation detector: Vin intake, expected slope per phase, one pipeline per lane.
+// The expected slope is recomputed every clock from the newest Vin code, the
+// reference code and the active settings four clocks earlier. Each lane decides
+// its samples and sends the truncation requests, knees and corrections out.
+module fg_satdet
+  import fg_pkg::*;
+  import fg_satdet_pkg::*;
+#(
+    parameter int NUM_PHASES = 6,
+    parameter int SAMPLE_WIDTH = 10,
+    parameter int WINDOW = 6
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             vin_valid,
+    input logic [VIN_W-1:0] vin_code,
+
+    fg_cfg_if.sink     cfg,
+    fg_lane_if.sink    lane,
+    fg_pwm_if.sink     pwm,
+    fg_seq_if.sink     seq,
+    fg_trunc_if.source trunc,
+    fg_stat_if.satdet  stat
+);
+
+  localparam int NUM_LANES = num_lanes(NUM_PHASES);
+  localparam int CUR_W = SAMPLE_WIDTH + 2;
+  localparam int SLOTS = NUM_LANES * LANE_PHASES;
+  localparam int REF_W = VREF_W + VREF_SCALE_W - VREF_SCALE_FRAC;
+  localparam int HEAD_W = VIN_W;
+  localparam int EXP_PROD_W = HEAD_W + INV_L_W;
+  localparam logic [EXP_W-1:0] EXP_MAX = '1;
+
+  // Slot counter, in step with the sense unit's
+  logic [SLOT_W-1:0] slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot <= '0;
+    end else begin
+      slot <= slot + 1'b1;
+    end
+  end
+
+  // Expected slope, stage 1: input flops, and the reference in Vin codes straight
+  // from the reference and settings flops
+  logic [VIN_W-1:0] vin_q;
+  logic seen_q;
+  logic [REF_W-1:0] ref_q;
+  logic [INV_L_W-1:0] inv_l_q[NUM_PHASES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vin_q  <= '0;
+      seen_q <= 1'b0;
+      ref_q  <= '0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        inv_l_q[p] <= '0;
+      end
+    end else begin
+      if (vin_valid) begin
+        vin_q  <= vin_code;
+        seen_q <= 1'b1;
+      end
+      ref_q <= REF_W'((VREF_W + VREF_SCALE_W)'(seq.vref) * cfg.active.vref_scale >> VREF_SCALE_FRAC);
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        inv_l_q[p] <= cfg.phase[p].inv_l;
+      end
+    end
+  end
+
+  // Stage 2: headroom
+  logic [HEAD_W-1:0] head_2;
+  logic seen_2;
+  logic [INV_L_W-1:0] inv_l_2[NUM_PHASES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_2 <= '0;
+      seen_2 <= 1'b0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        inv_l_2[p] <= '0;
+      end
+    end else begin
+      head_2  <= (REF_W'(vin_q) > ref_q) ? HEAD_W'(REF_W'(vin_q) - ref_q) : '0;
+      seen_2  <= seen_q;
+      inv_l_2 <= inv_l_q;
+    end
+  end
+
+  // Stage 3: times 1/L, as two partial products
+  localparam int HALF_W = INV_L_W / 2;
+  localparam int PART_W = HEAD_W + HALF_W;
+
+  logic [PART_W-1:0] scaled_hi_3[NUM_PHASES];
+  logic [PART_W-1:0] scaled_lo_3[NUM_PHASES];
+  logic seen_3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_3 <= 1'b0;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        scaled_hi_3[p] <= '0;
+        scaled_lo_3[p] <= '0;
+      end
+    end else begin
+      seen_3 <= seen_2;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        scaled_hi_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        scaled_lo_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
+      end
+    end
+  end
+
+  // Stage 4: expected slope per phase, Q.4 per sample
+  logic [EXP_W-1:0] expected[SLOTS];
+  logic armed;
+  logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      exp_prod[p] = (EXP_PROD_W'(scaled_hi_3[p]) << HALF_W) + EXP_PROD_W'(scaled_lo_3[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+      for (int p = 0; p < SLOTS; p++) begin
+        expected[p] <= '0;
+      end
+    end else begin
+      armed <= seen_3;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
+      end
+    end
+  end
+
+  assign stat.vin_seen = seen_q;
+
+  // Lanes
+  logic [SLOTS-1:0] start;
+  logic [SLOTS-1:0] ton_valid;
+  logic [SLOTS-1:0] knee_load;
+  logic [CYC_W-1:0] cyc[SLOTS];
+  logic [TON_W-1:0] ton[SLOTS];
+  logic signed [CUR_MAX_W-1:0] knee_init[SLOTS];
+  // Slots past NUM_PHASES in the last lane carry no phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOTS-1:0] req;
+  logic [SLOTS-1:0] confirm;
+  logic [SLOTS-1:0] peak_mode;
+  logic [CYC_W-1:0] req_cyc[SLOTS];
+  logic signed [CUR_MAX_W-1:0] knee[SLOTS];
+  logic signed [BASE_W-1:0] corr[SLOTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar p = 0; p < SLOTS; p++) begin : g_slot
+    if (p < NUM_PHASES) begin : g_used
+      assign start[p] = pwm.start[p];
+      assign ton_valid[p] = pwm.ton_valid[p];
+      assign knee_load[p] = cfg.knee_load[p];
+      assign cyc[p] = pwm.cyc[p];
+      assign ton[p] = pwm.ton[p];
+      assign knee_init[p] = cfg.phase[p].knee_init;
+    end else begin : g_empty
+      assign start[p] = 1'b0;
+      assign ton_valid[p] = 1'b0;
+      assign knee_load[p] = 1'b0;
+      assign cyc[p] = '0;
+      assign ton[p] = '0;
+      assign knee_init[p] = '0;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    fg_satdet_lane #(
+        .CUR_W (CUR_W),
+        .WINDOW(WINDOW),
+        .LANE  (l)
+    ) u_lane (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .slot          (slot),
+        .active        (cfg.active),
+        .sample_valid  (lane.valid[l]),
+        .sample_drop   (lane.drop[l]),
+        .sample_phase  (lane.phase[l]),
+        .sample_current(lane.current[l]),
+        .sample_tag    (lane.tag[l]),
+        .start         (start[l*LANE_PHASES+:LANE_PHASES]),
+        .cyc           (cyc[l*LANE_PHASES+:LANE_PHASES]),
+        .ton_valid     (ton_valid[l*LANE_PHASES+:LANE_PHASES]),
+        .ton           (ton[l*LANE_PHASES+:LANE_PHASES]),
+        .expected      (expected[l*LANE_PHASES+:LANE_PHASES]),
+        .armed         (armed),
+        .knee_init     (knee_init[l*LANE_PHASES+:LANE_PHASES]),
+        .knee_load     (knee_load[l*LANE_PHASES+:LANE_PHASES]),
+        .req           (req[l*LANE_PHASES+:LANE_PHASES]),
+        .req_cyc       (req_cyc[l*LANE_PHASES+:LANE_PHASES]),
+        .confirm       (confirm[l*LANE_PHASES+:LANE_PHASES]),
+        .peak_mode     (peak_mode[l*LANE_PHASES+:LANE_PHASES]),
+        .knee          (knee[l*LANE_PHASES+:LANE_PHASES]),
+        .corr          (corr[l*LANE_PHASES+:LANE_PHASES])
+    );
+  end
+
+  // Outputs
+  assign trunc.req = req[NUM_PHASES-1:0];
+  assign trunc.confirm = confirm[NUM_PHASES-1:0];
+  assign trunc.peak_mode = peak_mode[NUM_PHASES-1:0];
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_out
+    assign trunc.req_cyc[p] = req_cyc[p];
+    assign trunc.knee[p] = knee[p];
+    assign stat.base_corr[p] = corr[p];
+  end
+
+endmodule

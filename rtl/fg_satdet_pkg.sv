@@ -1,0 +1,33 @@
+// Types shared by the saturation detector modules
+package fg_satdet_pkg;
+  import fg_pkg::*;
+
+  localparam int EXP_W = 15;  // expected slope, Q.4, at most 32767
+  localparam int BOUND_W = BASE_W - 1;  // correction bound, kept inside the signed range
+  localparam int RB_W = RATIO_W + BASE_W;  // RATIO times baseline
+  localparam int LIMIT_W = CUR_MAX_W + 1;  // KNEE - KNEE_MARGIN
+  localparam int STEP_W = 20;  // correction after an early slope, before the clamp
+
+  // What one switching cycle of a phase latched at its start, and what it did
+  typedef struct packed {
+    logic                      valid;
+    logic [CYC_W-1:0]          cyc;
+    logic                      armed;       // a Vin code was seen before the start
+    logic                      slope;       // slope mode
+    logic                      peak;        // peak test enabled
+    logic                      req;         // the cycle raised its request
+    logic                      teach;       // early slope may teach the correction
+    logic signed [LIMIT_W-1:0] limit;
+    logic [EXP_W-1:0]          expected;
+    logic [BASE_W-1:0]         base;
+    logic [RB_W-1:0]           ratio_base;
+    logic [RATIO_W-1:0]        ratio;
+    logic [CURV_W-1:0]         curv_min;
+    logic [PERSIST_W-1:0]      persist;
+    logic                      backstop;
+    logic [SHIFT_W-1:0]        knee_shift;
+    logic [SHIFT_W-1:0]        base_shift;
+    logic [BOUND_W-1:0]        base_bound;
+  } cycle_t;
+
+endpackage
