@@ -55,7 +55,12 @@ module fg_satdet_lane
   localparam int RCP_W = 18;
   localparam int PROD_W = SUM_W + RCP_W + 1;
   localparam int RCP_LO_W = 8;
+  localparam int RCP_HI_W = RCP_W - 1 - RCP_LO_W;
   localparam int PART_W = SUM_W + RCP_W - RCP_LO_W;
+  localparam int S_LO_W = SUM_W / 2;
+  localparam int S_HI_W = SUM_W - S_LO_W;
+  localparam int PIECE_W = S_HI_W + RCP_HI_W + 1;
+  localparam int NORM_W = 8;
   localparam int GAP_W = SUM_W + 3;
   localparam int ROUND_HALF = 32768;
   localparam logic signed [THR_W-1:0] THR_MAX = {1'b0, {(THR_W - 1) {1'b1}}};
@@ -112,21 +117,24 @@ module fg_satdet_lane
   } stage1_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]        slot;
-    window_t                  win;
-    logic [NUM_W-1:0]         n;
-    logic [NUM_W-1:0]         m;
-    logic                     found;
-    logic                     slope;
-    logic [RB_W-1:0]          ratio_base;
-    logic [CURV_W-1:0]        curv_min;
-    logic [PERSIST_W-1:0]     persist;
-    logic                     teach;
-    logic                     decision;
-    logic signed [PART_W-1:0] prod_hi;
-    logic signed [PART_W-1:0] prod_lo;
-    logic signed [EXP_W+1:0]  ec;
-    logic [SHIFT_W-1:0]       base_shift;
+    logic [SLOT_W-1:0]         slot;
+    window_t                   win;
+    logic [NUM_W-1:0]          n;
+    logic [NUM_W-1:0]          m;
+    logic                      found;
+    logic                      slope;
+    logic [RB_W-1:0]           ratio_base;
+    logic [CURV_W-1:0]         curv_min;
+    logic [PERSIST_W-1:0]      persist;
+    logic                      teach;
+    logic                      decision;
+    logic [NORM_W-1:0]         ratio_norm;
+    logic [NORM_W-1:0]         curv_norm;
+    logic signed [PIECE_W-1:0] prod_top;
+    logic signed [PIECE_W-1:0] prod_mid;
+    logic signed [PART_W-1:0]  prod_lo;
+    logic signed [EXP_W+1:0]   ec;
+    logic [SHIFT_W-1:0]        base_shift;
   } stage2_t;
 
   typedef struct packed {
@@ -389,12 +397,39 @@ module fg_satdet_lane
   assign look_a = newest[p1.slot].valid && newest[p1.slot].cyc == win_next.cyc;
   assign look_b = !look_a && previous[p1.slot].valid && previous[p1.slot].cyc == win_next.cyc;
 
-  // S times the Q.4 reciprocal, as two partial products
-  logic signed [PART_W-1:0] prod_hi;
+  // S times the Q.4 reciprocal, as three partial products. We split S in two for the upper
+  // reciprocal bits because the full-width product there missed the clock. The rounding
+  // constant rides on the low product, which has time to spare.
+  logic signed [S_HI_W-1:0] s_hi;
+  logic signed [S_LO_W:0] s_lo;
+  logic signed [RCP_HI_W:0] recip_hi;
+  logic signed [PIECE_W-1:0] prod_top;
+  logic signed [PIECE_W-1:0] prod_mid;
   logic signed [PART_W-1:0] prod_lo;
 
-  assign prod_hi = PART_W'(p1.s) * PART_W'($signed({1'b0, p1.recip[RCP_W-2:RCP_LO_W]}));
-  assign prod_lo = PART_W'(p1.s) * PART_W'($signed({1'b0, p1.recip[RCP_LO_W-1:0]}));
+  assign s_hi = p1.s[SUM_W-1:S_LO_W];
+  assign s_lo = {1'b0, p1.s[S_LO_W-1:0]};
+  assign recip_hi = {1'b0, p1.recip[RCP_W-2:RCP_LO_W]};
+  assign prod_top = PIECE_W'(s_hi) * PIECE_W'(recip_hi);
+  assign prod_mid = PIECE_W'(s_lo) * PIECE_W'(recip_hi);
+  assign prod_lo = PART_W'(p1.s) * PART_W'($signed(
+      {1'b0, p1.recip[RCP_LO_W-1:0]}
+  )) + PART_W'(ROUND_HALF);
+
+  // Window size constants of the next sample
+  logic [NORM_W-1:0] ratio_norm_next;
+  logic [NORM_W-1:0] curv_norm_next;
+
+  always_comb begin
+    ratio_norm_next = '0;
+    curv_norm_next  = '0;
+    for (int size = 4; size <= WINDOW; size++) begin
+      if (m_next == NUM_W'(size)) begin
+        ratio_norm_next = NORM_W'(slope_norm(size));
+        curv_norm_next  = NORM_W'(curv_norm(size));
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,7 +447,10 @@ module fg_satdet_lane
       p2.persist <= look_a ? newest[p1.slot].persist : previous[p1.slot].persist;
       p2.teach <= p1.teach;
       p2.decision <= p1.decision;
-      p2.prod_hi <= prod_hi;
+      p2.ratio_norm <= ratio_norm_next;
+      p2.curv_norm <= curv_norm_next;
+      p2.prod_top <= prod_top;
+      p2.prod_mid <= prod_mid;
       p2.prod_lo <= prod_lo;
       p2.ec <= p1.ec;
       p2.base_shift <= p1.base_shift;
@@ -439,9 +477,10 @@ module fg_satdet_lane
 
   // The early slope less E_cycle + C, with the rounding constant; subtracting
   // a multiple of 2^16 leaves the rounding alone
-  assign readout_sum = (PROD_W'(p2.prod_hi) <<< RCP_LO_W) + PROD_W'(p2.prod_lo)
-      + PROD_W'(ROUND_HALF);
-  assign gap_sum = (PROD_W'(p2.prod_hi) <<< RCP_LO_W) + PROD_W'(p2.prod_lo) + PROD_W'(ROUND_HALF)
+  assign readout_sum = (PROD_W'(p2.prod_top) <<< (RCP_LO_W + S_LO_W))
+      + (PROD_W'(p2.prod_mid) <<< RCP_LO_W) + PROD_W'(p2.prod_lo);
+  assign gap_sum = (PROD_W'(p2.prod_top) <<< (RCP_LO_W + S_LO_W))
+      + (PROD_W'(p2.prod_mid) <<< RCP_LO_W) + PROD_W'(p2.prod_lo)
       - (PROD_W'(p2.ec) <<< SLOPE_RECIP_SHIFT);
 
   always_ff @(posedge clk) begin
@@ -478,17 +517,16 @@ module fg_satdet_lane
   always_comb begin
     part_next = '0;
     quad_next = '0;
-    ratio_scaled = '0;
-    curv_scaled = '0;
     for (int size = 4; size <= WINDOW; size++) begin
       if (p2.m == NUM_W'(size)) begin
         part_next = part_by_size[size];
         quad_next = quad_by_size[size];
-        ratio_scaled = KR_W'(p2.ratio_base) * KR_W'(slope_norm(size));
-        curv_scaled = KC_W'(p2.curv_min) * KC_W'(curv_norm(size));
       end
     end
   end
+
+  assign ratio_scaled = KR_W'(p2.ratio_base) * KR_W'(p2.ratio_norm);
+  assign curv_scaled  = KC_W'(p2.curv_min) * KC_W'(p2.curv_norm);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -150,20 +150,13 @@ module fg_sense
   end
 
   // Input flops
-  logic [  NUM_PHASES-1:0] valid_q;
-  logic [SAMPLE_WIDTH-1:0] code_q  [NUM_PHASES];
+  logic [NUM_PHASES-1:0] valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
       valid_q <= isense_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      code_q[p] <= isense_code[p*SAMPLE_WIDTH+:SAMPLE_WIDTH];
     end
   end
 
@@ -235,7 +228,7 @@ module fg_sense
         localparam int P = l * LANE_PHASES + k;
         assign slot_taken[k] = taken[P];
         assign slot_dropped[k] = dropped[P];
-        assign slot_code[k] = code_q[P];
+        assign slot_code[k] = isense_code[P*SAMPLE_WIDTH+:SAMPLE_WIDTH];
         assign slot_gain[k] = cfg.phase[P].gain;
         assign slot_ofs[k] = cfg.ofs_term[P];
         assign slot_tag[k] = due_tag_q[P][check_index];
@@ -249,17 +242,40 @@ module fg_sense
       end
     end
 
-    // Stage 2: select, multiply with offset and rounding folded in
-    logic [SAMPLE_WIDTH-1:0] sel_code;
+    // Stage 1: the code of the slot that is checked next, and that slot as one-hot
+    logic [SAMPLE_WIDTH-1:0] code_q;
+    logic [ LANE_PHASES-1:0] slot_onehot_q;
+
+    always_ff @(posedge clk) begin
+      code_q <= slot_code[time_q[SLOT_W-1:0]];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_onehot_q <= '0;
+      end else begin
+        slot_onehot_q <= LANE_PHASES'(1) << time_q[SLOT_W-1:0];
+      end
+    end
+
+    // Stage 2: multiply with offset and rounding folded in. GAIN and OFFSET must be the
+    // values active in this clock, so we pick them here with the one-hot slot rather than a
+    // clock early.
     logic [GAIN_W-1:0] sel_gain;
     logic signed [OFS_TERM_W-1:0] sel_ofs;
     logic [RAW_W-1:0] raw;
     logic signed [PROD_W-1:0] sum;
 
-    assign sel_code = slot_code[check_slot];
-    assign sel_gain = slot_gain[check_slot];
-    assign sel_ofs = slot_ofs[check_slot];
-    assign raw = RAW_W'(sel_code) * RAW_W'(sel_gain);
+    always_comb begin
+      sel_gain = '0;
+      sel_ofs  = '0;
+      for (int k = 0; k < LANE_PHASES; k++) begin
+        sel_gain |= slot_onehot_q[k] ? slot_gain[k] : '0;
+        sel_ofs |= slot_onehot_q[k] ? slot_ofs[k] : '0;
+      end
+    end
+
+    assign raw = RAW_W'(code_q) * RAW_W'(sel_gain);
     assign sum = $signed({{(PROD_W - RAW_W) {1'b0}}, raw}) - PROD_W'(sel_ofs) + ROUND;
 
     always_ff @(posedge clk) begin

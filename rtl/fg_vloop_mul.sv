@@ -9,12 +9,17 @@ module fg_vloop_mul #(
     output logic signed [X_W + Y_W - 1:0] product
 );
 
-  // Operands split at bit 17, so each piece fits an 18x18 signed multiply
-  localparam int LOW_W = 17;
-  localparam int X_HIGH_W = X_W - LOW_W;
-  localparam int Y_HIGH_W = Y_W - LOW_W;
+  // We cut x in two and y in three, so that each partial product is at most 15x13 bits,
+  // because 18x18 pieces missed the clock at the slow corner.
+  localparam int XL_W = 14;
+  localparam int XH_W = X_W - XL_W;
+  localparam int Y0_W = 12;
+  localparam int Y1_W = 12;
+  localparam int Y2_W = Y_W - Y0_W - Y1_W;
+  localparam int PP_W = XL_W + Y0_W + 2;
   localparam int P_W = X_W + Y_W;
-  localparam int TOP_W = P_W - 2 * LOW_W;
+  localparam int MID_W = PP_W + 2;
+  localparam int TOP_W = P_W - Y0_W - Y1_W;
 
   // Operand registers
   logic signed [X_W-1:0] x_q;
@@ -26,50 +31,48 @@ module fg_vloop_mul #(
   end
 
   // Partial products
-  logic signed [LOW_W:0] x_low;
-  logic signed [LOW_W:0] y_low;
-  logic signed [X_HIGH_W-1:0] x_high;
-  logic signed [Y_HIGH_W-1:0] y_high;
+  logic signed [  XL_W:0] x_low;
+  logic signed [XH_W-1:0] x_high;
+  logic signed [  Y0_W:0] y_low;
+  logic signed [  Y1_W:0] y_mid;
+  logic signed [Y2_W-1:0] y_high;
 
-  assign x_low  = {1'b0, x_q[LOW_W-1:0]};
-  assign y_low  = {1'b0, y_q[LOW_W-1:0]};
-  assign x_high = x_q[X_W-1:LOW_W];
-  assign y_high = y_q[Y_W-1:LOW_W];
+  assign x_low  = {1'b0, x_q[XL_W-1:0]};
+  assign x_high = x_q[X_W-1:XL_W];
+  assign y_low  = {1'b0, y_q[Y0_W-1:0]};
+  assign y_mid  = {1'b0, y_q[Y0_W+Y1_W-1:Y0_W]};
+  assign y_high = y_q[Y_W-1:Y0_W+Y1_W];
 
-  logic [2*LOW_W-1:0] pp_ll;
-  logic signed [LOW_W+Y_HIGH_W:0] pp_lh;
-  logic signed [LOW_W+X_HIGH_W:0] pp_hl;
-  logic signed [X_HIGH_W+Y_HIGH_W-1:0] pp_hh;
+  logic signed [PP_W-1:0] pp_ll;
+  logic signed [PP_W-1:0] pp_lm;
+  logic signed [PP_W-1:0] pp_lh;
+  logic signed [PP_W-1:0] pp_hl;
+  logic signed [PP_W-1:0] pp_hm;
+  logic signed [PP_W-1:0] pp_hh;
 
   always_ff @(posedge clk) begin
-    pp_ll <= x_low * y_low;
-    pp_lh <= x_low * y_high;
-    pp_hl <= x_high * y_low;
-    pp_hh <= x_high * y_high;
+    pp_ll <= PP_W'(x_low) * PP_W'(y_low);
+    pp_lm <= PP_W'(x_low) * PP_W'(y_mid);
+    pp_lh <= PP_W'(x_low) * PP_W'(y_high);
+    pp_hl <= PP_W'(x_high) * PP_W'(y_low);
+    pp_hm <= PP_W'(x_high) * PP_W'(y_mid);
+    pp_hh <= PP_W'(x_high) * PP_W'(y_high);
   end
 
-  // Middle column and the top operands
-  logic [LOW_W+1:0] mid_sum;
-  logic [LOW_W-1:0] low_bits;
-  logic signed [TOP_W-1:0] top_lh;
-  logic signed [TOP_W-1:0] top_hl;
-  logic signed [TOP_W-1:0] top_hh;
+  // Columns from bit 12 and from bit 24
+  logic signed [MID_W-1:0] mid_sum;
+  logic signed [TOP_W-1:0] top_sum;
+  logic [Y0_W-1:0] low_bits;
 
   always_ff @(posedge clk) begin
-    mid_sum  <= (LOW_W + 2)'(pp_ll[2*LOW_W-1:LOW_W])
-              + (LOW_W + 2)'(pp_lh[LOW_W-1:0])
-              + (LOW_W + 2)'(pp_hl[LOW_W-1:0]);
-    low_bits <= pp_ll[LOW_W-1:0];
-    top_lh <= TOP_W'(pp_lh >>> LOW_W);
-    top_hl <= TOP_W'(pp_hl >>> LOW_W);
-    top_hh <= TOP_W'(pp_hh);
+    mid_sum  <= MID_W'(pp_ll >>> Y0_W) + MID_W'(pp_lm) + (MID_W'(pp_hl) <<< (XL_W - Y0_W));
+    top_sum  <= TOP_W'(pp_lh) + (TOP_W'(pp_hm) <<< (XL_W - Y1_W)) + (TOP_W'(pp_hh) <<< XL_W);
+    low_bits <= pp_ll[Y0_W-1:0];
   end
 
   // Top column with the carry of the middle one
   always_ff @(posedge clk) begin
-    product <= {
-      top_hh + top_lh + top_hl + TOP_W'(mid_sum[LOW_W+1:LOW_W]), mid_sum[LOW_W-1:0], low_bits
-    };
+    product <= {top_sum + TOP_W'(mid_sum >>> Y1_W), mid_sum[Y1_W-1:0], low_bits};
   end
 
 endmodule
