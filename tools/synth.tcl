@@ -24,6 +24,9 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
 set_keep_hierarchy -ports fg_regs fg_sense fg_satdet fg_vloop fg_phase fg_dpwm fg_seq
 read_rtl -top $top {*}$files
 read_sdc $sdc
+
+# Aim below the period so that the area recovery leaves a margin for the layout
+set_layout_estimate -figures {aim 0.93}
 synthesize -stages $out/stages
 
 report_results > $out/results.txt
