@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults with shuf and append them to mutants.tsv.
 
-These are deliberate test bugs. Each row is applied to a copy of the tree by
-run_mutants.py, never to the product. Rows are only ever added; a later draw
-takes new lines and keeps the old rows.
+Every row is a deliberate test bug. run_mutants.py applies each to a copy of
+the tree, never to the product. Rows are only ever added: a later draw skips
+lines that already have a row.
 """
 
 import argparse
@@ -14,106 +14,106 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
-HEADER = "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n"
+HEADER = ("# Deliberate test bugs, applied one at a time to a copy of the tree by run_mutants.py\n"
+          "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
 
-# Fault operators: name, pattern, replacement, class
+# Fault operators: name, pattern, replacement
 OPERATORS = [
-    ("eq-to-ne", r"==", "!=", "control"),
-    ("ne-to-eq", r"!=", "==", "control"),
-    ("and-to-or", r"&&", "||", "control"),
-    ("or-to-and", r"\|\|", "&&", "control"),
-    ("drop-not", r"!\s*(?=[A-Za-z_(])", "", "control"),
-    ("lt-to-le", r"(?<![<=])<(?![<=])", "<=", "control"),
-    ("ge-to-gt", r">=", ">", "control"),
-    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-", "data"),
-    ("minus-to-plus", r"(?<![-\[])-(?![->:])", "+", "data"),
-    ("shift-dir", r"<<(?!<)", ">>", "data"),
-    ("ashr-to-lshr", r">>>", ">>", "data"),
-    ("one-to-zero", r"(?<![\w'])1'b1\b", "1'b0", "data"),
-    ("bit-and-to-or", r"(?<![&])&(?![&])", "|", "data"),
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("drop-not", r"!(?!=)\s*(?=[A-Za-z_(])", ""),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-\[])-(?![->:=])(?!\s*1\s*[:\]])", "+"),
+    ("shift-dir", r"(?<!<)<<(?!<)", ">>"),
+    ("ashl-to-ashr", r"<<<", ">>>"),
+    ("ashr-to-lshr", r">>>", ">>"),
+    ("one-to-zero", r"1'b1\b", "1'b0"),
+    ("bit-and-to-or", r"(?<![&])&(?![&])", "|"),
 ]
 
-UNITS = ["regs", "sense", "satdet", "vloop", "phase", "dpwm", "seq"]
-CONTROL_WORDS = re.compile(r"\b(if|case|state|next_state|valid|enable|start|kill|run)\b|==|!=|&&|\|\|")
+# Control lines decide what happens next: conditions, state, enables
+CONTROL = re.compile(r"\b(if|else|case|unique|state\w*|next\w*)\b|==|!=|&&|\|\||\?")
+SKIP_START = ("localparam", "parameter", "import", "module", "input", "output", "logic", "typedef",
+              "`", "assert", "cover", "assume", "property", "function", "return", "int ", "genvar",
+              "for (", "end", "begin", "default", ".")
 
 
-def candidate_lines(unit):
+def candidates(unit):
     rows = []
     for path in sorted((ROOT / "rtl").glob(f"fg_{unit}*.sv")):
-        if path.name.endswith("_if.sv"):
+        if path.name.endswith(("_if.sv", "_pkg.sv")):
             continue
-        in_block_comment = False
+        block = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if "/*" in code:
-                in_block_comment = True
-            if in_block_comment:
-                if "*/" in code:
-                    in_block_comment = False
+            if block or "/*" in code:
+                block = "*/" not in code
                 continue
             stripped = code.strip()
-            if not stripped or stripped.startswith(("localparam", "parameter", "import", "module",
-                                                    "input", "output", "logic", "typedef", "`",
-                                                    "assert", "cover", "assume", "property")):
+            # Reset branches are left out: every test kills them at once
+            if not stripped or stripped.startswith(SKIP_START) or "rst_n" in code:
                 continue
-            for name, pattern, replacement, kind in OPERATORS:
+            kind = "control" if CONTROL.search(code) else "data"
+            for name, pattern, _ in OPERATORS:
                 if re.search(pattern, code):
-                    klass = "control" if (kind == "control" or CONTROL_WORDS.search(code)) else "data"
-                    rows.append((path.relative_to(ROOT).as_posix(), number, klass, name))
+                    rows.append(f"{path.relative_to(ROOT).as_posix()}:{number}:{name}:{kind}")
     return rows
 
 
 def shuf(items, count, seed):
-    text = "\n".join(items) + "\n"
-    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    if count <= 0 or not items:
+        return []
     seed_file = ROOT / "build" / "mutant-seed.bin"
     seed_file.parent.mkdir(exist_ok=True)
-    seed_file.write_bytes(source)
-    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
-                            input=text, capture_output=True, text=True, check=True)
-    return result.stdout.split("\n")[:count]
+    seed_file.write_bytes((seed * 4096).encode()[:65536])
+    result = subprocess.run(["shuf", f"--random-source={seed_file}"], input="\n".join(items) + "\n",
+                            capture_output=True, text=True, check=True)
+    return result.stdout.split()
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--units", nargs="+", default=UNITS)
-    parser.add_argument("--per-unit", type=int, default=0, help="0 spreads 30 over the units")
-    parser.add_argument("--seed", default="fg")
+    parser.add_argument("plan", nargs="+", help="unit:control:data, e.g. satdet:3:2")
+    parser.add_argument("--seed", default="forging")
     options = parser.parse_args()
 
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
-    taken = {(row.split("\t")[2], row.split("\t")[3]) for row in existing}
-    next_id = len(existing) + 1
-    total = 30 if not existing else 0
-    per_unit = options.per_unit or max(1, round(30 / len(UNITS)))
-
-    rows = []
-    for unit in options.units:
-        lines = [line for line in candidate_lines(unit) if (line[0], str(line[1])) not in taken]
-        control = sorted({f"{f}:{n}:{o}" for f, n, k, o in lines if k == "control"})
-        data = sorted({f"{f}:{n}:{o}" for f, n, k, o in lines if k == "data"})
-        half = per_unit // 2
-        picks = shuf(control, per_unit - half, f"{options.seed}-{unit}-c") + shuf(data, half, f"{options.seed}-{unit}-d")
-        for pick in picks:
-            if not pick:
-                continue
-            file, number, operator = pick.split(":")
-            if (file, number) in taken:
-                continue
-            taken.add((file, number))
-            text = (ROOT / file).read_text().splitlines()[int(number) - 1]
-            name, pattern, replacement, _ = next(op for op in OPERATORS if op[0] == operator)
-            new = re.sub(pattern, replacement, text, count=1)
-            klass = "control" if any(f"{file}:{number}:{operator}" == c for c in control) else "data"
-            rows.append([f"M{next_id:02d}", unit, file, number, klass, operator, text.strip(), new.strip(),
-                         f"{unit}."])
-            next_id += 1
     if not TABLE.exists():
         TABLE.write_text(HEADER)
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line and not line.startswith(("#", "id\t"))]
+    taken = {(row[2], row[3]) for row in rows}
+    next_id = len(rows) + 1
+
+    added = []
+    for item in options.plan:
+        unit, control, data = item.split(":")
+        pool = candidates(unit)
+        for kind, wanted in (("control", int(control)), ("data", int(data))):
+            picked = 0
+            for pick in shuf([c for c in pool if c.endswith(":" + kind)], 10**6, f"{options.seed}-{unit}-{kind}"):
+                if picked == wanted:
+                    break
+                file, number, operator, _ = pick.split(":")
+                if (file, number) in taken:
+                    continue
+                text = (ROOT / file).read_text().splitlines()[int(number) - 1]
+                _, pattern, replacement = next(op for op in OPERATORS if op[0] == operator)
+                new = re.sub(pattern, replacement, text, count=1)
+                if new == text:
+                    continue
+                taken.add((file, number))
+                added.append([f"M{next_id:02d}", unit, file, number, kind, operator, text.strip(),
+                              new.strip(), f"{unit}."])
+                next_id += 1
+                picked += 1
     with TABLE.open("a") as handle:
-        for row in rows:
+        for row in added:
             handle.write("\t".join(row) + "\n")
-    print(f"{len(rows)} rows added to {TABLE.relative_to(ROOT)}")
+    print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}")
     return 0
 
 

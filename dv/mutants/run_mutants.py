@@ -68,7 +68,8 @@ def main():
     parser.add_argument("units", nargs="*", help="units whose faults run; all when empty")
     options = parser.parse_args()
 
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line.strip() and not line.startswith(("#", "id\t"))]
     if options.units:
         rows = [row for row in rows if row[1] in options.units]
     if not rows:
