@@ -19,62 +19,62 @@ First review
      - An OVP kill while ``hs_on`` was high dropped it and raised ``ls_on`` on the same edge, and releasing a kill mid-cycle could cut DT_LH.
      - high
      - A kill drops ``hs_on`` at once. Under OVP ``ls_on`` rises only through the DT_HL timer and never on an inactive phase. A kill is released only at a phase's next start.
-     - pending
+     - PWM unit tests ``kill_random``, top-level test ``ovp_random`` under the dead-time checker, and the formal proof of the PWM (``make formal``), whose properties include the kill input.
    * - DR-2
      - The curvature test compared a fit with the same on-time's first fit, so it could never pass at the fourth sample, and saturated slopes fed the baseline.
      - high
      - Curvature is the quadratic coefficient of the same window. Baseline learning uses only cycles whose early window shows no bend and no sample near the knee.
-     - pending
+     - Detector tests ``knee_sweep``, ``knee_sweep_b3`` and ``four_samples``.
    * - DR-3
      - At short on-times or long ADC latency a request landed after the pulse, so neither mode could act.
      - high
      - The mode is chosen from the count of samples whose request still lands inside the pulse. A late request is counted.
-     - pending
+     - Detector tests ``mode_lat1`` and ``mode_lat31``, top-level test ``adc_lat_4mhz``.
    * - DR-4
      - Two phases of a two-phase rail shed in one frame, or a shed met a drop, and the active set became empty.
      - high
      - Adds, drops and sheds are resolved together once per frame. A drop below MIN_PHASES is cancelled and sheds that would empty the set raise the saturation fault.
-     - pending
+     - Phase tests ``shed_sat_two`` and ``shed_drop``, top-level tests ``sat_fault_2ph`` and ``shed_drop_same_frame``, and the phase checker's assertion that the active count is never zero while running.
    * - DR-5
      - A commit from 300 kHz to 4 MHz kept the on-time in clocks, giving about 85% duty and OVP.
      - high
      - The loop works in duty, each phase multiplies by its latched period, and the shortfall is converted back with the period reciprocal.
-     - pending
+     - Top-level tests ``freq_change`` and ``freq_change_pending``.
    * - DR-6
      - With four fractional bits of history a small constant error never moved the integrator.
      - high
      - 24-bit coefficients, history and accumulator 16 bits finer than the command, only the command rounded.
-     - pending
+     - Loop tests ``comp_const`` and ``comp_random`` against the floating-point filter.
    * - DR-7
      - The expected slope subtracted the Vref code from the Vin code on different scales, so every sample passed the ratio test at 5 V in and 0.9 V out.
      - high
      - Vref is scaled into Vin units by VREF_SCALE with a stated latency.
-     - pending
+     - Detector test ``vref_ramp``, top-level test ``dvfs_ramp`` at 5 V and 12 V.
    * - DR-8
      - The on-time bound left out DT_HL, so maximum duty deferred every start and walked out of its slot.
      - medium
      - The bound is PERIOD - DT_LH - DT_HL - MIN_OFF. Deferral only follows a period or offset change, and a second start while one is deferred is dropped and counted.
-     - pending
+     - PWM test ``max_duty``, top-level test ``max_duty_4mhz``.
    * - DR-9
      - A period commit in the last clocks before the wrap left old offsets in place after the cut.
      - medium
      - Two-step commit: pending copy, 32 clocks of preparation, activation at the next wrap.
-     - pending
+     - Register test ``commit_timing``, top-level test ``commit_every_pos``.
    * - DR-10
      - With PERSIST 1 every later sample also confirmed, and the learned knee crept upward.
      - medium
      - Only the first confirmation of a cycle raises a request and teaches the knee.
-     - pending
+     - Detector test ``long_adc``.
    * - DR-11
      - Edge 3 held a multiply, a rounding add and saturation, and edge 4 needed a fractional multiply.
      - medium
      - Offset term and rounding folded into the partial products, saturation moved to the next stage, integer weights at edge 4.
-     - pending
+     - ``make synth`` at 450 MHz at the slow corner.
    * - DR-12
      - The targets at every build needed about 12.7 million simulated clocks, more than CI allows.
      - medium
      - Each test states its clock budget, detection runs near one million clocks per build, and builds run in parallel.
-     - pending
+     - The CI run, whose wall time is recorded in the README.
 
 Second reading
 --------------
@@ -92,24 +92,24 @@ Second reading
      - The mean shortfall stayed in the history for every error sample until the phase's next report, so one truncation at 300 kHz drove the command to zero within 15 samples.
      - high
      - Each report's shortfall is added once to a pending sum that the next accepted sample uses and clears.
-     - pending
+     - Loop test ``shortfall``.
    * - DR-14
      - At 4 MHz and 12 V to 0.55 V the on-time is about five clocks, shorter than the truncation latency, so every peak hit was late and the peak limit never acted.
      - high
      - In peak mode the phase predicts the peak from its newest off-time sample and the expected rise, and cancels the pulse before it starts.
-     - pending
+     - Detector tests ``mode_lat1`` and ``mode_lat31``, top-level test ``adc_lat_4mhz``.
    * - DR-15
      - Enabling with a charged output made the error negative during the ramp, so OVP tripped and the kill discharged the rail through the low sides.
      - high
      - A pre-bias state keeps the gates off and OVP masked while the reference ramps, until the error is no longer negative or the ramp ends.
-     - pending
+     - Sequencer test ``prebias``.
    * - DR-16
      - With an inductor 20% below its nominal value every healthy cycle passed the ratio test, so baseline learning, which excluded such cycles, never learned the 25%.
      - high
      - Learning excludes cycles whose early window bends or reaches the knee current instead of cycles that pass the ratio test.
-     - pending
+     - Detector test ``learn``.
    * - DR-17
      - At WINDOW 4 and PERSIST 4 a bend stays in the window for at most three samples, so requiring curvature on every sample never confirmed.
      - high
      - The ratio test must pass on PERSIST samples and the curvature test on at least one of the last PERSIST + WINDOW - 1.
-     - pending
+     - Detector test ``persist4``.
