@@ -21,9 +21,13 @@ params_w8 := WINDOW=8
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats --top-module fg_top
 SLANG_LINT := slang --top fg_top --error-limit 50
 
-.PHONY: all lint test elab synth formal coverage mutants ci clean
+.PHONY: all check lint test elab synth formal coverage mutants clean
 
 all: lint test elab
+
+# Every check of a landing, with one closing count
+check:
+	bash dv/scripts/check.sh
 
 # Lint: every build corner with both linters; waivers sit in the RTL with a reason
 lint: $(addprefix lint-,$(BUILDS))
@@ -40,6 +44,10 @@ $(addprefix lint-,$(BUILDS)): | $(BUILD)
 # Self-checking unit and top-level tests; TESTS selects by regular expression
 test: | $(BUILD)
 	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(TESTS)
+
+# Line, branch and cover-point coverage over the test lists, selected by TESTS as for make test
+coverage: | $(BUILD)
+	python3 dv/scripts/coverage.py --build $(BUILD)/coverage $(TESTS)
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab: | $(BUILD)
