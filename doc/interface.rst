@@ -408,9 +408,9 @@ The history, the error samples and P are cleared in every clock in which the seq
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RECIP / 2^22)`` with ``RECIP = floor(2^32 / PERIOD)``, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``, in the clock ``PHASE_AVG_LAT`` after that sample is on the lane. A cycle with a drop marker before its N-th sample gives no average. AVG_TRIM reads ``floor(A / 256)``.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RECIP / 2^22)`` with ``RECIP = floor(2^32 / PERIOD)``, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker voids the cycle named in its tag, and a sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RECIP of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``.
 
-Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M is kept two bits wider than the current, and ADD_TH and DROP_TH are compared with it as signed 14-bit numbers.
+Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with it as signed 14-bit numbers.
 
 - balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor((BAL_GAIN * (M8 - A) + 2^13) / 2^14), -TRIM_MAX, TRIM_MAX)``, rounded to nearest so that the trims do not drift together, and inactive phases' trims are zero. New trims are on the trim outputs from clock W + 9 (``PHASE_LAT``). Trims are zero when BAL_EN is clear or the sequencer does not run;
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there;
@@ -463,6 +463,6 @@ EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expect
 PREP_CLOCKS     32      commit copy, to earliest activation
 VLOOP_LAT       6       accepted error valid, to the duty command
 PHASE_LAT       9       wrap clock of a frame evaluation, to new trims
-PHASE_AVG_LAT   t.b.d.  N-th sample of a cycle on the lane, to the phase's average
+PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the peak-mode pre-check request
 ==============  ======  ================================================================

@@ -1,6 +1,6 @@
 // Phase management for the interleaved phases.
-// Every lane sample moves its phase's exponential average, and once a frame the
-// averages of the wrap clock go through a short pipeline that forms the mean,
+// Each phase keeps a running average of its whole-cycle currents, and once a frame
+// the averages of the wrap clock go through a short pipeline that forms the mean,
 // the balance trims and the resolved phase set (adds, drops and sheds together).
 // The resolved set waits in a plan register, and a small offset pipeline keeps
 // the interleave offsets of the plan ready, so the mask and its offsets load
@@ -26,19 +26,18 @@ module fg_phase
   localparam int NUM_LANES = num_lanes(NUM_PHASES);
   localparam int CUR_W = SAMPLE_WIDTH + 2;
   localparam int AVG_W = CUR_W + 8;
-  localparam int STEP_W = AVG_W + 1;
   localparam int PAIR_W = AVG_W + 1;
   localparam int QUAD_W = AVG_W + 2;
   localparam int SUM_W = AVG_W + 3;
   localparam int SUM_HI_W = SUM_W - 8;
   localparam int HI_PROD_W = SUM_HI_W + COUNT_RECIP_W + 1;
   localparam int LO_PROD_W = 8 + COUNT_RECIP_W;
-  localparam int MEAN_W = CUR_W + 2;
-  localparam int GAP_W = MEAN_W + 1;
+  localparam int MEAN_W = AVG_W + 2;
+  localparam int GAP_W = AVG_W + 1;
   localparam int CMP_W = CUR_MAX_W + 2;
   localparam int BAL_W = GAP_W + BAL_GAIN_W + 1;
-  localparam int BAL_STEP_W = BAL_W - 6;
-  localparam int TRIM_SUM_W = BAL_STEP_W + 1;
+  localparam int BAL_STEP_W = BAL_W - 14;
+  localparam int TRIM_SUM_W = ((BAL_STEP_W > TRIM_W) ? BAL_STEP_W : TRIM_W) + 1;
   localparam int RANK_W = 3;
   localparam int SPAN_W = PERIOD_W + RANK_W;
   localparam int OFS_PROD_W = SPAN_W + COUNT_RECIP_W;
@@ -87,66 +86,47 @@ module fg_phase
   mask_t                      plan_shed;
 
   // -------------------------------------------------------------------------
-  // Exponential averages
+  // Cycle averages
   // -------------------------------------------------------------------------
 
   logic signed [   AVG_W-1:0] average      [NUM_PHASES];
 
-  logic                       diff_valid   [ NUM_LANES];
-  logic        [         1:0] diff_slot    [ NUM_LANES];
-  logic signed [  STEP_W-1:0] diff_value   [ NUM_LANES];
-  logic                       step_valid   [ NUM_LANES];
-  logic        [         1:0] step_slot    [ NUM_LANES];
-  logic signed [  STEP_W-1:0] step_value   [ NUM_LANES];
-
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    logic signed [ AVG_W-1:0] lane_average[LANE_PHASES];
-    logic        [       1:0] slot;
-    logic signed [STEP_W-1:0] target;
+    localparam int BASE = l * LANE_PHASES;
+    localparam int SLOTS = (NUM_PHASES - BASE < LANE_PHASES) ? NUM_PHASES - BASE : LANE_PHASES;
 
-    for (genvar k = 0; k < LANE_PHASES; k++) begin : g_slot
-      if (l * LANE_PHASES + k < NUM_PHASES) begin : g_built
-        assign lane_average[k] = average[l*LANE_PHASES+k];
-      end else begin : g_empty
-        assign lane_average[k] = '0;
-      end
+    logic        [SLOTS-1:0] lane_start;
+    logic        [CYC_W-1:0] lane_cyc    [SLOTS];
+    logic signed [AVG_W-1:0] lane_average[SLOTS];
+
+    for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+      assign lane_start[k]   = pwm.start[BASE+k];
+      assign lane_cyc[k]     = pwm.cyc[BASE+k];
+      assign average[BASE+k] = lane_average[k];
     end
 
-    assign slot   = lane.phase[l][1:0];
-    assign target = STEP_W'(lane.current[l]) <<< 8;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        diff_valid[l] <= 1'b0;
-        step_valid[l] <= 1'b0;
-      end else begin
-        diff_valid[l] <= lane.valid[l];
-        step_valid[l] <= diff_valid[l];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      diff_slot[l]  <= slot;
-      diff_value[l] <= target - STEP_W'(lane_average[slot]);
-      step_slot[l]  <= diff_slot[l];
-      step_value[l] <= diff_value[l] >>> cfg.active.avg_shift;
-    end
+    fg_phase_avg #(
+        .CUR_W(CUR_W),
+        .AVG_W(AVG_W),
+        .SLOTS(SLOTS)
+    ) u_avg (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .period        (cfg.active.period),
+        .period_recip  (cfg.period_recip),
+        .avg_shift     (cfg.active.avg_shift),
+        .sample_valid  (lane.valid[l]),
+        .sample_drop   (lane.drop[l]),
+        .sample_slot   (lane.phase[l][SLOT_W-1:0]),
+        .sample_current(lane.current[l]),
+        .sample_cyc    (lane.tag[l].cyc),
+        .start         (lane_start),
+        .cyc           (lane_cyc),
+        .average       (lane_average)
+    );
   end
 
-  // A phase returns on its lane every four clocks, and the update below
-  // lands three clocks after the read, so no bypass is needed.
-  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_average
-    localparam int L = p / LANE_PHASES;
-    localparam int K = p % LANE_PHASES;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        average[p] <= '0;
-      end else if (step_valid[L] && step_slot[L] == 2'(K)) begin
-        average[p] <= AVG_W'(average[p] + step_value[L]);
-      end
-    end
-
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_readout
     assign stat.avg[p] = CUR_MAX_W'(average[p] >>> 8);
   end
 
@@ -191,7 +171,7 @@ module fg_phase
   mask_t                           snap_blocked;
   logic                            snap_add_all;
   logic        [COUNT_RECIP_W-1:0] snap_recip;
-  logic signed [        CUR_W-1:0] snap_level    [NUM_PHASES];
+  logic signed [        AVG_W-1:0] snap_average  [NUM_PHASES];
   logic signed [       PAIR_W-1:0] pair_sum      [         4];
   logic signed [       QUAD_W-1:0] quad_sum      [         2];
   logic signed [        SUM_W-1:0] frame_sum;
@@ -246,7 +226,7 @@ module fg_phase
   always_ff @(posedge clk) begin
     if (pwm.wrap) begin
       snap_recip <= count_recip(count_q);
-      for (int p = 0; p < NUM_PHASES; p++) snap_level[p] <= CUR_W'(average[p] >>> 8);
+      for (int p = 0; p < NUM_PHASES; p++) snap_average[p] <= average[p];
       for (int i = 0; i < 4; i++) begin
         pair_sum[i] <= PAIR_W'(masked_average[2*i]) + PAIR_W'(masked_average[2*i+1]);
       end
@@ -260,7 +240,7 @@ module fg_phase
     frame_sum   <= SUM_W'(quad_sum[0]) + SUM_W'(quad_sum[1]);
     mean_hi     <= HI_PROD_W'($signed(frame_sum[SUM_W-1:8])) * $signed({1'b0, snap_recip});
     mean_lo     <= frame_sum[7:0] * snap_recip;
-    mean        <= MEAN_W'((mean_hi + $signed(HI_PROD_W'(mean_lo >> 8))) >>> 16);
+    mean        <= MEAN_W'((mean_hi + $signed(HI_PROD_W'(mean_lo >> 8))) >>> 8);
   end
 
   // Balance trims
@@ -268,13 +248,14 @@ module fg_phase
     logic signed [BAL_STEP_W-1:0] bal_step;
     logic signed [TRIM_SUM_W-1:0] trim_max;
 
-    assign bal_step = BAL_STEP_W'(bal_prod[p] >>> 6);
+    assign bal_step = BAL_STEP_W'(bal_prod[p] >>> 14);
     assign trim_max = TRIM_SUM_W'({1'b0, cfg.active.trim_max});
 
+    // Bit 13 of the product is the carry-in that rounds the step to nearest
     always_ff @(posedge clk) begin
-      gap[p]      <= GAP_W'(mean) - GAP_W'(snap_level[p]);
+      gap[p]      <= GAP_W'(mean) - GAP_W'(snap_average[p]);
       bal_prod[p] <= BAL_W'(gap[p]) * $signed({1'b0, cfg.active.bal_gain});
-      trim_sum[p] <= TRIM_SUM_W'(trim_q[p]) + TRIM_SUM_W'(bal_step);
+      trim_sum[p] <= TRIM_SUM_W'(trim_q[p]) + TRIM_SUM_W'(bal_step) + TRIM_SUM_W'(bal_prod[p][13]);
     end
 
     always_ff @(posedge clk) begin
@@ -299,8 +280,8 @@ module fg_phase
   assign dwell          = (cfg.active.dwell == '0) ? DWELL_W'(1) : cfg.active.dwell;
 
   always_ff @(posedge clk) begin
-    mean_above <= CMP_W'(mean) > add_threshold;
-    mean_below <= CMP_W'(mean) < drop_threshold;
+    mean_above <= CMP_W'(mean >>> 8) > add_threshold;
+    mean_below <= CMP_W'(mean >>> 8) < drop_threshold;
   end
 
   always_ff @(posedge clk) begin

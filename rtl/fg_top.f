@@ -18,6 +18,7 @@ fg_satdet_lane.sv
 fg_satdet.sv
 fg_vloop_mul.sv
 fg_vloop.sv
+fg_phase_avg.sv
 fg_phase.sv
 fg_dpwm_phase.sv
 fg_dpwm.sv

@@ -13,8 +13,10 @@ module tb_phase_env
   localparam int CUR_HI = (1 << (CUR_W - 1)) - 1;
   localparam int CUR_LO = -(1 << (CUR_W - 1));
   localparam int PHASE_LAT = 9;
-  localparam int AVG_LAT = 3;
+  localparam int PHASE_AVG_LAT = 7;
+  localparam int SHIFT_CLOCK = PHASE_AVG_LAT - 2;  // AVG_SHIFT is read here
   localparam int PREP = 32;
+  localparam int HISTORY = 64;
 
   typedef logic [NUM_PHASES-1:0] mask_t;
   localparam mask_t BUILT = '1;
@@ -67,8 +69,14 @@ module tb_phase_env
   int plant_shift = 0;  // trim moves the current by trim >>> plant_shift
   bit plant_trim = 1'b0;
   int noise = 2;
-  int valid_pct = 90;
-  int drop_pct = 3;
+  int valid_pct = 100;  // the rest of the due samples leave a gap on the lane
+  int drop_permille = 1;  // of the due samples, sent as drop markers
+  int ripple = 0;  // triangle amplitude around the level
+  int ripple_on_pct = 30;  // rising part of the triangle
+  int lane_delay = 7;  // strobe to lane, ADC_LAT + 3
+  int skip_pct = 0;  // starts left out
+  int stray_pct = 0;  // samples with a wrong cycle id
+  int tag_shift = 0;  // tags ahead of the starts by this many ids
   int trunc_mode[NUM_PHASES];  // 0 never, 1 always, 2 half
   int report_every = 97;
   int report_jitter = 3;
@@ -84,6 +92,11 @@ module tb_phase_env
   // Master counter and commit state
   int master = 0;
   int prep_count = 0;
+  longint drive_clock = 0;
+  int cycle_id[NUM_PHASES];
+  int since_start[NUM_PHASES];
+  int cyc_history[NUM_PHASES][HISTORY];
+  int position_history[NUM_PHASES][HISTORY];
   bit activate_next = 1'b0;
   int report_timer[NUM_PHASES];
 
@@ -110,6 +123,16 @@ module tb_phase_env
     if (value > CUR_HI) return CUR_HI;
     if (value < CUR_LO) return CUR_LO;
     return value;
+  endfunction
+
+  // Zero-mean triangle: rising for ripple_on_pct of the period, falling after
+  function automatic int ripple_at(input int position, input int period);
+    int rise;
+    rise = (period * ripple_on_pct) / 100;
+    if (rise < 1) rise = 1;
+    if (position >= period) position = period - 1;
+    if (position < rise) return -ripple + (2 * ripple * position) / rise;
+    return ripple - (2 * ripple * (position - rise)) / (period - rise);
   endfunction
 
   always @(negedge clk) begin
@@ -140,27 +163,54 @@ module tb_phase_env
       pwm.wrap   = (master == period - 1);
       if (pwm.wrap && cfg.commit_armed && prep_count >= PREP) cfg.activate = 1'b1;
 
-      // Lanes: phase 4l+s in slot s
+      cfg.period_recip = RECIP_W'((64'd1 << RECIP_SHIFT) / longint'(cfg.active.period));
+
+      // Cycles: the id steps on the edge that ends a start clock
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (!rst_n) begin
+          cycle_id[p]    = 0;
+          since_start[p] = 0;
+        end else if (pwm.start[p]) begin
+          cycle_id[p]    = (cycle_id[p] + 1) % 16;
+          since_start[p] = 0;
+        end else begin
+          since_start[p]++;
+        end
+        pwm.cyc[p] = CYC_W'(cycle_id[p]);
+        pwm.start[p] = rst_n && seq.run && phases.mask[p] && (master == int'(phases.offset[p])) &&
+            ($urandom_range(99) >= skip_pct);
+        cyc_history[p][drive_clock%HISTORY] = cycle_id[p];
+        position_history[p][drive_clock%HISTORY] = since_start[p];
+      end
+
+      // Lanes: phase 4l+s in slot s, tagged at its strobe lane_delay clocks back
       for (int l = 0; l < NUM_LANES; l++) begin
         int p;
-        p               = l * LANE_PHASES + int'(cycle % 4);
+        p               = l * LANE_PHASES + int'(drive_clock % 4);
         lane.valid[l]   = 1'b0;
         lane.drop[l]    = 1'b0;
         lane.phase[l]   = PHASE_IDX_W'(p);
         lane.tag[l]     = tag_t'($urandom);
         lane.current[l] = CUR_W'($urandom);
-        if (p < NUM_PHASES && rst_n) begin
-          if ($urandom_range(99) < valid_pct) begin
+        if (p < NUM_PHASES && rst_n && drive_clock >= lane_delay) begin
+          int strobe;
+          strobe = int'((drive_clock - lane_delay) % HISTORY);
+          lane.tag[l].cyc = CYC_W'(cyc_history[p][strobe] + tag_shift);
+          if ($urandom_range(99) < stray_pct) lane.tag[l].cyc = CYC_W'($urandom);
+          if ($urandom_range(999) < drop_permille) begin
+            lane.drop[l]    = 1'b1;
+            lane.current[l] = '0;
+          end else if ($urandom_range(99) < valid_pct) begin
             int value;
-            value = level[p] + int'($urandom_range(2 * noise)) - noise;
+            value = level[p] + int'($urandom_range(2 * noise)) - noise +
+                ripple_at(position_history[p][strobe], period);
             if (plant_trim) value = value + (int'(phases.trim[p]) >>> plant_shift);
             lane.valid[l]   = 1'b1;
             lane.current[l] = CUR_W'(clamp_current(value));
-          end else if ($urandom_range(99) < drop_pct) begin
-            lane.drop[l] = 1'b1;
           end
         end
       end
+      drive_clock++;
 
       // End-of-pulse reports
       for (int p = 0; p < NUM_PHASES; p++) begin
@@ -198,12 +248,26 @@ module tb_phase_env
   // -------------------------------------------------------------------------
 
   longint avg_seen    [NUM_PHASES];  // visible in this clock
-  longint avg_last    [NUM_PHASES];  // newest value, visible AVG_LAT clocks later
-  longint avg_queue   [NUM_PHASES]                                                [AVG_LAT];
-  bit     avg_queued  [NUM_PHASES]                                                [AVG_LAT];
-  bit     sample_seen [ NUM_LANES];
-  int     sample_phase[ NUM_LANES];
-  int     sample_value[ NUM_LANES];
+  longint avg_next    [NUM_PHASES];  // newest value, waiting to show
+
+  // Settings of the cycle ids of the two newest starts
+  int     start_last  [NUM_PHASES];
+  bit     start_known [NUM_PHASES]                                   [16];
+  int     start_target[NUM_PHASES]                                   [16];
+  longint start_recip [NUM_PHASES]                                   [16];
+
+  // Sum of the cycle in progress
+  int     sum_id      [NUM_PHASES];
+  bit     sum_live    [NUM_PHASES];
+  int     sum_count   [NUM_PHASES];
+  longint sum_value   [NUM_PHASES];
+  int     sum_target  [NUM_PHASES];
+  longint sum_recip   [NUM_PHASES];
+
+  // Finished cycle on its way to the average
+  longint finish_clock[NUM_PHASES];
+  longint finish_mean [NUM_PHASES];
+  int     cycles_done [NUM_PHASES];
 
   mask_t m_mask, m_shed, m_plan, m_plan_shed, m_event;
   int m_count;
@@ -244,13 +308,16 @@ module tb_phase_env
   task automatic model_reset();
     for (int p = 0; p < NUM_PHASES; p++) begin
       avg_seen[p] = 0;
-      avg_last[p] = 0;
+      avg_next[p] = 0;
       m_offset[p] = reset_offset(p);
       m_trim[p]   = 0;
       shed_run[p] = 0;
-      for (int k = 0; k < AVG_LAT; k++) avg_queued[p][k] = 1'b0;
+      for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
+      start_last[p] = -1;
+      sum_id[p] = 0;
+      sum_live[p] = 1'b0;
+      finish_clock[p] = -1;
     end
-    for (int l = 0; l < NUM_LANES; l++) sample_seen[l] = 1'b0;
     m_mask = BUILT;
     m_plan = BUILT;
     m_shed = '0;
@@ -295,7 +362,7 @@ module tb_phase_env
     recip = longint'(count_recip(4'(n)));
     sum = 0;
     for (int p = 0; p < NUM_PHASES; p++) if (snap_mask[p]) sum += snap_avg[p];
-    mean = floor_div(sum * recip, 64'sd1 << 24);
+    mean = floor_div(sum * recip, 64'sd1 << 16);  // 1/256 units
 
     for (int p = 0; p < NUM_PHASES; p++) begin
       longint t;
@@ -303,7 +370,7 @@ module tb_phase_env
       tmax = longint'(c.trim_max);
       if (snap_run && c.bal_en && snap_mask[p]) begin
         t = longint'(m_trim[p]) +
-            floor_div(longint'(c.bal_gain) * (mean - floor_div(snap_avg[p], 256)), 64);
+            floor_div(longint'(c.bal_gain) * (mean - snap_avg[p]) + 8192, 16384);
         if (t > tmax) t = tmax;
         if (t < -tmax) t = -tmax;
       end else begin
@@ -320,7 +387,7 @@ module tb_phase_env
     end else begin
       int dwell;
       dwell = (c.dwell == 0) ? 1 : int'(c.dwell);
-      if (mean > longint'($signed(c.add_th))) begin
+      if (floor_div(mean, 256) > longint'($signed(c.add_th))) begin
         add_dwell++;
         if (add_dwell >= dwell) begin
           add_fire  = 1'b1;
@@ -329,7 +396,7 @@ module tb_phase_env
       end else begin
         add_dwell = 0;
       end
-      if (mean < longint'($signed(c.drop_th))) begin
+      if (floor_div(mean, 256) < longint'($signed(c.drop_th))) begin
         drop_dwell++;
         if (drop_dwell >= dwell) begin
           drop_fire  = 1'b1;
@@ -393,19 +460,54 @@ module tb_phase_env
     run   = seq.run;
     clear = cfg.shed_clear;
 
-    // Averages: last clock's lane samples use this clock's AVG_SHIFT
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (sample_seen[l]) begin
-        int p;
-        p = sample_phase[l];
-        avg_last[p] = avg_last[p] + floor_div(256 * longint'(sample_value[l]) - avg_last[p],
-                                              64'sd1 << cfg.active.avg_shift);
-        avg_queue[p][AVG_LAT-2] = avg_last[p];
-        avg_queued[p][AVG_LAT-2] = 1'b1;
+    // Starts latch the settings of the cycle they open
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (pwm.start[p]) begin
+        int id;
+        id = (int'(pwm.cyc[p]) + 1) % 16;
+        for (int k = 0; k < 16; k++) start_known[p][k] = (k == start_last[p]);
+        start_last[p] = id;
+        start_known[p][id] = 1'b1;
+        start_target[p][id] = int'(cfg.active.period) / 4;
+        start_recip[p][id] = longint'(cfg.period_recip);
       end
-      sample_seen[l]  = lane.valid[l];
-      sample_phase[l] = int'(lane.phase[l]);
-      sample_value[l] = int'($signed(lane.current[l]));
+    end
+
+    // Cycle sums from the lane samples of this clock
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane.valid[l] || lane.drop[l]) begin
+        int p, id;
+        p  = int'(lane.phase[l]);
+        id = int'(lane.tag[l].cyc);
+        if (id != sum_id[p]) begin
+          sum_id[p]     = id;
+          sum_live[p]   = start_known[p][id];
+          sum_count[p]  = 0;
+          sum_value[p]  = 0;
+          sum_target[p] = start_target[p][id];
+          sum_recip[p]  = start_recip[p][id];
+        end
+        if (lane.drop[l]) begin
+          sum_live[p] = 1'b0;
+        end else if (sum_live[p]) begin
+          sum_count[p]++;
+          sum_value[p] += longint'($signed(lane.current[l]));
+          if (sum_count[p] == sum_target[p]) begin
+            sum_live[p]     = 1'b0;
+            finish_clock[p] = model_clock;
+            finish_mean[p]  = floor_div(sum_value[p] * sum_recip[p], 64'sd1 << 22);
+            cycles_done[p]++;
+          end
+        end
+      end
+    end
+
+    // Average update with the AVG_SHIFT of its own clock
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + SHIFT_CLOCK) begin
+        avg_next[p] = avg_next[p] +
+            floor_div(finish_mean[p] - avg_next[p], 64'sd1 << cfg.active.avg_shift);
+      end
     end
 
     // Evaluation of the previous wrap clock's snapshot
@@ -476,14 +578,11 @@ module tb_phase_env
     if (m_sat) sat_seen++;
     shed_events_seen |= m_event;
 
-    // Averages visible next clock
+    // Averages visible PHASE_AVG_LAT clocks after the finishing sample
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (avg_queued[p][0]) avg_seen[p] = avg_queue[p][0];
-      for (int k = 0; k < AVG_LAT - 1; k++) begin
-        avg_queue[p][k]  = avg_queue[p][k+1];
-        avg_queued[p][k] = avg_queued[p][k+1];
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + PHASE_AVG_LAT - 1) begin
+        avg_seen[p] = avg_next[p];
       end
-      avg_queued[p][AVG_LAT-1] = 1'b0;
     end
     model_clock++;
   endtask
@@ -548,19 +647,109 @@ module tb_phase_env
   // Tests
   // -------------------------------------------------------------------------
 
+  // Per-cycle streams at several periods, shifts, delays and ripples
   task automatic t_ema();
     cfg_t c;
-    budget = 60000;
+    budget  = 120000;
+    seq.run = 1'b1;
     for (int round = 0; round < 8; round++) begin
+      c = cfg.active;
+      c.avg_shift = 3'(round);
+      c.period = (round == 0) ? 11'd112 : (round == 1) ? 11'd1500 : 11'($urandom_range(112, 900));
+      do_commit(c);
       for (int p = 0; p < NUM_PHASES; p++)
       level[p] = int'($urandom_range(CUR_HI - CUR_LO)) + CUR_LO;
       noise = (round % 2) ? 40 : 2;
-      c = cfg.active;
-      c.avg_shift = 3'(round);
-      cfg.active = c;
-      clocks(int'($urandom_range(400, 1500)));
+      ripple = int'($urandom_range(CUR_HI / 4));
+      ripple_on_pct = int'($urandom_range(5, 95));
+      lane_delay = int'($urandom_range(4, 34));
+      drop_permille = (round % 4 == 3) ? 4 : 0;
+      valid_pct = (round == 5) ? 97 : 100;
+      tag_shift = (round == 6) ? 1 : 0;
+      frames(int'($urandom_range(4, 8)));
     end
-    expect_true(phases.mask == BUILT, "idle mask is not every enabled phase");
+    for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(cycles_done[p] > 20, $sformatf("phase %0d averaged %0d cycles", p, cycles_done[p]
+                  ));
+    expect_true(phases.mask == BUILT, "mask is not every enabled phase");
+  endtask
+
+  // Equal phases whose ripple sits at different points at the wrap clock
+  task automatic t_ripple();
+    cfg_t c;
+    int base, bias, trim_bound, naive_spread, avg_spread, worst_trim;
+    longint naive[NUM_PHASES];
+    budget = 120000;
+    base   = CUR_HI / 3;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = base;
+    ripple = base / 2;
+    ripple_on_pct = 30;
+    noise = 0;
+    drop_permille = 0;
+    plant_trim = 1'b1;
+    plant_shift = 1;
+    c = cfg.active;
+    c.period = 11'd450;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd64;
+    c.avg_shift = 3'd2;
+    c.trim_max = 11'd2047;
+    do_commit(c);
+    set_run(1'b1);
+    frames(60);
+
+    // Over one cycle, N samples leave at most three clocks of the period
+    // unsampled, which biases a phase by up to 3 * ripple / (4N) and its
+    // trim by twice that through the plant.
+    bias = (3 * ripple + 4 * (450 / 4) - 1) / (4 * (450 / 4)) + 1;
+    trim_bound = 2 * bias + 2;
+    worst_trim = 0;
+    for (int frame = 0; frame < 40; frame++) begin
+      @(posedge clk iff pwm.wrap);
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int t;
+        t = int'($signed(phases.trim[p]));
+        if (t < 0) t = -t;
+        if (t > worst_trim) worst_trim = t;
+      end
+    end
+    avg_spread = 0;
+    for (int p = 0; p < NUM_PHASES; p++)
+      for (int q = 0; q < NUM_PHASES; q++) begin
+        int gap;
+        gap = int'($signed(stat.avg[p])) - int'($signed(stat.avg[q]));
+        if (gap > avg_spread) avg_spread = gap;
+      end
+
+    // The same stream through a per-sample average with this AVG_SHIFT,
+    // read at the wrap clock, for contrast
+    @(posedge clk iff pwm.wrap);
+    for (int p = 0; p < NUM_PHASES; p++) naive[p] = 0;
+    for (int k = 0; k < 3 * 450; k++) begin
+      @(posedge clk);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (lane.valid[l]) begin
+          int p;
+          p = int'(lane.phase[l]);
+          naive[p] = naive[p] + floor_div(256 * longint'($signed(lane.current[l])) - naive[p], 4);
+        end
+      end
+      if (pwm.wrap) break;
+    end
+    naive_spread = 0;
+    for (int p = 0; p < NUM_PHASES; p++)
+      for (int q = 0; q < NUM_PHASES; q++) begin
+        int gap;
+        gap = int'(floor_div(naive[p] - naive[q], 256));
+        if (gap > naive_spread) naive_spread = gap;
+      end
+    $display("ripple: trims within %0d (bound %0d), averages spread %0d, per-sample spread %0d",
+             worst_trim, trim_bound, avg_spread, naive_spread);
+    expect_true(worst_trim <= trim_bound, $sformatf("trim %0d beyond %0d", worst_trim, trim_bound));
+    expect_true(avg_spread <= bias + 1, $sformatf("averages spread by %0d", avg_spread));
+    if (NUM_PHASES > 2)
+      expect_true(naive_spread > 4 * (bias + 1), $sformatf(
+                  "stimulus has no ripple bias at the wrap (%0d)", naive_spread));
   endtask
 
   task automatic t_mean();
@@ -596,6 +785,7 @@ module tb_phase_env
     plant_trim = 1'b1;
     plant_shift = 1;
     noise = 2;
+    ripple = base / 4;
     c = cfg.active;
     c.period = 11'd200;
     c.bal_en = 1'b1;
@@ -939,6 +1129,11 @@ module tb_phase_env
         trunc_mode[p] = int'($urandom_range(2));
       end
       report_every = int'($urandom_range(30, 120));
+      ripple = int'($urandom_range(200));
+      lane_delay = int'($urandom_range(4, 34));
+      drop_permille = int'($urandom_range(0, 3));
+      skip_pct = int'($urandom_range(0, 2));
+      stray_pct = int'($urandom_range(0, 1));
       if ($urandom_range(3) == 0) add_all_req = 1'b1;
       if ($urandom_range(3) == 0) clear_req = mask_t'($urandom);
       if ($urandom_range(4) == 0) set_run(!seq.run);
@@ -989,6 +1184,7 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       level[p] = 0;
       trunc_mode[p] = 0;
+      cycles_done[p] = 0;
       report_timer[p] = int'($urandom_range(report_every));
     end
     sat_seen = 0;
@@ -1000,6 +1196,7 @@ module tb_phase_env
 
     case (test_name)
       "ema":        t_ema();
+      "ripple":     t_ripple();
       "mean":       t_mean();
       "balance":    t_balance();
       "add_drop":   t_add_drop();

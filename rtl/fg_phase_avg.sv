@@ -1,0 +1,247 @@
+// Whole-cycle current averages of the phases on one lane.
+// Each phase sums the first N = PERIOD/4 samples tagged with one cycle id, using the
+// PERIOD and reciprocal it latched at the start of that cycle. The finished sum goes
+// through a shared multiply pipeline that scales it to a cycle average in 1/256 units,
+// and the phase's running average then moves towards it by 2^-AVG_SHIFT.
+module fg_phase_avg
+  import fg_pkg::*;
+#(
+    parameter int CUR_W = 12,
+    parameter int AVG_W = CUR_W + 8,
+    parameter int SLOTS = LANE_PHASES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PERIOD_W-1:0] period,
+    input logic [ RECIP_W-1:0] period_recip,
+    input logic [ SHIFT_W-1:0] avg_shift,
+
+    input logic                     sample_valid,
+    input logic                     sample_drop,
+    input logic        [SLOT_W-1:0] sample_slot,
+    input logic signed [ CUR_W-1:0] sample_current,
+    input logic        [ CYC_W-1:0] sample_cyc,
+
+    input logic [SLOTS-1:0] start,
+    input logic [CYC_W-1:0] cyc  [SLOTS],
+
+    output logic signed [AVG_W-1:0] average[SLOTS]
+);
+
+  localparam int SAMPLES_W = PERIOD_W - 2;
+  localparam int SUM_W = CUR_W + SAMPLES_W;
+  localparam int SPLIT = 17;
+  localparam int SUM_HI_W = SUM_W - SPLIT;
+  localparam int RECIP_HI_W = RECIP_W - SPLIT;
+  localparam int LL_W = 2 * SPLIT;
+  localparam int LH_W = SPLIT + RECIP_HI_W;
+  localparam int HL_W = SUM_HI_W + SPLIT + 1;
+  localparam int HH_W = SUM_HI_W + RECIP_HI_W + 1;
+  localparam int SCALE_SHIFT = 22 - SPLIT;
+  localparam int MID_W = AVG_W + SCALE_SHIFT + 1;
+  localparam int DIFF_W = AVG_W + 1;
+
+  // Per-slot cycle sums, padded to a full lane for the slot muxes
+  logic        [LANE_PHASES-1:0] finish;
+  logic signed [      SUM_W-1:0] sum_next    [LANE_PHASES];
+  logic        [    RECIP_W-1:0] recip_next  [LANE_PHASES];
+  logic signed [      AVG_W-1:0] lane_average[LANE_PHASES];
+
+  for (genvar k = SLOTS; k < LANE_PHASES; k++) begin : g_empty
+    assign finish[k]       = 1'b0;
+    assign sum_next[k]     = '0;
+    assign recip_next[k]   = '0;
+    assign lane_average[k] = '0;
+  end
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+    logic                        start_seen;
+    logic        [    CYC_W-1:0] start_id;
+    logic        [SAMPLES_W-1:0] start_target;
+    logic        [  RECIP_W-1:0] start_recip;
+    logic                        prior_seen;
+    logic        [    CYC_W-1:0] prior_id;
+    logic        [SAMPLES_W-1:0] prior_target;
+    logic        [  RECIP_W-1:0] prior_recip;
+
+    logic                        collecting;
+    logic        [    CYC_W-1:0] sum_id;
+    logic        [SAMPLES_W-1:0] sum_target;
+    logic        [  RECIP_W-1:0] sum_recip;
+    logic        [SAMPLES_W-1:0] sum_count;
+    logic signed [    SUM_W-1:0] sum_value;
+
+    logic                        hit;
+    logic                        fresh;
+    logic                        match_start;
+    logic                        match_prior;
+    logic                        live;
+    logic        [SAMPLES_W-1:0] target;
+    logic        [SAMPLES_W-1:0] count_next;
+
+    // Settings of the newest two starts
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        start_seen <= 1'b0;
+        prior_seen <= 1'b0;
+      end else if (start[k]) begin
+        start_seen <= 1'b1;
+        prior_seen <= start_seen;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start[k]) begin
+        start_id     <= cyc[k] + 1'b1;
+        start_target <= SAMPLES_W'(period >> 2);
+        start_recip  <= period_recip;
+        prior_id     <= start_id;
+        prior_target <= start_target;
+        prior_recip  <= start_recip;
+      end
+    end
+
+    // A new cycle id opens a sum, which counts only if one of the two newest
+    // starts gave that id. Keeping the older start covers a start that comes
+    // before the first sample of the previous cycle has crossed the lane.
+    assign hit = (sample_valid || sample_drop) && (sample_slot == SLOT_W'(k));
+    assign fresh = sample_cyc != sum_id;
+    assign match_start = start_seen && (start_id == sample_cyc);
+    assign match_prior = prior_seen && (prior_id == sample_cyc);
+    assign live = fresh ? (match_start || match_prior) : collecting;
+    assign target = !fresh ? sum_target : match_start ? start_target : prior_target;
+    assign recip_next[k] = !fresh ? sum_recip : match_start ? start_recip : prior_recip;
+    assign count_next = (fresh ? '0 : sum_count) + 1'b1;
+    assign sum_next[k] = (fresh ? '0 : sum_value) + SUM_W'(sample_current);
+    assign finish[k] = hit && sample_valid && live && (count_next == target);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        collecting <= 1'b0;
+        sum_id     <= '0;
+      end else if (hit) begin
+        collecting <= live && sample_valid && !finish[k];
+        sum_id     <= sample_cyc;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (hit) begin
+        sum_target <= target;
+        sum_recip  <= recip_next[k];
+        sum_count  <= count_next;
+        sum_value  <= sum_next[k];
+      end
+    end
+  end
+
+  // Scale pipeline: Y = floor(S * RECIP / 2^22), in partial products of at most 17x17
+  logic                      scale_valid;
+  logic        [ SLOT_W-1:0] scale_slot;
+  logic signed [  SUM_W-1:0] scale_sum;
+  logic        [RECIP_W-1:0] scale_recip;
+
+  logic                      product_valid;
+  logic        [ SLOT_W-1:0] product_slot;
+  logic        [  SPLIT-1:0] product_ll;
+  // The low half of the low product cannot reach the cycle average
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [   LL_W-1:0] low_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [   LH_W-1:0] product_lh;
+  logic signed [   HL_W-1:0] product_hl;
+  logic signed [   HH_W-1:0] product_hh;
+
+  logic                      partial_valid;
+  logic        [ SLOT_W-1:0] partial_slot;
+  logic signed [  MID_W-1:0] partial_mid;
+  logic signed [  MID_W-1:0] partial_top;
+
+  logic                      cycle_valid;
+  logic        [ SLOT_W-1:0] cycle_slot;
+  logic signed [  AVG_W-1:0] cycle_average;
+
+  logic                      diff_valid;
+  logic        [ SLOT_W-1:0] diff_slot;
+  logic signed [ DIFF_W-1:0] diff_value;
+
+  logic                      step_valid;
+  logic        [ SLOT_W-1:0] step_slot;
+  logic signed [ DIFF_W-1:0] step_value;
+
+  logic signed [  MID_W-1:0] scaled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_valid   <= 1'b0;
+      product_valid <= 1'b0;
+      partial_valid <= 1'b0;
+      cycle_valid   <= 1'b0;
+      diff_valid    <= 1'b0;
+      step_valid    <= 1'b0;
+    end else begin
+      scale_valid   <= finish != '0;
+      product_valid <= scale_valid;
+      partial_valid <= product_valid;
+      cycle_valid   <= partial_valid;
+      diff_valid    <= cycle_valid;
+      step_valid    <= diff_valid;
+    end
+  end
+
+  // Only the slot of the sample can finish, so its sum is taken by slot
+  always_ff @(posedge clk) begin
+    scale_slot  <= sample_slot;
+    scale_sum   <= sum_next[sample_slot];
+    scale_recip <= recip_next[sample_slot];
+  end
+
+  assign low_product = scale_sum[SPLIT-1:0] * scale_recip[SPLIT-1:0];
+
+  always_ff @(posedge clk) begin
+    product_slot <= scale_slot;
+    product_ll <= low_product[LL_W-1:SPLIT];
+    product_lh <= scale_sum[SPLIT-1:0] * scale_recip[RECIP_W-1:SPLIT];
+    product_hl <= $signed(scale_sum[SUM_W-1:SPLIT]) * $signed({1'b0, scale_recip[SPLIT-1:0]});
+    product_hh <= $signed(scale_sum[SUM_W-1:SPLIT]) * $signed({1'b0, scale_recip[RECIP_W-1:SPLIT]});
+  end
+
+  // The upper half of the low product fits the empty low bits of the high
+  // product, so the sum needs only one adder. The low half cannot carry past
+  // bit 22 and is dropped. Every sum is
+  // kept modulo 2^MID_W, which holds the cycle average and its five dropped bits.
+  always_ff @(posedge clk) begin
+    partial_slot <= product_slot;
+    partial_mid  <= MID_W'(product_hl) + MID_W'($signed({1'b0, product_lh}));
+    partial_top  <= MID_W'({product_hh, product_ll});
+  end
+
+  assign scaled = partial_mid + partial_top;
+
+  always_ff @(posedge clk) begin
+    cycle_slot    <= partial_slot;
+    cycle_average <= AVG_W'(scaled >>> SCALE_SHIFT);
+  end
+
+  // Running average update
+  always_ff @(posedge clk) begin
+    diff_slot  <= cycle_slot;
+    diff_value <= DIFF_W'(cycle_average) - DIFF_W'(lane_average[cycle_slot]);
+    step_slot  <= diff_slot;
+    step_value <= diff_value >>> avg_shift;
+  end
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_average
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        average[k] <= '0;
+      end else if (step_valid && step_slot == SLOT_W'(k)) begin
+        average[k] <= AVG_W'(average[k] + step_value);
+      end
+    end
+
+    assign lane_average[k] = average[k];
+  end
+
+endmodule
