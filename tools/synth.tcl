@@ -27,7 +27,7 @@ read_sdc $sdc
 
 # Aim below the period so that the area recovery leaves a margin for the layout
 set_layout_estimate -figures {aim 0.93}
-synthesize -stages $out/stages
+synthesize -effort high -stages $out/stages
 
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
