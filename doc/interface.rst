@@ -183,7 +183,7 @@ offset   name               counts
 Per-phase registers
 ~~~~~~~~~~~~~~~~~~~
 
-Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed. A current field keeps bits ``[CUR_W-1:0]`` of a write and reads them sign-extended to 14 bits. The reset values 0x1FFF are the exception and read as written.
+Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed. A current field merges the strobed bytes, keeps bits ``[CUR_W-1:0]`` and reads them sign-extended to 14 bits. The reset values 0x1FFF are the exception and read as written.
 
 =======  ==========  ====  ===================================================================  =======
 offset   name        type  contents                                                             reset
@@ -412,13 +412,13 @@ Each phase averages its current over whole switching cycles, so that the ripple 
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with it as signed 14-bit numbers.
 
-- balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor((BAL_GAIN * (M8 - A) + 2^13) / 2^14), -TRIM_MAX, TRIM_MAX)``, rounded to nearest so that the trims do not drift together, and inactive phases' trims are zero. New trims are on the trim outputs from clock W + 9 (``PHASE_LAT``). Trims are zero when BAL_EN is clear or the sequencer does not run;
+- balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor((BAL_GAIN * (M8 - A) + 2^13) / 2^14), -TRIM_MAX, TRIM_MAX)``, rounded to nearest so that the trims do not drift together, and inactive phases' trims are zero. New trims are on the trim outputs from clock W + 9 (``PHASE_LAT``). Clearing BAL_EN zeroes the trims at the next frame's W + 9, and any clock outside soft start and run zeroes them at once;
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
-A phase that reports SHED_COUNT consecutive truncated pulses while the sequencer runs (SHED_COUNT not zero) is shed. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask and its offsets take effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+A phase is marked for shedding by the report that completes SHED_COUNT consecutive truncated pulses while the sequencer runs, with the SHED_COUNT active in the report clock (zero disables it), and the frame at W takes the phases marked by clock W. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. Only an actual add cancels a drop, not an add that found no phase to add. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask and its offsets take effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
-While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges. A change of PHASE_EN, SHED or the run state must come at least five clocks before a wrap clock to reach the mask on its edge. After reset the mask holds every built phase.
+While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. After reset the mask holds every built phase.
 
 The interleave offset of an active phase with rank k (the number of active phases of lower index) is ``floor(k * PERIOD * CR / 65536)``, with the PERIOD that is active after the wrap edge where the mask takes effect. Inactive phases have offset zero.
 
@@ -444,7 +444,7 @@ Protections act in soft start and run:
 
 - OVP: VDEB consecutive accepted error samples with ``e <= -OVP_TH``;
 - UVP: VDEB consecutive accepted error samples with ``e >= UVP_TH`` (run only);
-- OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``;
+- OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``, acting at the end of the clock in which the last sample is on the lane;
 - saturation fault: requested by phase management.
 
 A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
