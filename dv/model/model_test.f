@@ -1,0 +1,3 @@
+../../rtl/fg_pkg.sv
+-F ../tb/model.f
+tb_model.sv

@@ -1,0 +1,544 @@
+// Self-test of the reference model on synthetic snapshots
+module tb_model;
+  import fg_pkg::*;
+  import fg_model_pkg::*;
+
+  localparam int NUM_PHASES = 6;
+  localparam int SAMPLE_WIDTH = 10;
+  localparam int WINDOW = 6;
+  localparam longint BUDGET = 200000;
+
+  int failures;
+  longint clock;
+  fg_model m;
+  fg_port_snap_t s;
+
+  // Plant of the detection case
+  longint valid_at[NUM_PHASES][$];
+  int code_at[NUM_PHASES][$];
+  int post_count[NUM_PHASES];
+  int strobes_since_rise[NUM_PHASES];
+  longint knee_valid[$];
+  int knee_idx[$];
+  int knee_k;
+
+  function automatic void check(bit cond, string what);
+    if (!cond) begin
+      failures++;
+      $display("check failed: %s", what);
+    end
+  endfunction
+
+  function automatic void clear_snap();
+    s = '{default: 0};
+    s.rst_n = 1;
+  endfunction
+
+  function automatic void tick();
+    s.cycle = clock;
+    m.step(s);
+    clock++;
+    if (clock > BUDGET) begin
+      $display("FAIL model_selftest: clock budget of %0d exceeded", BUDGET);
+      $fatal(1);
+    end
+  endfunction
+
+  function automatic void reset_model(int clocks);
+    m = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    clear_snap();
+    s.rst_n = 0;
+    for (int i = 0; i < clocks; i++) tick();
+    clear_snap();
+  endfunction
+
+  function automatic void apb_write(int addr, int data);
+    clear_snap();
+    s.psel   = 1;
+    s.paddr  = addr;
+    s.pwrite = 1;
+    s.pwdata = data;
+    s.pstrb  = 4'hF;
+    tick();
+    s.penable = 1;
+    s.pready  = 1;
+    tick();
+    clear_snap();
+  endfunction
+
+  // Slope and quadratic sums of known sequences
+  function automatic void test_sums();
+    longint x[$];
+    for (int mm = 4; mm <= 8; mm++) begin
+      x.delete();
+      for (int k = 0; k < mm; k++) x.push_back(37 + 5 * k);
+      check(slope_sum(x, mm) == 5 * slope_norm(mm), $sformatf("ramp slope sum m=%0d", mm));
+      check(curv_sum(x, mm) == 0, $sformatf("ramp quadratic sum m=%0d", mm));
+      check(slope_readout(slope_sum(x, mm), mm) == 80, $sformatf("ramp readout m=%0d", mm));
+      x.delete();
+      for (int k = 0; k < mm; k++) x.push_back(k * k);
+      check(curv_sum(x, mm) == curv_norm(mm), $sformatf("square quadratic sum m=%0d", mm));
+    end
+    x = '{100, 102, 104, 106, 108, 118};
+    check(curv_sum(x, 6) == 40, "bend quadratic sum");
+    check(slope_sum(x, 6) == 110, "bend slope sum");
+    check(floor_div(-7, 2) == -4 && floor_div(7, 2) == 3 && floor_div(-8, 4) == -2,
+          "floor division");
+  endfunction
+
+  // Commit copy, preparation time and activation at the wrap
+  function automatic void test_commit();
+    longint copy_edge, expect_active;
+    bit [31:0] value;
+    reset_model(3);
+    check(m.master == 0, "master counter starts at zero");
+    for (int i = 0; i < 400; i++) tick();
+    apb_write(ADDR_PERIOD, 300);
+    check(m.prog.get(ADDR_PERIOD) == 300 && m.act.period == 450,
+          "period write lands in the programmed set only");
+
+    // Commit access phase in clock copy_edge
+    clear_snap();
+    s.psel   = 1;
+    s.paddr  = ADDR_COMMIT;
+    s.pwrite = 1;
+    s.pwdata = 1;
+    s.pstrb  = 4'h1;
+    tick();
+    s.penable = 1;
+    copy_edge = clock;
+    tick();
+    clear_snap();
+
+    // First wrap clock at least 32 clocks after the copy edge
+    expect_active = -1;
+    begin
+      longint t, mc;
+      mc = (copy_edge - 3) % 450;
+      for (t = copy_edge; expect_active < 0; t++) begin
+        if (((t - 3) % 450) == 449 && t - copy_edge >= PREP_CLOCKS) expect_active = t;
+      end
+    end
+    while (clock <= expect_active + 1) begin
+      void'(m.read_value(ADDR_COMMIT, value));
+      if (clock <= expect_active)
+        check(value == 1, $sformatf("COMMIT reads one in clock %0d", clock));
+      else check(value == 0, "COMMIT reads zero after the activation");
+      if (clock <= expect_active) check(m.act.period == 450, "old period until the activation");
+      check(!m.apb_error(ADDR_COMMIT, 1, 4'h1, 1) == (clock > expect_active), $sformatf(
+            "second commit refused while in flight, clock %0d", clock));
+      tick();
+    end
+    check(m.act.period == 300, "new period after the activation");
+    check(m.master == 1, "master counter restarts at the activation");
+  endfunction
+
+  // Clamps at the copy
+  function automatic void test_clamps();
+    reset_model(2);
+    apb_write(ADDR_PERIOD, 50);
+    apb_write(ADDR_DEADTIME, 32'h0001);
+    apb_write(ADDR_SAT_CFG, 32'h0007_0418);
+    apb_write(ADDR_COMMIT, 1);
+    check(m.pend.period == 112 && m.pend.dt_lh == 4 && m.pend.dt_hl == 4,
+          "period and dead-time clamps");
+    check(m.pend.persist == 4, "persist clamp");
+    check(m.status[ST_CFG_ERR], "clamp sets CFG_ERR");
+    check(m.prog.get(ADDR_PERIOD) == 50, "programmed set keeps the written value");
+    for (int i = 0; i < 600; i++) tick();
+    apb_write(ADDR_DEADTIME, 32'h3F3F);
+    apb_write(ADDR_ON_LIMITS, 32'h0A05);
+    apb_write(ADDR_COMMIT, 1);
+    check(m.pend.dt_lh == 8 && m.pend.dt_hl == 8 && m.pend.min_off == 8 && m.pend.min_on == 4,
+          "timing as a whole takes the reset values");
+    check(m.apb_error(12'h002, 0, 0, 0) && m.apb_error(12'h028, 0, 0, 0),
+          "misaligned and unmapped reads");
+    check(m.apb_error(ADDR_PHASE_BASE + PHASE_STRIDE * NUM_PHASES, 0, 0, 0),
+          "phase block above NUM_PHASES");
+    check(m.apb_error(ADDR_ID, 1, 4'h1, 0) && !m.apb_error(ADDR_ID, 1, 4'h0, 0), "read-only write");
+  endfunction
+
+  // On-time arithmetic and dither at a fixed duty
+  function automatic void test_ton();
+    int sum, count;
+    longint  last_serial;
+    fg_cycle c;
+    reset_model(2);
+    m.ctrl_en = 1;
+    m.seq = SEQ_RUN;
+    m.duty = 16'h4000;
+    sum = 0;
+    count = 0;
+    last_serial = -1;
+    while (count < 16) begin
+      tick();
+      c = m.cur[0];
+      if (c != null && c.serial != last_serial) begin
+        last_serial = c.serial;
+        check(c.rise == c.start + 1 + 8, "high side rises DT_LH after the start");
+        check(c.y == 1800, $sformatf("y is 1800, got %0d", c.y));
+        sum += c.ton;
+        count++;
+      end
+    end
+    check(sum == 1800, $sformatf("16 on-times sum to y, got %0d", sum));
+    check(m.offset[1] == 75 && m.offset[5] == 375, $sformatf(
+          "six-phase offsets %0d %0d", m.offset[1], m.offset[5]));
+  endfunction
+
+  // Compensator arithmetic
+  function automatic void test_loop();
+    reset_model(2);
+    m.ctrl_en = 1;
+    m.seq = SEQ_RUN;
+    m.act.coef[0][0] = 1 << 20;
+    m.act.coef[0][3] = 1 << 22;
+    for (int n = 0; n < 3; n++) begin
+      clear_snap();
+      s.verr_valid = 1;
+      s.verr_code  = 10;
+      tick();
+      clear_snap();
+      for (int i = 0; i < 19; i++) tick();
+      check(m.duty == 2560 * (n + 1), $sformatf("duty after sample %0d is %0d", n, m.duty));
+    end
+    clear_snap();
+    s.verr_valid = 1;
+    s.verr_code  = 10;
+    tick();
+    clear_snap();
+    for (int i = 0; i < 5; i++) tick();
+    s.verr_valid = 1;
+    s.verr_code  = 10;
+    tick();
+    clear_snap();
+    check(m.counters[5] == 1, "early error sample counted");
+  endfunction
+
+  // Plant of the detection cases: feeds back the model's own strobes
+  function automatic void plant_tick(int knee_at);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      s.isense_valid[p] = 0;
+      if (valid_at[p].size() > 0 && valid_at[p][0] == clock) begin
+        void'(valid_at[p].pop_front());
+        s.isense_valid[p] = 1;
+        s.isense_code[p]  = code_at[p].pop_front();
+      end
+    end
+    tick();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      fg_cycle c;
+      int code;
+      c = m.cur[p];
+      if (!m.hs_now[p]) begin
+        post_count[p] = 0;
+        strobes_since_rise[p] = 0;
+      end
+      if (!m.strobe_now[p]) continue;
+      code = 100;
+      if (m.hs_now[p] && clock - 1 - c.rise >= c.blank) begin
+        int k;
+        k = post_count[p]++;
+        code = (k <= knee_at) ? 100 + 2 * k : 100 + 2 * knee_at + 10 * (k - knee_at);
+        if (p == 0 && k == knee_at + 1) begin
+          knee_valid.push_back(clock - 1 + m.act.adc_lat);
+          knee_idx.push_back(strobes_since_rise[p]);
+        end
+      end
+      if (m.hs_now[p]) strobes_since_rise[p]++;
+      valid_at[p].push_back(clock - 1 + m.act.adc_lat);
+      code_at[p].push_back(code);
+    end
+  endfunction
+
+  function automatic int phase0_truncs();
+    int n;
+    n = 0;
+    foreach (m.truncs[i]) if (m.truncs[i].phase == 0) n++;
+    return n;
+  endfunction
+
+  function automatic void test_detect();
+    fg_trunc_rec t;
+    fg_cycle c;
+    reset_model(2);
+    foreach (valid_at[p]) begin
+      valid_at[p].delete();
+      code_at[p].delete();
+      post_count[p] = 0;
+      strobes_since_rise[p] = 0;
+    end
+    knee_valid.delete();
+    knee_idx.delete();
+    m.ctrl_en = 1;
+    m.seq = SEQ_RUN;
+    m.duty = 16'h8000;
+    m.act.persist = 1;
+    m.seq = SEQ_OFF;
+    m.ctrl_en = 0;
+    clear_snap();
+    s.vin_valid = 1;
+    s.vin_code  = 2000;
+    tick();
+    clear_snap();
+    for (int i = 0; i < 10; i++) tick();
+    m.ctrl_en = 1;
+    m.seq = SEQ_RUN;
+    m.duty = 16'h8000;
+    while (phase0_truncs() < 2) plant_tick(4);
+
+    foreach (m.truncs[i]) begin
+      if (m.truncs[i].phase == 0) begin
+        t = m.truncs[i];
+        break;
+      end
+    end
+    c = m.by_id[0][t.cyc];
+    check(t.phase == 0 && t.kind == "slope", $sformatf(
+          "first truncation on phase 0 by slope, got %0d %s", t.phase, t.kind));
+    check(t.valid_clock == knee_valid[0], $sformatf(
+          "confirming valid %0d, expected %0d", t.valid_clock, knee_valid[0]));
+    check(t.sample_idx == knee_idx[0], $sformatf(
+          "confirming idx %0d, expected %0d", t.sample_idx, knee_idx[0]));
+    check(t.predicted_fall == knee_valid[0] + TRUNC_LAT,
+          "high side falls five clocks after the valid");
+    check(c.slope_mode && c.ton == 225, $sformatf(
+          "slope mode with TON 225, got %0d %0d", c.slope_mode, c.ton));
+    check(m.truncs[0].phase == 1 && m.truncs[0].kind == "slope", "phase 1 truncates too");
+    check(m.knee[0] == 4658, $sformatf(
+          "knee learned once in each of two cycles (8191, 6172, 4658), got %0d", m.knee[0]));
+    check(m.corr[0] == 0, "no correction learned from truncated cycles");
+  endfunction
+
+  // Peak mode and the pre-check at a short on-time
+  function automatic void test_precheck();
+    fg_trunc_rec t;
+    reset_model(2);
+    m.ctrl_en = 1;
+    m.seq = SEQ_RUN;
+    m.duty = 16'h0800;
+    m.act.blank = 0;
+    m.knee[0] = 100;
+    m.last_off_x[0] = 100;
+    clear_snap();
+    while (m.truncs.size() < 1) tick();
+    t = m.truncs[0];
+    check(t.phase == 0 && t.kind == "precheck", $sformatf(
+          "pre-check request, got phase %0d %s", t.phase, t.kind));
+    check(t.cancelled, "pre-check cancels a pulse that has not risen");
+    check(t.request_clock == t.start + m.precheck_lat, "pre-check request clock");
+    check(!m.cur[0].slope_mode && m.cur[0].useful < 5, "short on-time runs in peak mode");
+  endfunction
+
+  // Scoreboard against a second model whose outputs stand in for the design
+  function automatic void test_loopback();
+    fg_model twin;
+    fg_scoreboard sb;
+    fg_port_snap_t t;
+    bit [31:0] value;
+    int errors;
+    twin = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    sb   = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    for (longint c = 0; c < 20000; c++) begin
+      t = '{default: 0};
+      t.cycle = c;
+      t.rst_n = c >= 4;
+      if (c == 10 || c == 11) begin
+        t.psel = 1;
+        t.penable = c == 11;
+        t.pwrite = 1;
+        t.paddr = ADDR_CTRL;
+        t.pwdata = 1;
+        t.pstrb = 1;
+      end
+      if (c % 40 == 5 && c > 100) begin
+        t.psel = 1;
+        t.penable = 0;
+        t.paddr = ADDR_DUTY;
+      end
+      if (c % 40 == 6 && c > 100) begin
+        t.psel = 1;
+        t.penable = 1;
+        t.paddr = ADDR_DUTY;
+      end
+      t.verr_valid = (c % 17) == 0;
+      t.verr_code  = 9'(c % 7);
+      t.vin_valid  = (c % 300) == 0;
+      t.vin_code   = 1500;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        t.isense_valid[p] = ($urandom % 5) != 0;
+        t.isense_code[p]  = 12'($urandom % 300);
+      end
+      if (t.rst_n) begin
+        twin.begin_clock(t);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          t.hs_on[p] = twin.hs_now[p];
+          t.ls_on[p] = twin.ls_now[p];
+          t.isense_strobe[p] = twin.strobe_now[p];
+        end
+        t.vref_code = 12'(twin.vref_hist[$]);
+        t.pgood = twin.pgood_q;
+        t.pready = t.psel && t.penable;
+        if (t.pready) t.pslverr = twin.apb_error(t.paddr, t.pwrite, t.pstrb, t.pwdata);
+        if (t.pready && !t.pwrite && !t.pslverr) void'(twin.read_value(t.paddr, value));
+        else value = 0;
+        t.prdata = value;
+        twin.end_clock(t);
+      end else begin
+        twin.reset_clock(t);
+      end
+      sb.sample(t);
+    end
+    errors = sb.report();
+    check(errors == 0, "loopback scoreboard has no mismatch");
+    check(sb.cycles_checked[0] > 10, "loopback checked cycles");
+
+    // A corrupted gate must be caught
+    sb   = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    twin = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    for (longint c = 0; c < 3000; c++) begin
+      t = '{default: 0};
+      t.cycle = c;
+      t.rst_n = c >= 4;
+      if (c == 10 || c == 11) begin
+        t.psel = 1;
+        t.penable = c == 11;
+        t.pwrite = 1;
+        t.paddr = ADDR_CTRL;
+        t.pwdata = 1;
+        t.pstrb = 1;
+      end
+      if (t.rst_n) begin
+        twin.begin_clock(t);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          t.isense_strobe[p] = twin.strobe_now[p];
+          t.hs_on[p] = twin.hs_now[p];
+          t.ls_on[p] = twin.ls_now[p];
+        end
+        t.pready = t.psel && t.penable;
+        if (c == 2500) t.ls_on[2] = !t.ls_on[2];
+        twin.end_clock(t);
+      end else twin.reset_clock(t);
+      sb.sample(t);
+    end
+    check(sb.mismatches == 1 && sb.kind_count.exists("ls"),
+          "injected ls_on glitch is reported once");
+  endfunction
+
+
+  // Strobe slot follows the ADC_LAT of the clock before, strobes stay four apart
+  function automatic void test_strobes();
+    longint last, gap_min, slot_move;
+    reset_model(2);
+    last = -1;
+    gap_min = 100;
+    slot_move = -1;
+    for (int i = 0; i < 40; i++) begin
+      tick();
+      check(!(i == 0 && m.strobe_now[0]), "no strobe in clock 0 after reset");
+    end
+    m.act.adc_lat = 1;
+    m.act_hist.push_back(m.act);
+    m.act_from.push_back(clock);
+    for (int i = 0; i < 40; i++) begin
+      tick();
+      if (m.strobe_now[3]) begin
+        if (last >= 0 && clock - 1 - last < gap_min) gap_min = clock - 1 - last;
+        if (slot_move < 0 && m.slot(clock - 1) == 2) slot_move = clock - 1;
+        last = clock - 1;
+      end
+    end
+    check(gap_min >= 4, $sformatf("strobes of one phase at least four apart, got %0d", gap_min));
+    check(slot_move >= 0, "phase 3 strobe moves to slot 2 with ADC_LAT 1");
+  endfunction
+
+  // No-strobe writes, counter clears by strobe, current fields, clamp order
+  function automatic void test_registers();
+    bit [31:0] value;
+    reset_model(2);
+    check(!m.apb_error(12'h003, 1, 4'h0, 0) && !m.apb_error(12'h7F0, 1, 4'h0, 0) && !m.apb_error(
+          ADDR_ID, 1, 4'h0, 0), "a write with no strobe never errs");
+    apb_write(ADDR_ADD_TH, 32'h0000_0F00);
+    void'(m.read_value(ADDR_ADD_TH, value));
+    check(value == 32'h3F00, $sformatf("current field reads sign-extended from CUR_W, got %h", value
+          ));
+    void'(m.read_value(ADDR_DROP_TH, value));
+    check(value == 0, "DROP_TH reset");
+    void'(m.read_value(ADDR_PHASE_BASE + PH_KNEE_INIT, value));
+    check(value == 32'h1FFF, "KNEE_INIT reset reads as written");
+    m.counters[5] = 7;
+    clear_snap();
+    s.psel   = 1;
+    s.paddr  = ADDR_CNT_VERR_EARLY;
+    s.pwrite = 1;
+    s.pstrb  = 4'h4;
+    tick();
+    s.penable = 1;
+    tick();
+    check(m.counters[5] == 7, "a counter write without pstrb[1:0] does not clear");
+    apb_write(ADDR_ON_LIMITS, 32'h0850);
+    apb_write(ADDR_DEADTIME, 32'h3F3F);
+    apb_write(ADDR_MAX_ON, 32'h0010);
+    apb_write(ADDR_PERIOD, 200);
+    apb_write(ADDR_COMMIT, 1);
+    check(m.pend.min_on == 4 && m.pend.max_on == 16,
+          "MAX_ON is raised to MIN_ON after the timing check");
+    apb_write(ADDR_MAX_ON, 1400);
+    for (int i = 0; i < 600; i++) tick();
+    apb_write(ADDR_COMMIT, 1);
+    check(m.pend.max_on == 1400, "MAX_ON above PERIOD is not clamped");
+  endfunction
+
+  // Whole-cycle average: N = PERIOD/4 samples of one cycle id
+  function automatic void test_average();
+    fg_lane_item it;
+    reset_model(2);
+    m.act.avg_shift = 0;
+    for (int k = 0; k < 112; k++) begin
+      it = new();
+      it.phase = 1;
+      it.cyc = 0;
+      it.x = 40 + (k % 2);
+      it.lane_clock = clock;
+      m.average_item(it);
+    end
+    check(m.avg_y_q.size() == 1, "one cycle average after N samples");
+    check(m.avg_y_q[0] == (longint'(56 * 81) * ((longint'(1) << 32) / 450)) >>> 22, $sformatf(
+          "cycle average Y, got %0d", m.avg_y_q[0]));
+    it = new();
+    it.phase = 1;
+    it.cyc = 1;
+    it.drop = 1;
+    m.average_item(it);
+    for (int k = 0; k < 120; k++) begin
+      it = new();
+      it.phase = 1;
+      it.cyc = 1;
+      it.x = 50;
+      m.average_item(it);
+    end
+    check(m.avg_y_q.size() == 1, "a drop marker before the N-th sample gives no average");
+  endfunction
+
+  initial begin
+    failures = 0;
+    clock = 0;
+    test_sums();
+    test_commit();
+    test_clamps();
+    test_ton();
+    test_loop();
+    test_detect();
+    test_precheck();
+    test_strobes();
+    test_registers();
+    test_average();
+    test_loopback();
+    if (failures == 0) $display("PASS model_selftest");
+    else begin
+      $display("FAIL model_selftest: %0d checks failed", failures);
+      $fatal(1);
+    end
+    $finish;
+  end
+endmodule

@@ -1,0 +1,2544 @@
+// Transaction-level reference model of fg_top and the scoreboard that checks it
+package fg_model_pkg;
+  import fg_pkg::*;
+
+  `include "fg_port_snap.svh"
+
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam int LANE_LAT = 3;
+
+  // Integer helpers
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic longint clamp(longint a, longint lo, longint hi);
+    if (a < lo) return lo;
+    if (a > hi) return hi;
+    return a;
+  endfunction
+
+  function automatic longint sext(longint value, int width);
+    longint m;
+    m = longint'(1) << (width - 1);
+    value = value & ((longint'(1) << width) - 1);
+    return (value ^ m) - m;
+  endfunction
+
+  function automatic int popcount8(int mask);
+    int n;
+    n = 0;
+    for (int i = 0; i < 8; i++) n += (mask >> i) & 1;
+    return n;
+  endfunction
+
+  function automatic longint count_recip_int(int n);
+    return longint'(count_recip(4'(n)));
+  endfunction
+
+  // Slope and quadratic sums over the newest m samples, oldest first
+  function automatic longint slope_sum(longint x[$], int m);
+    longint s;
+    int base;
+    s = 0;
+    base = x.size() - m;
+    for (int k = 0; k < m; k++) s += longint'(slope_weight(m, k)) * x[base+k];
+    return s;
+  endfunction
+
+  function automatic longint curv_sum(longint x[$], int m);
+    longint s;
+    int base;
+    s = 0;
+    base = x.size() - m;
+    for (int k = 0; k < m; k++) s += longint'(curv_weight(m, k)) * x[base+k];
+    return s;
+  endfunction
+
+  function automatic longint slope_readout(longint s, int m);
+    return floor_div(s * slope_recip(m) + 32768, 65536);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One register set, decoded into plain integers
+  class fg_model_set;
+    int period = 450;
+    int dt_lh = 8;
+    int dt_hl = 8;
+    int min_on = 4;
+    int min_off = 8;
+    int max_on = 1500;
+    int blank = 12;
+    int adc_lat = 4;
+    int phase_en = 8'hFF;
+    int min_phases = 1;
+    bit auto_phase = 0;
+    bit bal_en = 0;
+    int ratio = 'h18;
+    int curv_min = 'h04;
+    int persist = 2;
+    bit peak_backstop = 0;
+    int knee_shift = 2;
+    int base_shift = 3;
+    int knee_margin = 0;
+    int base_bound = 'h100;
+    int vref_scale = 'h400;
+    bit coef_sel = 0;
+    bit nl_en = 0;
+    bit nl_use_b = 0;
+    int nl_thresh = 64;
+    int nl_gain = 0;
+    int duty_max = 'hE000;
+    longint coef[2][6];
+    int add_th = 'h1FFF;
+    int drop_th = 0;
+    int bal_gain = 0;
+    int avg_shift = 4;
+    int trim_max = 256;
+    int dwell = 8;
+    int shed_count = 0;
+    int vref_target = 0;
+    int ss_interval = 64;
+    int dvfs_interval = 64;
+    int ovp_th = 64;
+    int uvp_th = 64;
+    int vdeb = 4;
+    int ocp_limit = 'h1FFF;
+    int ocp_deb = 4;
+    int hiccup_time = 1024;
+    int retry_max = 3;
+    int pg_win = 16;
+    int pg_deb = 16;
+    int gain[8];
+    int offset[8];
+    int inv_l[8];
+    int knee_init[8];
+
+    function new();
+      for (int p = 0; p < 8; p++) begin
+        gain[p] = 'h800;
+        offset[p] = 0;
+        inv_l[p] = 0;
+        knee_init[p] = 'h1FFF;
+      end
+      foreach (coef[i, j]) coef[i][j] = 0;
+    endfunction
+
+    function fg_model_set copy();
+      fg_model_set c;
+      c = new();
+      c.period = period;
+      c.dt_lh = dt_lh;
+      c.dt_hl = dt_hl;
+      c.min_on = min_on;
+      c.min_off = min_off;
+      c.max_on = max_on;
+      c.blank = blank;
+      c.adc_lat = adc_lat;
+      c.phase_en = phase_en;
+      c.min_phases = min_phases;
+      c.auto_phase = auto_phase;
+      c.bal_en = bal_en;
+      c.ratio = ratio;
+      c.curv_min = curv_min;
+      c.persist = persist;
+      c.peak_backstop = peak_backstop;
+      c.knee_shift = knee_shift;
+      c.base_shift = base_shift;
+      c.knee_margin = knee_margin;
+      c.base_bound = base_bound;
+      c.vref_scale = vref_scale;
+      c.coef_sel = coef_sel;
+      c.nl_en = nl_en;
+      c.nl_use_b = nl_use_b;
+      c.nl_thresh = nl_thresh;
+      c.nl_gain = nl_gain;
+      c.duty_max = duty_max;
+      c.coef = coef;
+      c.add_th = add_th;
+      c.drop_th = drop_th;
+      c.bal_gain = bal_gain;
+      c.avg_shift = avg_shift;
+      c.trim_max = trim_max;
+      c.dwell = dwell;
+      c.shed_count = shed_count;
+      c.vref_target = vref_target;
+      c.ss_interval = ss_interval;
+      c.dvfs_interval = dvfs_interval;
+      c.ovp_th = ovp_th;
+      c.uvp_th = uvp_th;
+      c.vdeb = vdeb;
+      c.ocp_limit = ocp_limit;
+      c.ocp_deb = ocp_deb;
+      c.hiccup_time = hiccup_time;
+      c.retry_max = retry_max;
+      c.pg_win = pg_win;
+      c.pg_deb = pg_deb;
+      c.gain = gain;
+      c.offset = offset;
+      c.inv_l = inv_l;
+      c.knee_init = knee_init;
+      return c;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Programmed set as raw words, with the decode and clamps of the commit copy
+  class fg_reg_file;
+    int num_phases;
+    bit [31:0] word[int];
+
+    function new(int num_phases);
+      this.num_phases = num_phases;
+      reset();
+    endfunction
+
+    function void reset();
+      word.delete();
+      word[ADDR_PERIOD] = 450;
+      word[ADDR_DEADTIME] = 32'h0808;
+      word[ADDR_ON_LIMITS] = 32'h0804;
+      word[ADDR_MAX_ON] = 1500;
+      word[ADDR_SENSE] = 32'h040C;
+      word[ADDR_PHASE_CFG] = ((1 << num_phases) - 1) | (1 << 8);
+      word[ADDR_SAT_CFG] = 32'h0322_0418;
+      word[ADDR_KNEE_MARGIN] = 0;
+      word[ADDR_BASE_BOUND] = 'h100;
+      word[ADDR_VREF_SCALE] = 'h400;
+      word[ADDR_VLOOP_CFG] = 64 << 8;
+      word[ADDR_NL_GAIN] = 0;
+      word[ADDR_DUTY_MAX] = 'hE000;
+      word[ADDR_ADD_TH] = 'h1FFF;
+      word[ADDR_DROP_TH] = 0;
+      word[ADDR_BALANCE] = (256 << 16) | (4 << 8);
+      word[ADDR_PHASE_TIMING] = 8;
+      word[ADDR_VREF_TARGET] = 0;
+      word[ADDR_SLEW] = (64 << 16) | 64;
+      word[ADDR_VPROT] = (4 << 16) | (64 << 8) | 64;
+      word[ADDR_OCP] = (4 << 16) | 'h1FFF;
+      word[ADDR_HICCUP] = (3 << 16) | 1024;
+      word[ADDR_PGOOD] = (16 << 8) | 16;
+      for (int i = 0; i < 6; i++) begin
+        word[ADDR_COEF_A+4*i] = 0;
+        word[ADDR_COEF_B+4*i] = 0;
+      end
+      for (int p = 0; p < num_phases; p++) begin
+        word[ADDR_PHASE_BASE+PHASE_STRIDE*p+PH_GAIN] = 'h800;
+        word[ADDR_PHASE_BASE+PHASE_STRIDE*p+PH_OFFSET] = 0;
+        word[ADDR_PHASE_BASE+PHASE_STRIDE*p+PH_INV_L] = 0;
+        word[ADDR_PHASE_BASE+PHASE_STRIDE*p+PH_KNEE_INIT] = 'h1FFF;
+      end
+    endfunction
+
+    // Writable bits of a shadowed word, zero when the address is not a setting
+    function bit [31:0] field_mask(int addr);
+      if (addr >= ADDR_PHASE_BASE) begin
+        int p, off;
+        p   = (addr - ADDR_PHASE_BASE) / PHASE_STRIDE;
+        off = (addr - ADDR_PHASE_BASE) % PHASE_STRIDE;
+        if (p >= num_phases) return 0;
+        case (off)
+          PH_GAIN: return 32'h0FFF;
+          PH_OFFSET: return 32'h1FFF;
+          PH_INV_L: return 32'hFFFF;
+          PH_KNEE_INIT: return 32'h3FFF;
+          default: return 0;
+        endcase
+      end
+      if (addr >= ADDR_COEF_A && addr < ADDR_COEF_A + 24) return 32'hFF_FFFF;
+      if (addr >= ADDR_COEF_B && addr < ADDR_COEF_B + 24) return 32'hFF_FFFF;
+      case (addr)
+        ADDR_PERIOD: return 32'h07FF;
+        ADDR_DEADTIME: return 32'h3F3F;
+        ADDR_ON_LIMITS: return 32'hFFFF;
+        ADDR_MAX_ON: return 32'h07FF;
+        ADDR_SENSE: return 32'h1F7F;
+        ADDR_PHASE_CFG: return 32'h3FFF;
+        ADDR_SAT_CFG: return 32'h077F_FFFF;
+        ADDR_KNEE_MARGIN: return 32'h3FFF;
+        ADDR_BASE_BOUND: return 32'hFFFF;
+        ADDR_VREF_SCALE: return 32'h0FFF;
+        ADDR_VLOOP_CFG: return 32'hFF07;
+        ADDR_NL_GAIN: return 32'hFFFF;
+        ADDR_DUTY_MAX: return 32'hFFFF;
+        ADDR_ADD_TH: return 32'h3FFF;
+        ADDR_DROP_TH: return 32'h3FFF;
+        ADDR_BALANCE: return 32'h07FF_07FF;
+        ADDR_PHASE_TIMING: return 32'hFFFF;
+        ADDR_VREF_TARGET: return 32'h0FFF;
+        ADDR_SLEW: return 32'hFFFF_FFFF;
+        ADDR_VPROT: return 32'h000F_FFFF;
+        ADDR_OCP: return 32'h000F_3FFF;
+        ADDR_HICCUP: return 32'h000F_FFFF;
+        ADDR_PGOOD: return 32'hFFFF;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit is_setting(int addr);
+      return field_mask(addr) != 0;
+    endfunction
+
+    function bit [31:0] get(int addr);
+      if (word.exists(addr)) return word[addr];
+      return 0;
+    endfunction
+
+    // Decode with the copy clamps; clamped is set when any clamp acted
+    function fg_model_set decode(output bit clamped);
+      fg_model_set s;
+      bit [31:0] w;
+      s = new();
+      clamped = 0;
+
+      s.period = get(ADDR_PERIOD) & 'h7FF;
+      if (s.period < PERIOD_MIN) begin
+        s.period = PERIOD_MIN;
+        clamped  = 1;
+      end
+      if (s.period > PERIOD_MAX) begin
+        s.period = PERIOD_MAX;
+        clamped  = 1;
+      end
+
+      w = get(ADDR_DEADTIME);
+      s.dt_lh = w[5:0];
+      s.dt_hl = w[13:8];
+      if (s.dt_lh < DT_MIN) begin
+        s.dt_lh = DT_MIN;
+        clamped = 1;
+      end
+      if (s.dt_hl < DT_MIN) begin
+        s.dt_hl = DT_MIN;
+        clamped = 1;
+      end
+
+      w = get(ADDR_ON_LIMITS);
+      s.min_on = w[7:0];
+      s.min_off = w[15:8];
+      if (s.min_on == 0) begin
+        s.min_on = 1;
+        clamped  = 1;
+      end
+      if (s.min_off == 0) begin
+        s.min_off = 1;
+        clamped   = 1;
+      end
+
+      if (s.period - s.dt_lh - s.dt_hl - s.min_off < s.min_on) begin
+        s.dt_lh   = 8;
+        s.dt_hl   = 8;
+        s.min_off = 8;
+        s.min_on  = 4;
+        clamped   = 1;
+      end
+
+      s.max_on = get(ADDR_MAX_ON) & 'h7FF;
+      if (s.max_on < s.min_on) begin
+        s.max_on = s.min_on;
+        clamped  = 1;
+      end
+
+      w = get(ADDR_SENSE);
+      s.blank = w[6:0];
+      s.adc_lat = w[12:8];
+      if (s.adc_lat == 0) begin
+        s.adc_lat = 1;
+        clamped   = 1;
+      end
+
+      w = get(ADDR_PHASE_CFG);
+      s.phase_en = w[7:0] & ((1 << num_phases) - 1);
+      if (s.phase_en != w[7:0]) clamped = 1;
+      if (s.phase_en == 0) begin
+        s.phase_en = 1;
+        clamped = 1;
+      end
+      s.min_phases = w[11:8];
+      if (s.min_phases < 1) begin
+        s.min_phases = 1;
+        clamped = 1;
+      end
+      if (s.min_phases > num_phases) begin
+        s.min_phases = num_phases;
+        clamped = 1;
+      end
+      s.auto_phase = w[12];
+      s.bal_en = w[13];
+
+      w = get(ADDR_SAT_CFG);
+      s.ratio = w[7:0];
+      s.curv_min = w[15:8];
+      s.persist = w[18:16];
+      if (s.persist < 1) begin
+        s.persist = 1;
+        clamped   = 1;
+      end
+      if (s.persist > 4) begin
+        s.persist = 4;
+        clamped   = 1;
+      end
+      s.peak_backstop = w[19];
+      s.knee_shift = w[22:20];
+      s.base_shift = w[26:24];
+
+      s.knee_margin = int'(sext(get(ADDR_KNEE_MARGIN), 14));
+      s.base_bound = get(ADDR_BASE_BOUND) & 'hFFFF;
+      s.vref_scale = get(ADDR_VREF_SCALE) & 'hFFF;
+
+      w = get(ADDR_VLOOP_CFG);
+      s.coef_sel = w[0];
+      s.nl_en = w[1];
+      s.nl_use_b = w[2];
+      s.nl_thresh = w[15:8];
+      s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
+      s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
+      for (int i = 0; i < 6; i++) begin
+        s.coef[0][i] = sext(get(ADDR_COEF_A + 4 * i), 24);
+        s.coef[1][i] = sext(get(ADDR_COEF_B + 4 * i), 24);
+      end
+
+      s.add_th = int'(sext(get(ADDR_ADD_TH), 14));
+      s.drop_th = int'(sext(get(ADDR_DROP_TH), 14));
+      w = get(ADDR_BALANCE);
+      s.bal_gain = w[7:0];
+      s.avg_shift = w[10:8];
+      s.trim_max = w[26:16];
+      w = get(ADDR_PHASE_TIMING);
+      s.dwell = w[7:0];
+      s.shed_count = w[15:8];
+
+      s.vref_target = get(ADDR_VREF_TARGET) & 'hFFF;
+      w = get(ADDR_SLEW);
+      s.ss_interval = w[15:0];
+      s.dvfs_interval = w[31:16];
+      w = get(ADDR_VPROT);
+      s.ovp_th = w[7:0];
+      s.uvp_th = w[15:8];
+      s.vdeb = w[19:16];
+      w = get(ADDR_OCP);
+      s.ocp_limit = int'(sext(w[13:0], 14));
+      s.ocp_deb = w[19:16];
+      w = get(ADDR_HICCUP);
+      s.hiccup_time = w[15:0];
+      s.retry_max = w[19:16];
+      w = get(ADDR_PGOOD);
+      s.pg_win = w[7:0];
+      s.pg_deb = w[15:8];
+
+      for (int p = 0; p < num_phases; p++) begin
+        int base;
+        base = ADDR_PHASE_BASE + PHASE_STRIDE * p;
+        s.gain[p] = get(base + PH_GAIN) & 'hFFF;
+        s.offset[p] = int'(sext(get(base + PH_OFFSET), 13));
+        s.inv_l[p] = get(base + PH_INV_L) & 'hFFFF;
+        s.knee_init[p] = int'(sext(get(base + PH_KNEE_INIT), 14));
+      end
+      return s;
+    endfunction
+  endclass
+
+  // Predicted truncation, for latency and detection-rate measurements
+  class fg_trunc_rec;
+    int phase;
+    int cyc;
+    longint cycle_serial;
+    longint start;
+    string kind;
+    int sample_cyc;
+    int sample_idx;
+    longint valid_clock;
+    longint request_clock;
+    longint predicted_fall;
+    longint observed_fall = -1;
+    bit cancelled;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // One switching cycle of one phase, as the model predicts it
+  class fg_cycle;
+    int phase;
+    int cyc;
+    longint serial;
+    longint start;
+    longint rise;
+    int ton;
+    bit skipped;
+    longint fall;
+    longint ls_rise;
+    longint ls_off;
+    bit truncated;
+    bit cancelled;
+    bit killed;
+    bit late_request;
+    longint request_clock = -1;
+    int delivered;
+    bit reported;
+    longint report_clock = -1;
+
+    // Latched settings
+    int period;
+    int dt_lh;
+    int dt_hl;
+    int min_off;
+    int blank;
+    int adc_lat;
+    int duty;
+    int trim;
+    int y;
+
+    // Detector context
+    bit slope_mode;
+    int useful;
+    bit armed;
+    longint expected;
+    longint baseline;
+    int knee;
+    int knee_limit;
+    int ratio;
+    int curv_min;
+    int persist;
+    bit peak_backstop;
+    int knee_shift;
+
+    // First request of the cycle
+    bit raised;
+    string trig_kind = "";
+    int trig_idx = -1;
+    int trig_sample_cyc = -1;
+    longint trig_valid_clock = -1;
+    longint trig_lane_clock = -1;
+    longint trig_x;
+
+    // Correction learning
+    int first_count;
+    bit first_broken;
+    longint early_slope;
+    bit curv3_failed;
+    bit knee_in_first4;
+
+    // Scoreboard bookkeeping
+    fg_trunc_rec trunc;
+    bit gate_bad;
+    bit hs_seen;
+    longint observed_fall = -1;
+  endclass
+
+  // Sample on the lane, or a drop marker
+  class fg_lane_item;
+    int phase;
+    bit drop;
+    longint x;
+    int code;
+    int cyc;
+    bit on;
+    bit blanked;
+    int idx;
+    longint strobe_clock;
+    longint valid_clock;
+    longint lane_clock;
+  endclass
+
+  // Due conversion of one phase
+  typedef struct {
+    longint due;
+    longint strobe;
+    int cyc;
+    bit on;
+    bit blanked;
+    int idx;
+  } fg_due_t;
+
+  // Shed event
+  typedef struct {
+    int phase;
+    longint clock;
+  } fg_shed_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock-by-clock model of the whole block
+  class fg_model;
+    int num_phases;
+    int sample_width;
+    int window;
+    int cur_w;
+
+    // Latencies of the interface; a plusarg may override one for a trial
+    int vloop_lat = VLOOP_LAT;
+    int phase_lat = 9;
+    int phase_avg_lat = 7;
+    int precheck_lat = PRECHECK_LAT;
+    int ton_valid_lat = 3;
+    int prot_lat = 2;
+    int sat_fault_lat = 10;
+    int mask_load_lead = 4;
+    bit shed_at_report = 1;
+
+    // Event trace for debugging
+    bit trace;
+
+    // Time
+    longint now;
+    longint first_clock;
+    bit in_reset = 1;
+    bit keep_cycles = 1;
+
+    // Registers
+    fg_reg_file prog;
+    fg_model_set act;
+    fg_model_set pend;
+    fg_model_set act_hist[$];
+    longint act_from[$];
+    bit commit_busy;
+    longint copy_clock;
+    bit knee_mark[8];
+    bit knee_mark_pend[8];
+    bit knee_load[8];
+    longint knee_load_at;
+    bit ctrl_en;
+    int irq_en;
+    int status;
+    int shed_bits;
+    longint counters[6];
+    int count_trunc[8];
+    int count_drop[8];
+
+    // Master counter and phase mask
+    int master;
+    int mask;
+    int offset[8];
+    bit mask_pending;
+    int mask_next;
+    int shed_next;
+    bit idle_load;
+    int idle_mask;
+
+    // PWM
+    fg_cycle cur[8];
+    fg_cycle by_id[8][16];
+    int cyc_id[8];
+    int dither[8];
+    bit defer_pending[8];
+    bit idle_pending[8];
+    longint cycle_serial;
+    int on_strobes[8];
+    longint precheck_at[8];
+    fg_cycle precheck_cycle[8];
+    bit hs_now[8];
+    bit ls_now[8];
+    int cyc_now[8];
+
+    int pwm_event_next[5];
+
+    // Sense
+    fg_due_t due_q[8][$];
+    fg_lane_item lane_q[$];
+    bit strobe_now[8];
+    int strobe_lat[8];
+    longint last_strobe[8];
+    longint sample_err_at[$];
+
+    // Detector state per phase
+    longint win_x[8][$];
+    int win_cyc[8];
+    bit win_open[8];
+    int win_n[8];
+    int ratio_run[8];
+    int curv_last[8];
+    int dec_count[8];
+    int knee[8];
+    longint corr[8];
+    longint last_off_x[8];
+    longint vin_first = -1;
+    longint vin_at[$];
+    int vin_val[$];
+    int vref_hist[$];
+    longint req_clock_q[$];
+    int req_phase_q[$];
+    int req_cyc_q[$];
+
+    // Voltage loop
+    longint last_accept = -1;
+    longint e_hist[3];
+    longint v_hist[3];
+    longint coef_prev[2][6];
+    int duty;
+    longint duty_at_q[$];
+    int duty_val_q[$];
+    longint shortfall_p;
+    bit nl_request;
+
+    // Phase management
+    longint avg[8];
+    bit acc_open[8];
+    int acc_cyc[8];
+    longint acc_sum[8];
+    int acc_count[8];
+    int acc_n[8];
+    longint acc_recip[8];
+    bit acc_broken[8];
+    longint avg_at_q[$];
+    int avg_phase_q[$];
+    longint avg_y_q[$];
+    longint frame_avg[8];
+    int frame_mask;
+    int frame_shed;
+    int frame_run[8];
+    int frame_trim[8];
+    bit frame_running;
+    int trim[8];
+    longint trim_at_q[$];
+    int trim_val_q[$][8];
+    int add_run;
+    int drop_run;
+    int shed_run[8];
+    bit shed_flag[8];
+    fg_shed_t sheds[$];
+
+    // Sequencer
+    int seq;
+    int vref;
+    int ramp_count;
+    longint hiccup_count;
+    int retries;
+    int ovp_count;
+    int uvp_count;
+    int ocp_count[8];
+    bit pgood_q;
+    int pg_count;
+    int kill_kind;
+    bit seq_to_soft;
+    bit pgood_set;
+    bit pgood_clear;
+    bit seq_e_pending;
+    bit seq_e_delayed;
+    longint seq_e;
+    longint seq_e_d;
+    bit en_before;
+    bit run_clock;
+    longint fault_at_q[$];
+    int fault_kind_q[$];
+
+    // Predictions kept for the scoreboard
+    fg_cycle done_cycles[$];
+    fg_cycle finished[$];
+    fg_trunc_rec truncs[$];
+
+    function new(int num_phases, int sample_width, int window);
+      this.num_phases = num_phases;
+      this.sample_width = sample_width;
+      this.window = window;
+      cur_w = sample_width + 2;
+      prog = new(num_phases);
+      hard_reset();
+    endfunction
+
+    // Reset of every flop
+    function void hard_reset();
+      bit unused;
+      prog.reset();
+      act = prog.decode(unused);
+      act_hist.delete();
+      act_from.delete();
+      act_hist.push_back(act);
+      act_from.push_back(0);
+      pend = null;
+      commit_busy = 0;
+      ctrl_en = 0;
+      irq_en = 0;
+      status = 0;
+      shed_bits = 0;
+      foreach (counters[i]) counters[i] = 0;
+      master = 0;
+      mask = (1 << num_phases) - 1;
+      mask_pending = 0;
+      shed_next = 0;
+      idle_load = 0;
+      idle_mask = mask;
+      compute_offsets();
+      cycle_serial = 0;
+      knee_load_at = -1;
+      foreach (pwm_event_next[i]) pwm_event_next[i] = 0;
+      sample_err_at.delete();
+      avg_at_q.delete();
+      avg_phase_q.delete();
+      avg_y_q.delete();
+      for (int p = 0; p < 8; p++) begin
+        knee_mark[p] = 0;
+        knee_mark_pend[p] = 0;
+        knee_load[p] = 0;
+        last_strobe[p] = -100;
+        acc_open[p] = 0;
+        acc_broken[p] = 0;
+        acc_sum[p] = 0;
+        acc_count[p] = 0;
+        count_trunc[p] = 0;
+        count_drop[p] = 0;
+        cur[p] = null;
+        for (int k = 0; k < 16; k++) by_id[p][k] = null;
+        cyc_id[p] = 0;
+        dither[p] = 0;
+        defer_pending[p] = 0;
+        idle_pending[p] = 0;
+        on_strobes[p] = 0;
+        precheck_at[p] = -1;
+        precheck_cycle[p] = null;
+        due_q[p].delete();
+        win_x[p].delete();
+        win_open[p] = 0;
+        win_n[p] = 0;
+        ratio_run[p] = 0;
+        curv_last[p] = -100;
+        dec_count[p] = 0;
+        knee[p] = act.knee_init[p];
+        corr[p] = 0;
+        last_off_x[p] = 0;
+        avg[p] = 0;
+        trim[p] = 0;
+        shed_run[p] = 0;
+        shed_flag[p] = 0;
+        ocp_count[p] = 0;
+        hs_now[p] = 0;
+        ls_now[p] = 0;
+      end
+      lane_q.delete();
+      vin_first = -1;
+      vin_at.delete();
+      vin_val.delete();
+      vref_hist.delete();
+      req_clock_q.delete();
+      req_phase_q.delete();
+      req_cyc_q.delete();
+      last_accept = -1;
+      clear_loop();
+      nl_request = 0;
+      trim_at_q.delete();
+      trim_val_q.delete();
+      add_run = 0;
+      drop_run = 0;
+      seq = SEQ_OFF;
+      vref = 0;
+      ramp_count = 0;
+      hiccup_count = 0;
+      retries = 0;
+      ovp_count = 0;
+      uvp_count = 0;
+      pgood_q = 0;
+      pg_count = 0;
+      kill_kind = KILL_NONE;
+      fault_at_q.delete();
+      fault_kind_q.delete();
+      seq_e_pending = 0;
+      seq_e_delayed = 0;
+      seq_to_soft = 0;
+      pgood_set = 0;
+      pgood_clear = 0;
+    endfunction
+
+    function void clear_loop();
+      foreach (e_hist[i]) e_hist[i] = 0;
+      foreach (v_hist[i]) v_hist[i] = 0;
+      duty = 0;
+      duty_at_q.delete();
+      duty_val_q.delete();
+      shortfall_p = 0;
+    endfunction
+
+    function void clear_pm_runs();
+      add_run  = 0;
+      drop_run = 0;
+    endfunction
+
+    function fg_model_set active_at(longint clock);
+      for (int i = act_hist.size() - 1; i >= 0; i--) if (act_from[i] <= clock) return act_hist[i];
+      return act_hist[0];
+    endfunction
+
+    function void compute_offsets();
+      int rank;
+      longint cr;
+      rank = 0;
+      cr   = count_recip_int(popcount8(mask));
+      for (int p = 0; p < 8; p++) begin
+        offset[p] = 0;
+        if (p < num_phases && mask[p]) begin
+          offset[p] = int'((longint'(rank) * act.period * cr) >>> 16);
+          rank++;
+        end
+      end
+    endfunction
+
+    function bit running();
+      return seq == SEQ_SOFT_START || seq == SEQ_RUN;
+    endfunction
+
+    function bit kill_on();
+      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED;
+    endfunction
+
+    function void bump(int which);
+      if (counters[which] < 16'hFFFF) counters[which]++;
+    endfunction
+
+    function int slot(longint clock);
+      return int'((clock - first_clock) & 3);
+    endfunction
+
+    function int strobe_slot(int p, int adc_lat);
+      return ((p - adc_lat) % 4 + 4) % 4;
+    endfunction
+
+    // Expected slope of phase p as seen in clock c
+    function longint expected_slope(int p, longint c);
+      fg_model_set s;
+      longint vin, vr, diff, e;
+      int idx;
+      s   = active_at(c - EXP_SLOPE_LAT);
+      vin = 0;
+      for (int i = vin_at.size() - 1; i >= 0; i--) begin
+        if (vin_at[i] <= c - EXP_SLOPE_LAT) begin
+          vin = vin_val[i];
+          break;
+        end
+      end
+      idx  = vref_hist.size() - 1 - EXP_SLOPE_LAT;
+      vr   = (idx >= 0) ? vref_hist[idx] : 0;
+      diff = vin - ((vr * s.vref_scale) >>> 10);
+      if (diff < 0) diff = 0;
+      e = (diff * s.inv_l[p]) >>> 12;
+      if (e > 32767) e = 32767;
+      return e;
+    endfunction
+
+    function longint trim_sample(int p, int code, longint valid_clock);
+      fg_model_set s;
+      longint x, lim;
+      s   = active_at(valid_clock + 1);
+      x   = floor_div(longint'(code) * s.gain[p] - longint'(s.offset[p]) * s.gain[p] + 1024, 2048);
+      lim = longint'(1) << (cur_w - 1);
+      return clamp(x, -lim, lim - 1);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Outputs in the current clock, from the state held at its start
+    function void eval_outputs();
+      for (int p = 0; p < 8; p++) begin
+        hs_now[p] = 0;
+        ls_now[p] = 0;
+        strobe_now[p] = 0;
+        cyc_now[p] = cyc_id[p];
+        if (p >= num_phases) continue;
+        if (cur[p] != null) begin
+          fg_cycle c;
+          c = cur[p];
+          hs_now[p] = !c.skipped && now >= c.rise && now < c.fall;
+          ls_now[p] = now >= c.ls_rise && now < c.ls_off;
+        end
+
+        // The slot follows the ADC_LAT of the clock before, and a slot move
+        // that would bring two strobes closer than four clocks skips one.
+        strobe_lat[p] = active_at(now - 1).adc_lat;
+        strobe_now[p] = (now != first_clock) && slot(now) == strobe_slot(p, strobe_lat[p]) &&
+            now - last_strobe[p] >= 4;
+        if (strobe_now[p]) last_strobe[p] = now;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // APB: response in this clock and the write or read effect at its end
+    function bit apb_error(bit [11:0] addr, bit write, bit [3:0] strb, bit [31:0] wdata);
+      int a;
+      a = addr;
+      if (write && strb == 0) return 0;
+      if (a[1:0] != 0) return 1;
+      if (!mapped(a)) return 1;
+      if (!write) return 0;
+      if (read_only(a)) return 1;
+      if (a == ADDR_COMMIT && strb[0] && wdata[0] && commit_busy) return 1;
+      return 0;
+    endfunction
+
+    function bit mapped(int a);
+      if (a >= ADDR_PHASE_BASE) return a < ADDR_PHASE_BASE + PHASE_STRIDE * num_phases;
+      if (a <= ADDR_DUTY) return 1;
+      if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
+      if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
+      if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
+      if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
+      return 0;
+    endfunction
+
+    function bit read_only(int a);
+      if (a >= ADDR_PHASE_BASE) begin
+        int off;
+        off = (a - ADDR_PHASE_BASE) % PHASE_STRIDE;
+        return off == PH_KNEE || off == PH_BASE || off == PH_AVG_TRIM;
+      end
+      return a == ADDR_ID || a == ADDR_STATE || a == ADDR_LOG_STATUS || a == ADDR_DUTY
+          || a == ADDR_FAULT_LOG;
+    endfunction
+
+    // Read value of a register and the bits the model predicts
+    function bit [31:0] read_value(int a, output bit [31:0] value);
+      bit known;
+      value = 0;
+      if (a == ADDR_STATE) begin
+        value[2:0] = 3'(seq);
+        value[15:8] = 8'(mask);
+        value[23:16] = 8'(shed_bits);
+        value[27:24] = 4'(retries);
+        value[28] = pgood_q;
+        value[30] = vin_first >= 0;
+        value[31] = commit_busy;
+        return 32'hDFFF_FF07;
+      end
+      known = read_known(a, value);
+      return known ? 32'hFFFF_FFFF : 32'h0;
+    endfunction
+
+    function bit read_known(int a, output bit [31:0] value);
+      value = 0;
+      if (prog.is_setting(a)) begin
+        int off;
+        off   = (a >= ADDR_PHASE_BASE) ? (a - ADDR_PHASE_BASE) % PHASE_STRIDE : -1;
+        value = prog.get(a) & prog.field_mask(a);
+        return 1;
+      end
+      if (a >= ADDR_PHASE_BASE) begin
+        int p, off;
+        p   = (a - ADDR_PHASE_BASE) / PHASE_STRIDE;
+        off = (a - ADDR_PHASE_BASE) % PHASE_STRIDE;
+        case (off)
+          PH_BASE: begin
+            value = 32'(corr[p]) & 32'hFFFF;
+            return 1;
+          end
+          PH_COUNT: begin
+            value = (count_drop[p] << 16) | count_trunc[p];
+            return 1;
+          end
+          default: return 0;
+        endcase
+      end
+      case (a)
+        ADDR_ID: begin
+          value = {ID_VERSION, 4'h0, 4'(window), 4'(sample_width), 4'(num_phases), ID_CODE};
+          return 1;
+        end
+        ADDR_CTRL: begin
+          value = ctrl_en;
+          return 1;
+        end
+        ADDR_COMMIT: begin
+          value = commit_busy;
+          return 1;
+        end
+        ADDR_IRQ_EN: begin
+          value = irq_en;
+          return 1;
+        end
+        ADDR_SHED: begin
+          value = shed_bits;
+          return 1;
+        end
+        ADDR_DUTY: begin
+          value = duty_now();
+          return 1;
+        end
+        default: ;
+      endcase
+      if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) begin
+        value = 32'(counters[(a-ADDR_CNT_SAMPLE_ERR)/4]);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function int duty_now();
+      return running() ? duty : 0;
+    endfunction
+
+    function void apb_effect(ref fg_port_snap_t s);
+      int a;
+      bit [31:0] bytes, w;
+      a = s.paddr;
+      if (!(s.psel && s.penable)) return;
+      if (apb_error(s.paddr, s.pwrite, s.pstrb, s.pwdata)) return;
+      if (!s.pwrite) return;
+      if (s.pstrb == 0) return;
+      note($sformatf("APB write 0x%03h data %08h strb %b", s.paddr, s.pwdata, s.pstrb));
+      for (int b = 0; b < 4; b++) bytes[8*b+:8] = s.pstrb[b] ? 8'hFF : 8'h00;
+
+      if (prog.is_setting(a)) begin
+        w = prog.get(a);
+        w = (w & ~bytes) | (s.pwdata & bytes);
+        if (current_field(a)) w[13:0] = 14'(sext(w, cur_w));
+        prog.word[a] = w & prog.field_mask(a);
+        if (a >= ADDR_PHASE_BASE && (a - ADDR_PHASE_BASE) % PHASE_STRIDE == PH_KNEE_INIT)
+          knee_mark[(a-ADDR_PHASE_BASE)/PHASE_STRIDE] = 1;
+        return;
+      end
+      if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) begin
+        if (s.pstrb[1:0] != 0) counters[(a-ADDR_CNT_SAMPLE_ERR)/4] = 0;
+        return;
+      end
+      if (a >= ADDR_PHASE_BASE) begin
+        int p;
+        p = (a - ADDR_PHASE_BASE) / PHASE_STRIDE;
+        if ((a - ADDR_PHASE_BASE) % PHASE_STRIDE == PH_COUNT) begin
+          if (s.pstrb[1:0] != 0) count_trunc[p] = 0;
+          if (s.pstrb[2]) count_drop[p] = 0;
+        end
+        return;
+      end
+      case (a)
+        ADDR_CTRL: if (s.pstrb[0]) ctrl_en = s.pwdata[0];
+        ADDR_IRQ_EN: begin
+          w = (32'(irq_en) & ~bytes) | (s.pwdata & bytes);
+          irq_en = w[15:0];
+        end
+        ADDR_STATUS: status = status & ~(s.pwdata & bytes);
+        ADDR_SHED: shed_bits = shed_bits & ~(s.pwdata & bytes);
+        ADDR_COMMIT: if (s.pstrb[0] && s.pwdata[0]) commit_copy();
+        default: ;
+      endcase
+    endfunction
+
+    function bit current_field(int a);
+      if (a >= ADDR_PHASE_BASE) return (a - ADDR_PHASE_BASE) % PHASE_STRIDE == PH_KNEE_INIT;
+      return a == ADDR_KNEE_MARGIN || a == ADDR_ADD_TH || a == ADDR_DROP_TH || a == ADDR_OCP;
+    endfunction
+
+    function void commit_copy();
+      bit clamped;
+      pend = prog.decode(clamped);
+      if (clamped) status |= (1 << ST_CFG_ERR);
+      commit_busy = 1;
+      copy_clock = now;
+      knee_mark_pend = knee_mark;
+      foreach (knee_mark[p]) knee_mark[p] = 0;
+    endfunction
+
+    // PWM stale, defer, dropped-start and late events reach the counters one
+    // clock after the event
+    function void pwm_events();
+      for (int i = 1; i <= 4; i++) begin
+        for (int k = 0; k < pwm_event_next[i]; k++) bump(i);
+        if (pwm_event_next[i] > 0) status |= (1 << status_of_counter(i));
+        pwm_event_next[i] = 0;
+      end
+    endfunction
+
+    function int status_of_counter(int i);
+      case (i)
+        1: return ST_STALE;
+        2: return ST_DEFER;
+        3: return ST_START_DROP;
+        default: return ST_LATE;
+      endcase
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Sense: strobes, due samples, valids and the lane
+    function void sense_step(ref fg_port_snap_t s);
+      for (int p = 0; p < num_phases; p++) begin
+        if (strobe_now[p]) begin
+          fg_due_t d;
+          fg_cycle c;
+          c = cur[p];
+          d.due = now + strobe_lat[p];
+          d.strobe = now;
+          d.cyc = cyc_now[p];
+          d.on = hs_now[p];
+          d.blanked = 0;
+          d.idx = 0;
+          if (hs_now[p]) begin
+            d.blanked = (now - c.rise) < c.blank;
+            d.idx = on_strobes[p] > 31 ? 31 : on_strobes[p];
+          end
+          push_due(p, d);
+        end
+        if (hs_now[p]) begin
+          if (strobe_now[p]) on_strobes[p]++;
+        end else begin
+          on_strobes[p] = 0;
+        end
+      end
+
+      for (int p = 0; p < num_phases; p++) begin
+        bit due_found;
+        fg_due_t d;
+        due_found = 0;
+        while (due_q[p].size() > 0 && due_q[p][0].due < now) void'(due_q[p].pop_front());
+        if (due_q[p].size() > 0 && due_q[p][0].due == now) begin
+          d = due_q[p].pop_front();
+          due_found = 1;
+        end
+        if (due_found) begin
+          fg_lane_item it;
+          it = new();
+          it.phase = p;
+          it.cyc = d.cyc;
+          it.on = d.on;
+          it.blanked = d.blanked;
+          it.idx = d.idx;
+          it.strobe_clock = d.strobe;
+          it.valid_clock = now;
+          it.lane_clock = now + LANE_LAT;
+          if (s.isense_valid[p]) begin
+            it.drop = 0;
+            it.code = s.isense_code[p] & ((1 << sample_width) - 1);
+          end else begin
+            it.drop = 1;
+          end
+          lane_q.push_back(it);
+        end else if (s.isense_valid[p]) begin
+          sample_err_at.push_back(now + LANE_LAT);
+        end
+      end
+    endfunction
+
+    // Two conversions due in one clock count as one, with the newer tag
+    function void push_due(int p, fg_due_t d);
+      for (int i = 0; i < due_q[p].size(); i++) begin
+        if (due_q[p][i].due == d.due) begin
+          due_q[p][i] = d;
+          return;
+        end
+      end
+      due_q[p].push_back(d);
+      due_q[p].sort() with (item.due);
+    endfunction
+
+    // Lane items of this clock: averages, OCP and the detector
+    function void lane_step();
+      while (sample_err_at.size() > 0 && sample_err_at[0] <= now) begin
+        void'(sample_err_at.pop_front());
+        bump(0);
+        status |= (1 << ST_SAMPLE_ERR);
+      end
+      while (lane_q.size() > 0 && lane_q[0].lane_clock <= now) begin
+        fg_lane_item it;
+        it = lane_q.pop_front();
+        if (!it.drop) it.x = trim_sample(it.phase, it.code, it.valid_clock);
+        lane_item(it);
+      end
+    endfunction
+
+    function void lane_item(fg_lane_item it);
+      int p;
+      bit post;
+      p = it.phase;
+      post = it.on && !it.blanked;
+
+      average_item(it);
+      if (!it.drop && !it.on) last_off_x[p] = it.x;
+
+      // Overcurrent
+      if (!running()) ocp_count[p] = 0;
+      else if (!it.drop && post) begin
+        if (it.x >= act.ocp_limit) begin
+          ocp_count[p]++;
+          if (ocp_count[p] >= (act.ocp_deb == 0 ? 1 : act.ocp_deb)) raise_fault(FAULT_OCP);
+        end else begin
+          ocp_count[p] = 0;
+        end
+      end
+
+      if (it.drop) begin
+        status |= (1 << ST_SAMPLE_DROP);
+        if (count_drop[p] != 8'hFF) count_drop[p]++;
+        note($sformatf(
+             "phase %0d drop marker, due %0d, tag cyc %0d on %0d blanked %0d",
+             p,
+             it.valid_clock,
+             it.cyc,
+             it.on,
+             it.blanked
+             ));
+        if (win_open[p] && win_n[p] > 0) begin
+          fg_cycle wc;
+          wc = by_id[p][win_cyc[p]];
+          if (wc != null) wc.first_broken = 1;
+        end
+        if (post) begin
+          fg_cycle dc;
+          dc = by_id[p][it.cyc];
+          if (dc != null) dc.first_broken = 1;
+        end
+        restart_window(p);
+        return;
+      end
+      if (!post) return;
+      detect(it);
+    endfunction
+
+    // Whole-cycle average: the first N samples tagged with one cycle id
+    function void average_item(fg_lane_item it);
+      int p, period;
+      fg_cycle c;
+      p = it.phase;
+      if (!acc_open[p] || acc_cyc[p] != it.cyc) begin
+        c = by_id[p][it.cyc];
+        period = (c != null && c.cyc == it.cyc) ? c.period : 450;
+        acc_open[p] = 1;
+        acc_cyc[p] = it.cyc;
+        acc_sum[p] = 0;
+        acc_count[p] = 0;
+        acc_broken[p] = 0;
+        acc_n[p] = period / 4;
+        acc_recip[p] = (longint'(1) << 32) / period;
+      end
+      if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
+      if (it.drop) begin
+        acc_broken[p] = 1;
+        return;
+      end
+      acc_sum[p] += it.x;
+      acc_count[p]++;
+      if (acc_count[p] == acc_n[p]) begin
+        avg_at_q.push_back(it.lane_clock + phase_avg_lat);
+        avg_phase_q.push_back(p);
+        avg_y_q.push_back((acc_sum[p] * acc_recip[p]) >>> 22);
+      end
+    endfunction
+
+    // The average takes its new value in clock lane + PHASE_AVG_LAT
+    function void average_step();
+      while (avg_at_q.size() > 0 && avg_at_q[0] <= now + 1) begin
+        int p;
+        longint y;
+        void'(avg_at_q.pop_front());
+        p = avg_phase_q.pop_front();
+        y = avg_y_q.pop_front();
+        avg[p] = avg[p] + ((y - avg[p]) >>> act.avg_shift);
+      end
+    endfunction
+
+    function void restart_window(int p);
+      win_x[p].delete();
+      win_n[p] = 0;
+      ratio_run[p] = 0;
+      curv_last[p] = -100;
+      dec_count[p] = 0;
+    endfunction
+
+    // Window, tests, persistence, peak test and learning for one sample
+    function void detect(fg_lane_item it);
+      int p, n, m;
+      fg_cycle c;
+      longint sum_s, sum_q;
+      bit ratio_ok, curv_ok, confirm, peak;
+      p = it.phase;
+      if (!win_open[p] || win_cyc[p] != it.cyc) begin
+        restart_window(p);
+        win_open[p] = 1;
+        win_cyc[p]  = it.cyc;
+      end
+      win_x[p].push_back(it.x);
+      if (win_x[p].size() > window) void'(win_x[p].pop_front());
+      n = win_n[p];
+      win_n[p]++;
+      c = by_id[p][it.cyc];
+      if (c == null) return;
+
+      ratio_ok = 0;
+      curv_ok  = 0;
+      if (n >= 3) begin
+        m = (n + 1 < window) ? n + 1 : window;
+        sum_s = slope_sum(win_x[p], m);
+        sum_q = curv_sum(win_x[p], m);
+        ratio_ok = 256 * sum_s >= longint'(c.ratio) * c.baseline * slope_norm(m);
+        curv_ok = 16 * sum_q >= longint'(c.curv_min) * curv_norm(m);
+        dec_count[p]++;
+        if (ratio_ok) ratio_run[p]++;
+        else ratio_run[p] = 0;
+        if (curv_ok) curv_last[p] = dec_count[p];
+      end
+
+      // Learning record of the first run
+      if (!c.first_broken && c.first_count < 4) begin
+        c.first_count++;
+        if (it.x >= c.knee_limit) c.knee_in_first4 = 1;
+        if (c.first_count == 4 && n == 3) begin
+          c.early_slope  = slope_readout(sum_s, 4);
+          c.curv3_failed = !curv_ok;
+        end
+      end
+
+      if (trace)
+        note($sformatf(
+             "phase %0d sample cyc %0d n %0d x %0d valid %0d ratio %0d curv %0d run %0d curv_last %0d dec %0d",
+             p,
+             it.cyc,
+             n,
+             it.x,
+             it.valid_clock,
+             ratio_ok,
+             curv_ok,
+             ratio_run[p],
+             curv_last[p],
+             dec_count[p]
+             ));
+      confirm = 0;
+      if (n >= 3 && c.slope_mode && c.armed && !c.raised && ratio_ok &&
+          ratio_run[p] >= c.persist && dec_count[p] - curv_last[p] < c.persist + window - 1)
+        confirm = 1;
+      peak = (it.x >= c.knee_limit) && (!c.slope_mode || c.peak_backstop) && !c.raised;
+
+      if (confirm || peak) begin
+        note($sformatf(
+             "phase %0d %s request for cycle %0d, sample x %0d idx %0d valid %0d",
+             p,
+             confirm ? "slope" : "peak",
+             it.cyc,
+             it.x,
+             it.idx,
+             it.valid_clock
+             ));
+        c.raised = 1;
+        c.trig_kind = confirm ? "slope" : "peak";
+        c.trig_idx = it.idx;
+        c.trig_sample_cyc = it.cyc;
+        c.trig_valid_clock = it.valid_clock;
+        c.trig_lane_clock = it.lane_clock;
+        c.trig_x = it.x;
+        push_request(p, it.cyc, now + 1);
+        if (confirm) knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+      end
+    endfunction
+
+    function void push_request(int p, int cyc, longint clock);
+      int i;
+      i = 0;
+      while (i < req_clock_q.size() && req_clock_q[i] <= clock) i++;
+      req_clock_q.insert(i, clock);
+      req_phase_q.insert(i, p);
+      req_cyc_q.insert(i, cyc);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // PWM: requests, kill, reports, starts
+    function void request_step();
+      while (req_clock_q.size() > 0 && req_clock_q[0] <= now) begin
+        int p, cyc;
+        fg_cycle c;
+        void'(req_clock_q.pop_front());
+        p   = req_phase_q.pop_front();
+        cyc = req_cyc_q.pop_front();
+        c   = cur[p];
+        if (cyc != cyc_id[p]) begin
+          pwm_event_next[1]++;
+          continue;
+        end
+
+        // A skipped pulse is cancelled like any other before its rise
+        if (c == null || (c.skipped && now >= c.rise) || (!c.skipped && now >= c.fall)) begin
+          pwm_event_next[4]++;
+          if (c != null) begin
+            c.late_request = 1;
+            note($sformatf(
+                 "phase %0d late request, cycle start %0d fall %0d skipped %0d",
+                 p,
+                 c.start,
+                 c.fall,
+                 c.skipped
+                 ));
+          end
+          continue;
+        end
+        c.truncated = 1;
+        c.request_clock = now;
+        if (now + 1 <= c.rise) c.cancelled = 1;
+        c.fall = now + 1;
+        c.ls_rise = now + 1 + c.dt_hl;
+        log_trunc(c);
+      end
+    endfunction
+
+    function void log_trunc(fg_cycle c);
+      fg_trunc_rec t;
+      t = new();
+      t.phase = c.phase;
+      t.cyc = c.cyc;
+      t.cycle_serial = c.serial;
+      t.start = c.start;
+      t.kind = c.trig_kind;
+      t.sample_cyc = c.trig_sample_cyc;
+      t.sample_idx = c.trig_idx;
+      t.valid_clock = c.trig_valid_clock;
+      t.request_clock = c.request_clock;
+      t.predicted_fall = c.fall;
+      t.cancelled = c.cancelled;
+      c.trunc = t;
+      truncs.push_back(t);
+    endfunction
+
+    // Kill: every high side off from the next clock. OVP lets an active phase
+    // finish its DT_HL time and then holds its low side on, while a phase out
+    // of the mask drops both enables.
+    function void kill_step();
+      if (!kill_on()) return;
+      for (int p = 0; p < num_phases; p++) begin
+        fg_cycle c;
+        bit discharge;
+        c = cur[p];
+        if (c == null) continue;
+        discharge = kill_kind == KILL_LS_TIME && mask[p];
+        if (now + 1 < c.fall) begin
+          if (now + 1 <= c.rise) c.cancelled = 1;
+          c.fall = now + 1;
+          c.killed = 1;
+          c.ls_rise = discharge ? c.fall + c.dt_hl : NEVER;
+        end
+        if (!discharge && c.ls_off > now + 1) c.ls_off = now + 1;
+        if (!discharge && c.ls_rise > now) c.ls_rise = NEVER;
+        c.killed = 1;
+      end
+    endfunction
+
+    function longint report_clock(fg_cycle c);
+      if (c.cancelled) return (c.fall > c.start + 3) ? c.fall : c.start + 3;
+      if (c.skipped) return c.rise;
+      return c.fall;
+    endfunction
+
+    function void report_step();
+      for (int p = 0; p < num_phases; p++) begin
+        fg_cycle c;
+        c = cur[p];
+        if (c == null || c.reported) continue;
+        if (now != report_clock(c)) continue;
+        c.reported = 1;
+        c.report_clock = now;
+        c.delivered = (c.fall <= c.rise) ? 0 : int'(c.fall - c.rise);
+        if (mask[p] && c.ton > c.delivered) begin
+          shortfall_p += c.ton - c.delivered;
+          if (shortfall_p > 65535) shortfall_p = 65535;
+        end
+        if (c.ton != c.delivered)
+          note($sformatf("phase %0d report, shortfall %0d", p, c.ton - c.delivered));
+        if (c.truncated) begin
+          status |= (1 << ST_TRUNC);
+          if (count_trunc[p] != 16'hFFFF) count_trunc[p]++;
+        end
+        if (!running()) shed_run[p] = 0;
+        else if (c.truncated) shed_run[p]++;
+        else shed_run[p] = 0;
+        if (act.shed_count != 0 && shed_run[p] >= act.shed_count) shed_flag[p] = 1;
+      end
+    endfunction
+
+    function bit cycle_done(int p);
+      fg_cycle c;
+      c = cur[p];
+      if (c == null) return 1;
+      if (c.ls_rise >= NEVER) return 0;
+      return now >= c.ls_rise + c.min_off - 1;
+    endfunction
+
+    function bit ovp_discharge(int p);
+      return kill_on() && kill_kind == KILL_LS_TIME && mask[p];
+    endfunction
+
+    function bit parked_done(int p);
+      return cycle_done(p) || (cur[p].killed && now >= cur[p].fall && cur[p].ls_rise >= NEVER);
+    endfunction
+
+    function void start_step();
+      for (int p = 0; p < num_phases; p++) begin
+        bit match, go;
+        match = mask[p] && master == offset[p];
+        go = running() && !kill_on();
+
+        // A deferred start is cleared by a kill and needs the phase still active
+        if (defer_pending[p] && kill_on()) defer_pending[p] = 0;
+        if (defer_pending[p] && cycle_done(p)) begin
+          defer_pending[p] = 0;
+          if (go && mask[p]) begin
+            start_cycle(p);
+            continue;
+          end
+          idle_pending[p] = 1;
+        end
+
+        // Parking at the would-be start, or as soon as the cycle is done
+        if (idle_pending[p] && cur[p] != null && parked_done(p)) begin
+          idle_pending[p] = 0;
+          go_idle(p);
+        end
+        if (idle_pending[p] && cur[p] == null) idle_pending[p] = 0;
+
+        if (!mask[p] && master == 0) begin
+          if (cur[p] != null && !defer_pending[p]) begin
+            if (parked_done(p)) go_idle(p);
+            else idle_pending[p] = 1;
+          end
+          continue;
+        end
+        if (!match) continue;
+
+        if (go) begin
+          if (idle_pending[p] || defer_pending[p]) pwm_event_next[3]++;
+          else if (cycle_done(p)) start_cycle(p);
+          else begin
+            defer_pending[p] = 1;
+            pwm_event_next[2]++;
+          end
+        end else if (cur[p] != null && !defer_pending[p] && !ovp_discharge(p)) begin
+          if (parked_done(p)) go_idle(p);
+          else idle_pending[p] = 1;
+        end
+      end
+    endfunction
+
+    function void go_idle(int p);
+      if (cur[p] != null) retire(cur[p]);
+      cur[p] = null;
+    endfunction
+
+    function void retire(fg_cycle c);
+      if (!c.reported) begin
+        c.reported  = 1;
+        c.delivered = (c.skipped || c.fall <= c.rise) ? 0 : int'(c.fall - c.rise);
+      end
+      finished.push_back(c);
+    endfunction
+
+    // A start in this clock: latch settings, on-time and detector context
+    function void start_cycle(int p);
+      fg_cycle c, prev;
+      longint x, y, ub;
+      int acc;
+      prev = cur[p];
+      if (prev != null) begin
+        learn_correction(p, prev);
+        retire(prev);
+      end
+
+      c = new();
+      c.phase = p;
+      c.serial = cycle_serial++;
+      c.cyc = (cyc_id[p] + 1) % 16;
+      c.start = now;
+      c.period = act.period;
+      c.dt_lh = act.dt_lh;
+      c.dt_hl = act.dt_hl;
+      c.min_off = act.min_off;
+      c.blank = act.blank;
+      c.adc_lat = act.adc_lat;
+      c.rise = now + 1 + act.dt_lh;
+      c.duty = duty_now();
+      c.trim = trim[p];
+      c.ls_off = NEVER;
+
+      x = longint'(c.duty) + c.trim;
+      if (x <= 0) begin
+        c.skipped = 1;
+        c.ton = 0;
+        c.y = 0;
+      end else begin
+        y  = (x * act.period) >>> 12;
+        ub = act.max_on;
+        if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
+          ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
+        y = clamp(y, 16 * act.min_on, 16 * ub);
+        c.y = int'(y);
+        acc = dither[p] + int'(y % 16);
+        c.ton = int'(y / 16) + (acc >= 16 ? 1 : 0);
+        dither[p] = acc % 16;
+      end
+      c.fall = c.skipped ? c.rise : c.rise + c.ton;
+      c.ls_rise = c.fall + c.dt_hl;
+
+      // Detector context
+      c.expected = expected_slope(p, now);
+      c.baseline = c.expected + corr[p];
+      if (c.baseline < 0) c.baseline = 0;
+      c.armed = vin_first >= 0 && vin_first <= now - EXP_SLOPE_LAT;
+      c.knee = knee[p];
+      c.knee_limit = knee[p] - act.knee_margin;
+      c.ratio = act.ratio;
+      c.curv_min = act.curv_min;
+      c.persist = act.persist;
+      c.peak_backstop = act.peak_backstop;
+      c.knee_shift = act.knee_shift;
+      c.useful = useful_strobes(p, c);
+      c.slope_mode = c.useful >= 3 + c.persist;
+
+      if (!c.slope_mode && !c.skipped) begin
+        precheck_at[p] = now + (ton_valid_lat < 0 ? 0 : ton_valid_lat);
+        precheck_cycle[p] = c;
+      end
+
+      note($sformatf(
+           "phase %0d start cycle %0d ton %0d duty %0d trim %0d mode %s useful %0d base %0d knee %0d",
+           p,
+           c.cyc,
+           c.ton,
+           c.duty,
+           c.trim,
+           c.slope_mode ? "slope" : "peak",
+           c.useful,
+           c.baseline,
+           c.knee_limit
+           ));
+      cur[p] = c;
+      by_id[p][c.cyc] = c;
+      cyc_id[p] = c.cyc;
+      if (keep_cycles) done_cycles.push_back(c);
+    endfunction
+
+    // Peak-mode pre-check on the newest off-time sample on the lane by the end
+    // of the cycle's ton_valid clock
+    function void precheck_step();
+      for (int p = 0; p < num_phases; p++) begin
+        fg_cycle c;
+        longint  lim;
+        if (precheck_at[p] != now) continue;
+        precheck_at[p] = -1;
+        c = precheck_cycle[p];
+        if (c == null || c.raised) continue;
+        lim = last_off_x[p] + ((c.baseline * c.ton) >>> 6);
+        if (lim >= c.knee_limit) begin
+          note($sformatf(
+               "phase %0d pre-check request, off-time x %0d, limit %0d",
+               p,
+               last_off_x[p],
+               c.knee_limit
+               ));
+          c.trig_kind = "precheck";
+          c.raised = 1;
+          c.trig_x = last_off_x[p];
+          push_request(p, c.cyc, c.start + precheck_lat);
+        end
+      end
+    endfunction
+
+    function int useful_strobes(int p, fg_cycle c);
+      int count, sl;
+      count = 0;
+      if (c.skipped) return 0;
+      sl = strobe_slot(p, c.adc_lat);
+      for (longint t = c.rise + c.blank; t < c.rise + c.ton; t++) begin
+        if (slot(t) != sl) continue;
+        if (t + c.adc_lat + 5 < c.rise + c.ton) count++;
+      end
+      return count;
+    endfunction
+
+    function void learn_correction(int p, fg_cycle c);
+      longint delta, bound;
+      if (!c.armed || c.raised || c.first_count < 4 || !c.curv3_failed || c.knee_in_first4) return;
+      delta   = floor_div(c.early_slope - c.expected - corr[p], longint'(1) << act.base_shift);
+      bound   = act.base_bound > 32767 ? 32767 : act.base_bound;
+      corr[p] = clamp(corr[p] + delta, -bound, bound);
+      note($sformatf(
+           "phase %0d learns from cycle %0d: early slope %0d expected %0d correction %0d",
+           p,
+           c.cyc,
+           c.early_slope,
+           c.expected,
+           corr[p]
+           ));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Voltage loop
+    // Error intake and the compensator. The history part of u[n] uses the
+    // coefficients of the previous accepted sample's clock.
+    function void verr_step(ref fg_port_snap_t s);
+      longint e, u, g, d, v, sf, recip, cr, mag;
+      int set;
+      bit engaged;
+      if (!s.verr_valid) return;
+      if (last_accept >= 0 && now - last_accept < 16) begin
+        bump(5);
+        status |= (1 << ST_VERR_EARLY);
+        return;
+      end
+      last_accept = now;
+      e = sext(s.verr_code, 9);
+      if (trace && seq == SEQ_RUN && e >= act.uvp_th)
+        note($sformatf("error sample %0d at or above UVP_TH, count %0d", e, uvp_count + 1));
+      seq_e_pending = 1;
+      seq_e = e;
+
+      if (running()) begin
+        mag = e < 0 ? -e : e;
+        engaged = act.nl_en && mag > act.nl_thresh;
+        set = (act.coef_sel || (engaged && act.nl_use_b)) ? 1 : 0;
+        u = 16 * act.coef[set][0] * e + 16 * coef_prev[set][1] * e_hist[0]
+            + 16 * coef_prev[set][2] * e_hist[1];
+        for (int k = 0; k < 3; k++) u += (coef_prev[set][3+k] * v_hist[k]) >>> 22;
+        g = 0;
+        if (engaged) begin
+          g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
+          if (e < 0) g = -g;
+          nl_request = 1;
+        end
+        d = clamp((u + g + 32768) >>> 16, 0, act.duty_max);
+        recip = (longint'(1) << 32) / act.period;
+        cr = count_recip_int(popcount8(mask));
+        sf = (shortfall_p * recip * cr) >>> 16;
+        if (sf > (longint'(1) << 32)) sf = longint'(1) << 32;
+        note($sformatf(
+             "loop sample e %0d u %0d g %0d duty %0d shortfall clocks %0d sf %0d",
+             e,
+             u,
+             g,
+             d,
+             shortfall_p,
+             sf
+             ));
+        shortfall_p = 0;
+        v = clamp(u, 0, 65536 * longint'(act.duty_max)) - sf;
+        e_hist[1] = e_hist[0];
+        e_hist[0] = e;
+        v_hist[2] = v_hist[1];
+        v_hist[1] = v_hist[0];
+        v_hist[0] = v;
+        duty_at_q.push_back(now + vloop_lat);
+        duty_val_q.push_back(int'(d));
+      end
+      coef_prev = act.coef;
+    endfunction
+
+    function void duty_step();
+      while (duty_at_q.size() > 0 && duty_at_q[0] <= now) begin
+        void'(duty_at_q.pop_front());
+        duty = duty_val_q.pop_front();
+      end
+      while (trim_at_q.size() > 0 && trim_at_q[0] <= now) begin
+        void'(trim_at_q.pop_front());
+        trim = trim_val_q.pop_front();
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Sequencer
+    function void seq_sample(longint e);
+      if (seq == SEQ_PREBIAS && e >= 0) seq_to_soft = 1;
+      if (running()) begin
+        if (e <= -act.ovp_th) ovp_count++;
+        else ovp_count = 0;
+        if (ovp_count >= (act.vdeb == 0 ? 1 : act.vdeb)) raise_fault(FAULT_OVP);
+      end else ovp_count = 0;
+      if (seq == SEQ_RUN) begin
+        if (e >= act.uvp_th) uvp_count++;
+        else uvp_count = 0;
+        if (uvp_count >= (act.vdeb == 0 ? 1 : act.vdeb)) raise_fault(FAULT_UVP);
+        if ((e < 0 ? -e : e) <= act.pg_win) begin
+          if (pg_count < 255) pg_count++;
+          if (pg_count >= (act.pg_deb == 0 ? 1 : act.pg_deb)) pgood_set = 1;
+        end else begin
+          pg_count = 0;
+          pgood_clear = 1;
+        end
+      end else uvp_count = 0;
+    endfunction
+
+    function void note(string text);
+      if (trace) $display("MODEL [%0d] %s", now, text);
+    endfunction
+
+    function void raise_fault(int kind);
+      queue_fault(kind, now + prot_lat - 2);
+    endfunction
+
+    function void queue_fault(int kind, longint clock);
+      int i;
+      note($sformatf("fault %0d raised, state changes after clock %0d", kind, clock));
+      i = 0;
+      while (i < fault_at_q.size() && fault_at_q[i] <= clock) i++;
+      fault_at_q.insert(i, clock);
+      fault_kind_q.insert(i, kind);
+    endfunction
+
+    function void seq_step();
+      int state_before;
+      state_before = seq;
+      seq_update();
+      if (seq != state_before)
+        note($sformatf("sequencer %0d -> %0d, vref %0d", state_before, seq, vref));
+    endfunction
+
+    function void seq_update();
+      bit any;
+      int first;
+      bit f[4];
+      int ss;
+
+      // The sequencer acts on an accepted error sample one clock after its valid
+      if (seq_e_delayed) seq_sample(seq_e_d);
+      seq_e_delayed = seq_e_pending;
+      seq_e_d = seq_e;
+      seq_e_pending = 0;
+
+      // Faults due in this clock
+      foreach (f[k]) f[k] = 0;
+      any = 0;
+      while (fault_at_q.size() > 0 && fault_at_q[0] <= now) begin
+        int k;
+        void'(fault_at_q.pop_front());
+        k = fault_kind_q.pop_front();
+        f[k] = 1;
+        any = 1;
+      end
+
+      if (pgood_set) pgood_q = 1;
+      if (pgood_clear) pgood_q = 0;
+      pgood_set   = 0;
+      pgood_clear = 0;
+
+      if (!en_before) begin
+        seq = SEQ_OFF;
+        vref = 0;
+        retries = 0;
+        seq_to_soft = 0;
+        pgood_q = 0;
+        pg_count = 0;
+        return;
+      end
+
+      if (any && running()) begin
+        first = f[FAULT_OVP] ? FAULT_OVP : f[FAULT_UVP] ? FAULT_UVP : f[FAULT_OCP] ? FAULT_OCP : FAULT_SAT;
+        kill_kind = (first == FAULT_OVP) ? KILL_LS_TIME : KILL_LS_OFF;
+        for (int k = 0; k < 4; k++) if (f[k]) status |= (1 << (ST_OVP + k));
+        if (retries < act.retry_max) begin
+          retries++;
+          seq = SEQ_FAULT_WAIT;
+          hiccup_count = 0;
+        end else begin
+          seq = SEQ_LATCHED;
+        end
+        vref = 0;
+        pgood_q = 0;
+        pg_count = 0;
+        seq_to_soft = 0;
+        return;
+      end
+
+      ss = act.ss_interval == 0 ? 1 : act.ss_interval;
+      case (seq)
+        SEQ_OFF: begin
+          seq = SEQ_PREBIAS;
+          vref = 0;
+          ramp_count = 0;
+          seq_to_soft = 0;
+        end
+        SEQ_PREBIAS: begin
+          if (seq_to_soft || vref == act.vref_target) begin
+            seq = SEQ_SOFT_START;
+            seq_to_soft = 0;
+          end
+          ramp(ss);
+        end
+        SEQ_SOFT_START: begin
+          if (vref == act.vref_target) seq = SEQ_RUN;
+          else ramp(ss);
+        end
+        SEQ_RUN: ramp(act.dvfs_interval == 0 ? 1 : act.dvfs_interval);
+        SEQ_FAULT_WAIT: begin
+          hiccup_count++;
+          if (hiccup_count >= longint'(act.hiccup_time) * 256) begin
+            seq = SEQ_PREBIAS;
+            vref = 0;
+            ramp_count = 0;
+            kill_kind = KILL_NONE;
+          end
+        end
+        default: ;
+      endcase
+      if (seq != SEQ_RUN) begin
+        pgood_q  = 0;
+        pg_count = 0;
+      end
+    endfunction
+
+    function void ramp(int interval);
+      if (vref == act.vref_target) begin
+        ramp_count = 0;
+        return;
+      end
+      ramp_count++;
+      if (ramp_count >= interval) begin
+        ramp_count = 0;
+        vref += (act.vref_target > vref) ? 1 : -1;
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Frame evaluation: inputs of the wrap clock W, settings after its edge
+    function void frame_snapshot();
+      for (int p = 0; p < 8; p++) begin
+        frame_avg[p]  = avg[p];
+        frame_run[p]  = shed_at_report ? (shed_flag[p] ? 255 : 0) : shed_run[p];
+        frame_trim[p] = trim[p];
+      end
+      frame_mask = mask;
+      frame_shed = shed_bits;
+      frame_running = running();
+    endfunction
+
+    function void frame_eval();
+      longint sum, m8, m, cr;
+      int base, new_mask, shed_set, dwell, added;
+      bit do_add, do_drop;
+      int new_trim[8];
+
+      sum = 0;
+      for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
+      cr = count_recip_int(popcount8(frame_mask));
+      m8 = (sum * cr) >>> 16;
+      m  = m8 >>> 8;
+
+      // Balance
+      for (int p = 0; p < 8; p++) begin
+        new_trim[p] = 0;
+        if (p < num_phases && frame_mask[p] && act.bal_en && frame_running)
+          new_trim[p] = int'(clamp(
+              frame_trim[p] + ((longint'(act.bal_gain) * (m8 - frame_avg[p]) + 8192) >>> 14),
+              -act.trim_max,
+              act.trim_max
+          ));
+      end
+      trim_at_q.push_back(now + phase_lat);
+      trim_val_q.push_back(new_trim);
+
+      // Sheds of this frame
+      shed_set = 0;
+      if (frame_running && act.shed_count != 0)
+        for (int p = 0; p < num_phases; p++)
+        if (frame_run[p] >= act.shed_count) begin
+          shed_set[p]  = 1;
+          shed_run[p]  = 0;
+          shed_flag[p] = 0;
+        end
+
+      // Resolution on the mask that the wrap edge leaves in place
+      base = (mask_pending ? mask_next : mask) & ~shed_set;
+      if (act.auto_phase && frame_running) begin
+        dwell = act.dwell == 0 ? 1 : act.dwell;
+        add_run = (m > act.add_th) ? add_run + 1 : 0;
+        drop_run = (m < act.drop_th) ? drop_run + 1 : 0;
+        do_add = add_run >= dwell;
+        do_drop = drop_run >= dwell;
+        if (do_add) add_run = 0;
+        if (do_drop) drop_run = 0;
+        new_mask = base;
+        if (nl_request) new_mask |= act.phase_en & ~frame_shed & ~shed_set;
+        else if (do_add) begin
+          for (int p = 0; p < num_phases; p++) begin
+            if (act.phase_en[p] && !frame_shed[p] && !shed_set[p] && !new_mask[p]) begin
+              new_mask[p] = 1;
+              break;
+            end
+          end
+        end
+        added = new_mask & ~base;
+        if (do_drop && added == 0) begin
+          for (int p = num_phases - 1; p >= 0; p--) begin
+            if (new_mask[p]) begin
+              if (popcount8(new_mask) - 1 >= act.min_phases) new_mask[p] = 0;
+              break;
+            end
+          end
+        end
+      end else begin
+        clear_pm_runs();
+        new_mask = act.phase_en & ~frame_shed & ~shed_set;
+      end
+      nl_request = 0;
+      new_mask &= (1 << num_phases) - 1;
+
+      if (new_mask == 0) begin
+        note($sformatf("frame would empty the mask, sheds %b discarded", shed_set[7:0]));
+        if (frame_running) queue_fault(FAULT_SAT, now + sat_fault_lat - 1);
+      end else if (frame_running) begin
+        mask_pending = 1;
+        mask_next = new_mask;
+        shed_next |= shed_set;
+        note($sformatf("frame resolves mask %b, sheds %b", new_mask[7:0], shed_set[7:0]));
+      end
+    endfunction
+
+    // Wrap edge: activation, and the mask of the previous frame. While the
+    // sequencer does not run, the mask is reloaded from PHASE_EN and SHED as
+    // they were a few clocks before the wrap.
+    function void wrap_edge();
+      bit activate;
+      activate = commit_busy && (now - copy_clock >= PREP_CLOCKS);
+      if (activate) begin
+        note($sformatf(
+             "activation: period %0d adc_lat %0d blank %0d", pend.period, pend.adc_lat, pend.blank
+             ));
+        act = pend;
+        act_hist.push_back(act);
+        act_from.push_back(now + 1);
+        if (act_hist.size() > 4) begin
+          void'(act_hist.pop_front());
+          void'(act_from.pop_front());
+        end
+        commit_busy = 0;
+        for (int p = 0; p < num_phases; p++) begin
+          knee_load[p] = knee_mark_pend[p];
+          knee_mark_pend[p] = 0;
+        end
+        knee_load_at = now + 1;
+      end
+
+      if (idle_load) begin
+        mask_pending = 0;
+        shed_next = 0;
+        set_mask(idle_mask);
+      end else if (mask_pending && (activate || !commit_busy)) begin
+        shed_bits |= shed_next;
+        if (shed_next != 0) status |= (1 << ST_SHED);
+        for (int p = 0; p < num_phases; p++)
+        if (shed_next[p]) begin
+          fg_shed_t e;
+          e.phase = p;
+          e.clock = now;
+          sheds.push_back(e);
+        end
+        shed_next = 0;
+        mask_pending = 0;
+        set_mask(mask_next & ~shed_bits);
+      end else if (activate) compute_offsets();
+    endfunction
+
+    function void set_mask(int new_mask);
+      mask = new_mask;
+      compute_offsets();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // One clock, in two halves: outputs of the clock, then its edge
+    function void reset_clock(ref fg_port_snap_t s);
+      now = s.cycle;
+      hard_reset();
+      in_reset = 1;
+      eval_outputs_reset();
+    endfunction
+
+    function void begin_clock(ref fg_port_snap_t s);
+      now = s.cycle;
+      if (in_reset) first_clock = now;
+      in_reset = 0;
+      duty_step();
+      eval_outputs();
+      vref_hist.push_back(vref);
+      if (vref_hist.size() > 8) void'(vref_hist.pop_front());
+    endfunction
+
+    function void end_clock(ref fg_port_snap_t s);
+      bit wrap;
+      wrap = master == act.period - 1;
+      en_before = ctrl_en;
+      run_clock = running();
+      if (wrap) frame_snapshot();
+      if (master == act.period - 1 - mask_load_lead) begin
+        idle_load = !running();
+        idle_mask = act.phase_en & ~shed_bits & ((1 << num_phases) - 1);
+      end
+      apb_effect(s);
+      pwm_events();
+      request_step();
+      kill_step();
+      verr_step(s);
+      report_step();
+      start_step();
+      sense_step(s);
+      lane_step();
+      precheck_step();
+      average_step();
+      if (s.vin_valid) begin
+        note($sformatf("vin valid, code %0d", s.vin_code));
+        if (vin_first < 0) vin_first = now;
+        vin_at.push_back(now);
+        vin_val.push_back(s.vin_code);
+        if (vin_at.size() > 8) begin
+          void'(vin_at.pop_front());
+          void'(vin_val.pop_front());
+        end
+      end
+      if (knee_load_at == now) begin
+        for (int p = 0; p < num_phases; p++) if (knee_load[p]) knee[p] = act.knee_init[p];
+        knee_load_at = -1;
+      end
+      seq_step();
+      if (!run_clock) begin
+        clear_loop();
+        clear_pm_runs();
+        foreach (trim[p]) trim[p] = 0;
+        trim_at_q.delete();
+        trim_val_q.delete();
+        foreach (shed_run[p]) begin
+          shed_run[p]  = 0;
+          shed_flag[p] = 0;
+        end
+      end
+      if (wrap) begin
+        wrap_edge();
+        frame_eval();
+        master = 0;
+      end else begin
+        master++;
+      end
+    endfunction
+
+    function void step(ref fg_port_snap_t s);
+      if (!s.rst_n) begin
+        reset_clock(s);
+        return;
+      end
+      begin_clock(s);
+      end_clock(s);
+    endfunction
+
+    function void eval_outputs_reset();
+      for (int p = 0; p < 8; p++) begin
+        hs_now[p] = 0;
+        ls_now[p] = 0;
+        strobe_now[p] = 0;
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard: runs the model on every snapshot and compares the ports
+  class fg_scoreboard;
+    fg_model model;
+    int num_phases;
+    int max_shown = 10;
+    bit verbose;
+
+    // Results the tests may read
+    longint clocks;
+    longint cycles_checked[8];
+    longint cycles_bad[8];
+    longint trunc_predicted[8];
+    longint trunc_observed[8];
+    longint trunc_matched[8];
+    longint slope_cycles[8];
+    longint peak_cycles[8];
+    fg_trunc_rec truncs[$];
+    fg_cycle cycles[$];
+    int mismatches;
+    int kind_count[string];
+    string shown[$];
+
+    // Scoreboard state per phase
+    bit gate_in_error[8];
+    bit prev_hs[8];
+    int trunc_seen_index;
+
+    int trace_phase;
+    bit prev_ls[8];
+    bit prev_hs_model[8];
+    bit prev_ls_model[8];
+    bit prev_pgood;
+    bit prev_pgood_model;
+    bit in_reset_before;
+    int prev_vref;
+    bit strobe_in_error;
+    bit vref_in_error;
+    bit pgood_in_error;
+
+    function new(int num_phases, int sample_width, int window);
+      int value;
+      this.num_phases = num_phases;
+      model = new(num_phases, sample_width, window);
+      if ($value$plusargs("FG_VLOOP_LAT=%d", value)) model.vloop_lat = value;
+      if ($value$plusargs("FG_PHASE_LAT=%d", value)) model.phase_lat = value;
+      if ($value$plusargs("FG_PHASE_AVG_LAT=%d", value)) model.phase_avg_lat = value;
+      if ($value$plusargs("FG_PRECHECK_LAT=%d", value)) model.precheck_lat = value;
+      if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
+      if ($value$plusargs("FG_SHED_AT_REPORT=%d", value)) model.shed_at_report = value;
+      if ($value$plusargs("FG_TON_VALID_LAT=%d", value)) model.ton_valid_lat = value;
+      verbose = $test$plusargs("FG_SB_VERBOSE");
+      model.trace = $test$plusargs("FG_SB_TRACE");
+      if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
+    endfunction
+
+    function void mismatch(string kind, string text);
+      mismatches++;
+      if (kind_count.exists(kind)) kind_count[kind]++;
+      else kind_count[kind] = 1;
+      if (shown.size() < max_shown)
+        shown.push_back($sformatf("[%0d] %s: %s", model.now, kind, text));
+      if (verbose) $display("SB mismatch [%0d] %s: %s", model.now, kind, text);
+    endfunction
+
+    function void sample (fg_port_snap_t s);
+      clocks++;
+      if (!s.rst_n) begin
+        model.reset_clock(s);
+        check_reset(s);
+        gate_in_error = '{default: 0};
+        prev_hs = '{default: 0};
+        return;
+      end
+      model.begin_clock(s);
+      in_reset_before = 0;
+      prepare_apb(s);
+      check_gates(s);
+      check_misc(s);
+      check_apb(s);
+      model.end_clock(s);
+      collect();
+    endfunction
+
+    function void check_reset(fg_port_snap_t s);
+      bit first;
+      first = !in_reset_before;
+      in_reset_before = 1;
+      if (model.trace && first) $display("SB trace [%0d] reset asserted", s.cycle);
+      if (!first && (s.hs_on != 0 || s.ls_on != 0 || s.isense_strobe != 0 || s.vref_code != 0 || s.irq || s.pgood))
+        mismatch("reset", $sformatf(
+                 "an output is high in reset: hs %b ls %b strobe %b vref %0d irq %0d pgood %0d",
+                 s.hs_on,
+                 s.ls_on,
+                 s.isense_strobe,
+                 s.vref_code,
+                 s.irq,
+                 s.pgood
+                 ));
+      if (s.pready || s.prdata != 0 || s.pslverr) mismatch("reset", "APB response in reset");
+    endfunction
+
+    function string gate_kind(int p, bit hs_pred, bit hs_obs, bit ls_pred, bit ls_obs);
+      fg_cycle c;
+      c = model.cur[p];
+      if (hs_pred != hs_obs) begin
+        if (c == null) return "hs_idle";
+        if (model.now == c.rise && !hs_obs) return "hs_rise";
+        if (model.now < c.rise) return "hs_rise";
+        if (hs_pred && !hs_obs) return c.truncated ? "trunc_early" : "false_trunc";
+        if (c.truncated && model.now == c.fall) return "missed_trunc";
+        if (model.now == c.fall) return "ton";
+        return "hs";
+      end
+      return "ls";
+    endfunction
+
+    function void check_gates(fg_port_snap_t s);
+      for (int p = 0; p < num_phases; p++) begin
+        bit hp, lp, ho, lo, bad;
+        fg_cycle c;
+        hp  = model.hs_now[p];
+        lp  = model.ls_now[p];
+        ho  = s.hs_on[p];
+        lo  = s.ls_on[p];
+        c   = model.cur[p];
+        bad = (hp != ho) || (lp != lo);
+        if (bad && !gate_in_error[p]) begin
+          string k;
+          k = gate_kind(p, hp, ho, lp, lo);
+          mismatch(k, $sformatf(
+                   "phase %0d hs %0d/%0d ls %0d/%0d (predicted/seen)%s",
+                   p,
+                   hp,
+                   ho,
+                   lp,
+                   lo,
+                   c == null ? " no cycle" : $sformatf(
+                       ", cycle start %0d rise %0d ton %0d fall %0d trunc %0d",
+                       c.start,
+                       c.rise,
+                       c.ton,
+                       c.fall,
+                       c.truncated
+                   )
+                   ));
+        end
+        gate_in_error[p] = bad;
+        if (bad && c != null) c.gate_bad = 1;
+        if (ho && c != null) c.hs_seen = 1;
+
+        if (p == trace_phase && (ho != prev_hs[p] || lo != prev_ls[p] || hp != prev_hs_model[p] || lp != prev_ls_model[p]))
+          $display(
+              "SB trace [%0d] phase %0d hs %0d/%0d ls %0d/%0d (predicted/seen)",
+              model.now,
+              p,
+              hp,
+              ho,
+              lp,
+              lo
+          );
+        prev_ls[p] = lo;
+        prev_hs_model[p] = hp;
+        prev_ls_model[p] = lp;
+
+        // Observed end of the pulse, for truncation accounting
+        if (prev_hs[p] && !ho && c != null && c.observed_fall < 0) begin
+          c.observed_fall = model.now;
+          if (model.now < c.rise + c.ton) trunc_observed[p]++;
+          if (c.trunc != null) begin
+            c.trunc.observed_fall = model.now;
+            if (model.now == c.trunc.predicted_fall) trunc_matched[p]++;
+          end
+        end
+        prev_hs[p] = ho;
+      end
+      if (s.hs_on & s.ls_on)
+        mismatch("shoot_through", $sformatf("hs_on %b ls_on %b", s.hs_on, s.ls_on));
+    endfunction
+
+    function void check_misc(fg_port_snap_t s);
+      bit [7:0] strobe;
+      bit bad;
+      for (int p = 0; p < 8; p++) strobe[p] = model.strobe_now[p];
+      bad = strobe != s.isense_strobe;
+      if (bad && !strobe_in_error)
+        mismatch("strobe", $sformatf("predicted %b seen %b", strobe, s.isense_strobe));
+      if (verbose && bad)
+        $display("SB strobe [%0d] predicted %b seen %b", model.now, strobe, s.isense_strobe);
+      strobe_in_error = bad;
+      if (model.trace && s.vref_code != prev_vref)
+        $display("SB trace [%0d] vref seen %0d", model.now, s.vref_code);
+      prev_vref = s.vref_code;
+      bad = model.vref_hist[$] != s.vref_code;
+      if (bad && !vref_in_error)
+        mismatch("vref", $sformatf(
+                 "predicted %0d seen %0d, state %0d", model.vref_hist[$], s.vref_code, model.seq));
+      vref_in_error = bad;
+      if (verbose && (s.pgood != prev_pgood || model.pgood_q != prev_pgood_model))
+        $display(
+            "SB trace [%0d] pgood predicted %0d seen %0d, state %0d pg_count %0d",
+            model.now,
+            model.pgood_q,
+            s.pgood,
+            model.seq,
+            model.pg_count
+        );
+      prev_pgood = s.pgood;
+      prev_pgood_model = model.pgood_q;
+      bad = model.pgood_q != s.pgood;
+      if (bad && !pgood_in_error)
+        mismatch("pgood", $sformatf("predicted %0d seen %0d", model.pgood_q, s.pgood));
+      pgood_in_error = bad;
+    endfunction
+
+    // APB response of this clock, against the registers as they were before its edge
+    bit [31:0] read_expect;
+    bit [31:0] read_mask;
+    bit err_expect;
+
+    function void check_apb(fg_port_snap_t s);
+      bit access;
+      access = s.psel && s.penable;
+      if (s.pready != access)
+        mismatch("apb", $sformatf(
+                 "pready %0d with psel %0d penable %0d", s.pready, s.psel, s.penable));
+      if (!access) begin
+        if (s.prdata != 0) mismatch("apb", "prdata not zero outside a read");
+        if (s.pslverr) mismatch("apb", "pslverr outside an access");
+        return;
+      end
+      if (s.pslverr != err_expect)
+        mismatch("pslverr", $sformatf(
+                 "%s 0x%03h strb %b: predicted %0d seen %0d",
+                 s.pwrite ? "write" : "read",
+                 s.paddr,
+                 s.pstrb,
+                 err_expect,
+                 s.pslverr
+                 ));
+      if (!s.pwrite) begin
+        if (err_expect && s.prdata != 0)
+          mismatch("prdata", $sformatf("read 0x%03h with pslverr returns %h", s.paddr, s.prdata));
+        else if (!err_expect && ((s.prdata ^ read_expect) & read_mask) != 0)
+          mismatch("prdata", $sformatf(
+                   "read 0x%03h predicted %08h seen %08h (compared bits %08h)",
+                   s.paddr,
+                   read_expect,
+                   s.prdata,
+                   read_mask
+                   ));
+      end else if (s.prdata != 0) mismatch("prdata", "prdata not zero in a write");
+    endfunction
+
+    function void collect();
+      while (model.finished.size() > 0) begin
+        fg_cycle c;
+        c = model.finished.pop_front();
+        if (c.gate_bad) cycles_bad[c.phase]++;
+        else cycles_checked[c.phase]++;
+        if (c.ton > 0 && !c.hs_seen) begin
+          trunc_observed[c.phase]++;
+          if (c.trunc != null && c.cancelled) trunc_matched[c.phase]++;
+        end
+        if (c.slope_mode) slope_cycles[c.phase]++;
+        else peak_cycles[c.phase]++;
+      end
+      while (trunc_seen_index < model.truncs.size()) begin
+        trunc_predicted[model.truncs[trunc_seen_index].phase]++;
+        truncs.push_back(model.truncs[trunc_seen_index]);
+        trunc_seen_index++;
+      end
+      while (model.done_cycles.size() > 0) cycles.push_back(model.done_cycles.pop_front());
+    endfunction
+
+    // Read data and error of this clock, from the registers before its edge
+    function void prepare_apb(fg_port_snap_t s);
+      err_expect  = 0;
+      read_mask   = 0;
+      read_expect = 0;
+      if (!(s.psel && s.penable)) return;
+      err_expect = model.apb_error(s.paddr, s.pwrite, s.pstrb, s.pwdata);
+      if (!s.pwrite && !err_expect) read_mask = model.read_value(s.paddr, read_expect);
+    endfunction
+
+    function int report();
+      longint total_predicted, total_seen, total_ok, total_bad;
+      collect();
+      $display("Scoreboard summary after %0d clocks", clocks);
+      $display(
+          "  phase  cycles ok  cycles bad  slope  peak  trunc predicted  trunc seen  trunc on time");
+      for (int p = 0; p < num_phases; p++) begin
+        $display("  %5d  %9d  %10d  %5d  %4d  %15d  %10d  %13d", p, cycles_checked[p],
+                 cycles_bad[p], slope_cycles[p], peak_cycles[p], trunc_predicted[p],
+                 trunc_observed[p], trunc_matched[p]);
+        total_predicted += trunc_predicted[p];
+        total_seen += trunc_observed[p];
+        total_ok += cycles_checked[p];
+        total_bad += cycles_bad[p];
+      end
+      $display("  all    %9d  %10d  %11s  %15d  %10d", total_ok, total_bad, "", total_predicted,
+               total_seen);
+      $display(
+          "  counters predicted: sample_err %0d stale %0d defer %0d start_drop %0d late %0d verr_early %0d",
+          model.counters[0], model.counters[1], model.counters[2], model.counters[3],
+          model.counters[4], model.counters[5]);
+      $display("  sheds predicted: %0d", model.sheds.size());
+      $display(
+          "  compared every clock: hs_on, ls_on, isense_strobe, vref_code, pgood, pready, pslverr, prdata");
+      $display(
+          "  not compared: irq, and the reads of STATUS, FAULT_LOG, LOG_STATUS, KNEE, AVG_TRIM, STATE[29]");
+      $display(
+          "  not modelled: the fault log, and the timing of STATUS bits other than the counters' events");
+      $display(
+          "  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
+          model.phase_avg_lat, model.ton_valid_lat);
+      $display(
+          "  OCP fault state 1 clock after the sample is on the lane, mask reload %0d clocks before the wrap",
+          model.mask_load_lead + 1);
+      $display(
+          "  fixed latencies: VLOOP_LAT %0d, PHASE_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
+          model.vloop_lat, model.phase_lat, model.precheck_lat, model.sat_fault_lat);
+      if (mismatches == 0) $display("  mismatches: none");
+      else begin
+        $display("  mismatches: %0d", mismatches);
+        foreach (kind_count[k]) $display("    %s %0d", k, kind_count[k]);
+        foreach (shown[i]) $display("    %s", shown[i]);
+      end
+      return mismatches;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,2 @@
++incdir+.
+fg_model_pkg.sv
