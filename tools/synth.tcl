@@ -33,4 +33,5 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 20 > $out/paths.txt
 report_checks -path_delay min -path_count 5 > $out/hold.txt
+report_estimate -path_count 4 > $out/estimate.txt
 write_netlist $out/$top.v
