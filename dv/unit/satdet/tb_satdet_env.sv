@@ -99,6 +99,7 @@ module tb_satdet_env
   int reset_count;
   int load_on_learn;
   int vin_delay;
+  int exact_older;
   string dump_name;
   int dump_fd;
   int debug_level;
@@ -142,6 +143,7 @@ module tb_satdet_env
     reset_count = 0;
     load_on_learn = 0;
     vin_delay = 20;
+    exact_older = 0;
   endfunction
 
   // Expected slope for a pre-knee slope of 16 LSB per sample at the default Vin and Vref
@@ -227,6 +229,7 @@ module tb_satdet_env
   intake_t m_line[4];
   int m_expected[NUM_PHASES];
   bit m_armed;
+  int older_exact_hits;
 
   // Expected outputs for the next clock
   bit exp_valid;
@@ -452,6 +455,7 @@ module tb_satdet_env
     peak_ok = idx >= 0 && rec[p][idx].peak && reach;
     fire = idx >= 0 && !rec[p][idx].req && (peak_ok || slope_ok);
     if (fire) begin
+      if (peak_ok && idx == 1 && x == rec[p][idx].limit) older_exact_hits++;
       rec[p][idx].req = 1;
       exp_req[p] = 1;
       exp_req_cyc[p] = ev.tag.cyc;
@@ -680,6 +684,7 @@ module tb_satdet_env
   int ph_npb[NUM_PHASES];
   int ph_serial_of_cyc[NUM_PHASES][16];
   int ph_sweep[NUM_PHASES];
+  bit ph_exact_placed[NUM_PHASES];
   lane_event_t lane_q[NUM_LANES][int];
   lane_event_t lane_now[NUM_LANES];
   bit lane_now_valid[NUM_LANES];
@@ -771,6 +776,7 @@ module tb_satdet_env
     ph_end[p] = ph_r[p];
     ph_knee_time[p] = NEVER;
     ph_knee_pos[p] = -1;
+    ph_exact_placed[p] = 0;
     ph_s2[p] = ph_s1[p];
     if (knee_sweep != 0 || $urandom_range(0, 99) < sat_percent) begin
       int span;
@@ -854,6 +860,14 @@ module tb_satdet_env
           sample.current = clip_current(current_at(p, t) + noise);
           sample.drop = $urandom_range(0, 999) < drop_per_mille;
           sample.valid = !sample.drop;
+
+          // The first post-blanking sample that reaches the lane after the next start is
+          // put exactly on the limit, so the older record of the two decides the request.
+          if (exact_older != 0 && sample.pb_index >= 0 && !ph_exact_placed[p]
+              && t + adc_lat + 3 > ph_next_start[p] && rec[p][0].cyc == ph_cyc_shown[p]) begin
+            sample.current = rec[p][0].limit;
+            ph_exact_placed[p] = 1;
+          end
           lane_q[p/4][t+adc_lat+3] = sample;
           if (debug_level > 1 && p == 0 && ph_serial[p] < 4) begin
             $display("[%0d] strobe phase 0 on %0b blanked %0b x %0d", t, sample.tag.on,
@@ -1125,6 +1139,7 @@ module tb_satdet_env
   initial begin
     set_defaults();
     errors = 0;
+    older_exact_hits = 0;
     checked_clocks = 0;
     exp_valid = 0;
     dump_fd = 0;
@@ -1378,6 +1393,19 @@ module tb_satdet_env
         run_clocks = 100_000;
         budget = 110_000;
       end
+      "limit_older": begin
+        // Peak mode only, and the last samples of a pulse arrive after the next start
+        period = 80;
+        adc_lat = 31;
+        ton_min = 44;
+        ton_max = 52;
+        knee_init_value = 640;
+        knee_margin = 40;
+        sat_percent = 0;
+        exact_older = 1;
+        run_clocks = 24_000;
+        budget = 26_000;
+      end
       "random_init": begin
         period = 200;
         sat_percent = 50;
@@ -1520,6 +1548,12 @@ module tb_satdet_env
       end
       "reset_mid": begin
         if (confirms == 0) reason = "no knee was confirmed";
+      end
+      "limit_older": begin
+        $display("%s: %0d requests from a sample on the limit of the older record", test_name,
+                 older_exact_hits);
+        if (older_exact_hits < 200) reason = "too few samples on the limit of the older record";
+        else if (slope_cycles != 0) reason = "slope mode with ADC latency 31";
       end
       default: ;
     endcase
