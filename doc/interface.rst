@@ -401,7 +401,7 @@ The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is 
 
 The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is on the duty output from clock ``t + VLOOP_LAT`` (6) for a valid in clock t, so a phase that starts in that clock uses it.
 
-The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
+The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
 
 The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
@@ -436,7 +436,7 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. In PREBIAS and SOFT_START every ``ls_on`` stays low, so that the first pulses of a loop starting from a zero command cannot discharge a precharged output through the low sides, and the inductor current freewheels through the low-side body diode instead. From the first clock of RUN each phase drives ``ls_on`` again in its low-side time, which starts at least DT_HL clocks after its ``hs_on`` fell. The sequencer's low-side enable is high in every state but PREBIAS and SOFT_START, so an OVP kill in FAULT_WAIT still turns the low sides on. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+A precharged output therefore starts without a false OVP. The low sides are held off in PREBIAS and SOFT_START, so that the first pulses of a loop starting from a zero command cannot discharge a precharged output, and the inductor current freewheels through the low-side body diode instead. The hold reaches the gates one clock after the state, like a kill: ``ls_on`` is low from the second clock of PREBIAS, and from the second clock of RUN each phase drives ``ls_on`` again in its low-side time. The dead time DT_HL is counted from the last clock in which ``hs_on`` was high. The hold applies only in PREBIAS and SOFT_START, so an OVP kill in FAULT_WAIT still turns the low sides on. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
 The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 

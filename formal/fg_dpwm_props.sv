@@ -9,6 +9,7 @@ module fg_dpwm_props
 
     input kill_e kill,
     input logic  in_mask,
+    input logic  ls_enable,
 
     input logic [ PERIOD_W-1:0] period,
     input logic [     DT_W-1:0] dt_lh,
@@ -92,8 +93,10 @@ module fg_dpwm_props
   // History of the gate enables and of the requests
   logic [LOW_RUN_W-1:0] low_run;
   logic [HIGH_RUN_W-1:0] high_run;
+  logic [LOW_RUN_W-1:0] since_high;
   logic hs_before;
   logic ls_before;
+  logic ls_enable_before;
   logic cut_due;
   logic low_due;
   logic start_before;
@@ -107,8 +110,10 @@ module fg_dpwm_props
     if (!rst_n) begin
       low_run <= '0;
       high_run <= '0;
+      since_high <= '0;
       hs_before <= 1'b0;
       ls_before <= 1'b0;
+      ls_enable_before <= 1'b0;
       cut_due <= 1'b0;
       low_due <= 1'b0;
       start_before <= 1'b0;
@@ -117,8 +122,10 @@ module fg_dpwm_props
     end else begin
       low_run <= (hs_on || ls_on) ? '0 : (&low_run ? low_run : low_run + 1'b1);
       high_run <= hs_on ? high_run + 1'b1 : '0;
+      since_high <= hs_on ? '0 : (&since_high ? since_high : since_high + 1'b1);
       hs_before <= hs_on;
       ls_before <= ls_on;
+      ls_enable_before <= ls_enable;
       cut_due <= (trunc_req && trunc_cyc == cyc) || kill != KILL_NONE;
       low_due <= kill != KILL_NONE && (kill != KILL_LS_TIME || !in_mask);
       start_before <= start;
@@ -132,7 +139,8 @@ module fg_dpwm_props
       // (1) no overlap, dead times at least their latched values
       assert (!(hs_on && ls_on));
       if (hs_on && !hs_before) assert (low_run >= LOW_RUN_W'(dt_lh_l));
-      if (ls_on && !ls_before) assert (low_run >= LOW_RUN_W'(dt_hl_l));
+      if (ls_on && !ls_before) assert (since_high >= LOW_RUN_W'(dt_hl_l));
+      if (!ls_enable_before) assert (!ls_on);
       assert (dt_lh_l >= DT_W'(DT_MIN) && dt_hl_l >= DT_W'(DT_MIN));
 
       // (2) on-time within the latched bound, cut by a matching request or a kill
@@ -148,7 +156,7 @@ module fg_dpwm_props
       // Helpers that make the proof inductive
       assert (state <= S_LOW);
       assert (hs_on == (state == S_HIGH));
-      assert (ls_on == (state == S_LOW));
+      assert (ls_on == (state == S_LOW && ls_enable_before));
       if (state == S_HIGH) begin
         assert (HIGH_RUN_W'(high_run) + HIGH_RUN_W'(timer) + 1'b1 == HIGH_RUN_W'(ton));
         assert (ton <= ub_l);
@@ -162,7 +170,9 @@ module fg_dpwm_props
       if (state == S_DEAD_HL) begin
         assert (timer < TON_W'(dt_hl_l));
         assert (integer'(low_run) + integer'(timer) + 1 >= integer'(dt_hl_l));
+        assert (integer'(since_high) + integer'(timer) + 1 >= integer'(dt_hl_l));
       end
+      if (state == S_LOW) assert (since_high >= LOW_RUN_W'(dt_hl_l));
       if (stage1) assert (state == S_DEAD_LH && timer == TON_W'(dt_lh_l) - 1'b1);
       if (stage2) begin
         assert (state == S_IDLE || state == S_DEAD_HL ||
@@ -175,6 +185,7 @@ module fg_dpwm_props
       cover (ls_on && !ls_before && low_run == LOW_RUN_W'(dt_hl_l) && hs_before == 1'b0);
       cover (hs_before && cut_due && kill == KILL_NONE);
       cover (ls_on && kill == KILL_LS_TIME && !ls_before);
+      cover (ls_on && !ls_before && low_run > LOW_RUN_W'(dt_hl_l));
       cover (hs_on && high_run + 1'b1 == HIGH_RUN_W'(own_bound) && ub_l > TON_W'(4));
     end
   end
@@ -186,6 +197,7 @@ bind fg_dpwm_phase fg_dpwm_props u_props (
     .rst_n    (rst_n),
     .kill     (kill),
     .in_mask  (in_mask),
+    .ls_enable(ls_enable),
     .period   (period),
     .dt_lh    (dt_lh),
     .dt_hl    (dt_hl),
@@ -228,6 +240,7 @@ module fg_dpwm_formal
     input  logic  [   NUM_PHASES*CYC_W-1:0] req_cycs,
     input  logic                            run,
     input  kill_e                           kill,
+    input  logic                            ls_enable,
     output logic  [         NUM_PHASES-1:0] hs_on,
     output logic  [         NUM_PHASES-1:0] ls_on
 );
@@ -246,6 +259,7 @@ module fg_dpwm_formal
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
+  assign seq_bus.ls_enable = ls_enable;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_flat
     assign phase_bus.offset[p] = offsets[p*PERIOD_W+:PERIOD_W];

@@ -5,6 +5,7 @@ interface fg_seq_if;
   seq_state_e        state;
   logic              run;
   kill_e             kill;
+  logic              ls_enable;
   logic [VREF_W-1:0] vref;
   logic              restart;
 
@@ -12,6 +13,7 @@ interface fg_seq_if;
       output state,
       output run,
       output kill,
+      output ls_enable,
       output vref,
       output restart
   );
@@ -20,6 +22,7 @@ interface fg_seq_if;
       input state,
       input run,
       input kill,
+      input ls_enable,
       input vref,
       input restart
   );

@@ -2,7 +2,8 @@
 // path and anti-windup on the delivered duty. Each accepted sample starts a fixed schedule
 // on one pipelined multiplier. The sample's own products (b0 e[n], then the nonlinear gain)
 // go first, so the command is out VLOOP_LAT clocks after the valid, and the rest of the
-// schedule works out the shortfall, v[n] and both sets' history sums for the next sample.
+// schedule works out the shortfall, moves the whole history down by it and sums both sets'
+// history terms for the next sample.
 module fg_vloop
   import fg_pkg::*;
 #(
@@ -29,7 +30,8 @@ module fg_vloop
   localparam int MUL_LAT = 4;
 
   localparam int SUM_W = 40;  // u[n] and history sums, 2^-32 duty
-  localparam int V_W = 34;  // v[n] lies in [-2^32, 2^32)
+  localparam int V_W = 34;  // every stored history value lies in [-2^32, 2^32)
+  localparam logic signed [V_W-1:0] V_MIN = -(V_W'(64'h1_0000_0000));
   localparam int CLAMP_W = 32;
   localparam int SF_W = 33;
   localparam logic [SF_W-1:0] SF_MAX = SF_W'(64'h1_0000_0000);
@@ -39,31 +41,33 @@ module fg_vloop
 
   localparam int SHORT_W = 16;
   localparam int REPORT_SUM_W = TON_W + 3;
+  localparam int SHORT_HALF_W = SHORT_W / 2;
+  localparam int SCALE_PART_W = SHORT_HALF_W + COUNT_RECIP_W;
+  localparam int SCALE_W = SHORT_W + COUNT_RECIP_W;
 
-  // Schedule steps, counted in clocks after the accepted valid
+  // Schedule steps, counted in clocks after the accepted valid. The last history product
+  // must land by step 19, the clock before the next sample's b0 product at the earliest.
   localparam int STEP_W = 4;
   localparam logic [STEP_W-1:0] STEP_NL = 4'd1;
-  localparam logic [STEP_W-1:0] STEP_SCALE = 4'd2;
-  localparam logic [STEP_W-1:0] STEP_B1_A = 4'd3;
+  localparam logic [STEP_W-1:0] STEP_B1_A = 4'd2;
+  localparam logic [STEP_W-1:0] STEP_SF = 4'd3;
   localparam logic [STEP_W-1:0] STEP_B1_B = 4'd4;
   localparam logic [STEP_W-1:0] STEP_B2_A = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_SF = 4'd6;
-  localparam logic [STEP_W-1:0] STEP_B2_B = 4'd7;
-  localparam logic [STEP_W-1:0] STEP_A2_A = 4'd8;
-  localparam logic [STEP_W-1:0] STEP_A2_B = 4'd9;
-  localparam logic [STEP_W-1:0] STEP_A3_A = 4'd10;
-  localparam logic [STEP_W-1:0] STEP_A3_B = 4'd11;
-  localparam logic [STEP_W-1:0] STEP_A1_A = 4'd12;
-  localparam logic [STEP_W-1:0] STEP_A1_B = 4'd13;
-  localparam logic [STEP_W-1:0] STEP_SHIFT = 4'd14;
+  localparam logic [STEP_W-1:0] STEP_B2_B = 4'd6;
+  localparam logic [STEP_W-1:0] STEP_A2_A = 4'd9;
+  localparam logic [STEP_W-1:0] STEP_A2_B = 4'd10;
+  localparam logic [STEP_W-1:0] STEP_A3_A = 4'd11;
+  localparam logic [STEP_W-1:0] STEP_A3_B = 4'd12;
+  localparam logic [STEP_W-1:0] STEP_A1_A = 4'd13;
+  localparam logic [STEP_W-1:0] STEP_A1_B = 4'd14;
+  localparam logic [STEP_W-1:0] STEP_SHIFT = 4'd15;
   localparam logic [STEP_W-1:0] STEP_CLAMP = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_DELIVERED = 4'd11;
+  localparam logic [STEP_W-1:0] STEP_LOWER = 4'd8;
 
   typedef enum logic [2:0] {
     PROD_NONE,
     PROD_U,
     PROD_NL,
-    PROD_SCALE,
     PROD_SF,
     PROD_B,
     PROD_A
@@ -226,6 +230,18 @@ module fg_vloop
     end
   end
 
+  // P times CR on its own small multiplier, in two halves of P, so that sf can enter the
+  // shared one at step 3 and the history moves before the first a-product at step 9
+  logic [SCALE_PART_W-1:0] scale_low;
+  logic [SCALE_PART_W-1:0] scale_high;
+  logic [     SCALE_W-1:0] scale;
+
+  always_ff @(posedge clk) begin
+    scale_low  <= shortfall_used[SHORT_HALF_W-1:0] * count_recip_q;
+    scale_high <= shortfall_used[SHORT_W-1:SHORT_HALF_W] * count_recip_q;
+    scale      <= SCALE_W'(scale_low) + (SCALE_W'(scale_high) << SHORT_HALF_W);
+  end
+
   // Multiplier issue
   logic signed [MUL_X_W-1:0] mul_x;
   logic signed [MUL_Y_W-1:0] mul_y;
@@ -253,21 +269,15 @@ module fg_vloop
           mul_y = MUL_Y_W'(nl_err);
           issue_tag = '{kind: PROD_NL, set_b: set_b};
         end
-        STEP_SCALE: begin
-          mul_x = MUL_X_W'(count_recip_q);
-          mul_y = MUL_Y_W'(shortfall_used);
-          issue_tag = '{kind: PROD_SCALE, set_b: 1'b0};
+        STEP_SF: begin
+          mul_x = MUL_X_W'(recip);
+          mul_y = MUL_Y_W'(scale);
+          issue_tag = '{kind: PROD_SF, set_b: 1'b0};
         end
         STEP_B1_A, STEP_B1_B: begin
           mul_x = MUL_X_W'(b1[step==STEP_B1_B]);
           mul_y = MUL_Y_W'(err_now);
           issue_tag = '{kind: PROD_B, set_b: step == STEP_B1_B};
-        end
-        // P times CR leaves the multiplier in this very step and goes straight back in
-        STEP_SF: begin
-          mul_x = MUL_X_W'(recip);
-          mul_y = MUL_Y_W'(product);
-          issue_tag = '{kind: PROD_SF, set_b: 1'b0};
         end
         STEP_B2_A, STEP_B2_B: begin
           mul_x = MUL_X_W'(b2[step==STEP_B2_B]);
@@ -351,14 +361,28 @@ module fg_vloop
     end
   end
 
-  // History: clamp(u) - sf
+  // History: v[n] = clamp(u) - sf, and the two older values lowered by the same sf
   logic signed [SUM_W-1:0] duty_limit;
   logic [CLAMP_W-1:0] u_clamped;
   logic [PROD_W-17:0] sf_raw;
   logic [SF_W-1:0] sf;
+  logic signed [V_W-1:0] last_lowered;
+  logic signed [V_W-1:0] prev_lowered;
 
   assign duty_limit = $signed(SUM_W'({duty_max, 16'h0000}));
   assign sf_raw = product[PROD_W-1:16];
+
+  // A stored value and sf both stay within 2^32 of zero, so the difference cannot wrap in
+  // V_W bits, and we stop it at -2^32, the lowest value v[n] itself can take
+  function automatic logic signed [V_W-1:0] lower(input logic signed [V_W-1:0] value,
+                                                  input logic [SF_W-1:0] amount);
+    logic signed [V_W-1:0] difference;
+    difference = value - $signed(V_W'(amount));
+    return (difference < V_MIN) ? V_MIN : difference;
+  endfunction
+
+  assign last_lowered = lower(v_last, sf);
+  assign prev_lowered = lower(v_prev, sf);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin
@@ -369,7 +393,7 @@ module fg_vloop
       err_last <= '0;
     end else begin
       // The sums were read for u[n] one clock earlier, and the first history product lands
-      // two clocks later
+      // one clock later
       if (busy && step == STEP_CLAMP) begin
         hist_a <= '0;
         hist_b <= '0;
@@ -379,6 +403,10 @@ module fg_vloop
         end else begin
           hist_a <= hist_a + (prod_tag.kind == PROD_B ? b_term : a_term);
         end
+      end
+      if (busy && step == STEP_LOWER) begin
+        v_last <= last_lowered;
+        v_prev <= prev_lowered;
       end
       if (busy && step == STEP_SHIFT) begin
         err_last <= err_now;
@@ -405,7 +433,7 @@ module fg_vloop
     if (prod_tag.kind == PROD_SF) begin
       sf <= sf_raw > (PROD_W - 16)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
     end
-    if (busy && step == STEP_DELIVERED) begin
+    if (busy && step == STEP_LOWER) begin
       v_now <= $signed(V_W'(u_clamped)) - $signed(V_W'(sf));
     end
   end

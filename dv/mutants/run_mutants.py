@@ -35,9 +35,11 @@ def run(row, build, timeout):
         shutil.copy2(ROOT / name, target)
     path = copy / file
     lines = path.read_text().splitlines(keepends=True)
-    number = int(line) - 1
-    if number >= len(lines) or lines[number].strip() != old:
+    # Edits above a row move its line; the row follows its text to the nearest match
+    matches = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not matches:
         return ident, "line gone", ""
+    number = min(matches, key=lambda index: abs(index - (int(line) - 1)))
     lines[number] = lines[number].replace(old, new, 1)
     path.write_text("".join(lines))
 

@@ -10,6 +10,7 @@ module fg_dpwm_checker
     input logic  enable,
     input logic  in_mask,
     input kill_e kill,
+    input logic  ls_enable,
 
     input logic [ PERIOD_W-1:0] period,
     input logic [ MIN_ON_W-1:0] min_on,
@@ -51,6 +52,7 @@ module fg_dpwm_checker
   // Run lengths before the current clock
   logic [RUN_W-1:0] low_run;
   logic [RUN_W-1:0] high_run;
+  logic [RUN_W-1:0] since_high;
   logic [RUN_W-1:0] high_in_cycle;
   logic [1:0] open_cycles;
 
@@ -58,11 +60,13 @@ module fg_dpwm_checker
     if (!rst_n) begin
       low_run <= '0;
       high_run <= '0;
+      since_high <= '0;
       high_in_cycle <= '0;
       open_cycles <= '0;
     end else begin
-      low_run  <= (hs_on || ls_on) ? '0 : (&low_run ? low_run : low_run + 1'b1);
+      low_run <= (hs_on || ls_on) ? '0 : (&low_run ? low_run : low_run + 1'b1);
       high_run <= hs_on ? high_run + 1'b1 : '0;
+      since_high <= hs_on ? '0 : (&since_high ? since_high : since_high + 1'b1);
       if (start) begin
         high_in_cycle <= '0;
       end else if (hs_on) begin
@@ -81,9 +85,17 @@ module fg_dpwm_checker
   assert property (@(posedge clk) disable iff (!rst_n) $rose(hs_on) |-> low_run >= RUN_W'(dt_lh_l))
   else failed("a_dead_before_high");
 
+  // The low side may drop and rise again with the low-side enable, so DT_HL is timed from the
+  // last high clock rather than from the last clock of either gate.
   a_dead_before_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(ls_on) |-> low_run >= RUN_W'(dt_hl_l))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ls_on
+  ) |-> since_high >= RUN_W'(dt_hl_l))
   else failed("a_dead_before_low");
+
+  a_low_side_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !ls_enable |=> !ls_on)
+  else failed("a_low_side_held");
 
   a_dead_min :
   assert property (@(posedge clk) disable iff (!rst_n) dt_lh_l >= DT_W'(DT_MIN) && dt_hl_l >= DT_W'(DT_MIN))
@@ -204,6 +216,31 @@ module fg_dpwm_checker
   ) == KILL_NONE |-> report.ton_dlv == report.ton_cmd)
   else failed("a_report_full");
 
+  // Cover points
+  c_trunc_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) trunc_req && trunc_cyc == cyc && hs_on);
+
+  c_trunc_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) trunc_req && trunc_cyc != cyc);
+
+  c_report_trunc :
+  cover property (@(posedge clk) disable iff (!rst_n) report_valid && report.trunc);
+
+  c_deferred_start :
+  cover property (@(posedge clk) disable iff (!rst_n) start && pending && !hit);
+
+  c_skip_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) ton_valid && ton == '0);
+
+  c_on_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) ton_valid && ton != '0 && ton == ub_l);
+
+  c_kill_high :
+  cover property (@(posedge clk) disable iff (!rst_n) kill != KILL_NONE && hs_on);
+
+  c_kill_low_timed :
+  cover property (@(posedge clk) disable iff (!rst_n) kill == KILL_LS_TIME && in_mask && ls_on);
+
 endmodule
 
 bind fg_dpwm_phase fg_dpwm_checker u_checker (
@@ -214,6 +251,7 @@ bind fg_dpwm_phase fg_dpwm_checker u_checker (
     .enable      (enable),
     .in_mask     (in_mask),
     .kill        (kill),
+    .ls_enable   (ls_enable),
     .period      (period),
     .min_on      (min_on),
     .min_off     (min_off),

@@ -45,6 +45,7 @@ package dpwm_ref_pkg;
     int in_duty;
     bit in_run;
     kill_e in_kill;
+    bit in_ls_enable;
     timing_t in_timing;
 
     // Phase state
@@ -77,6 +78,9 @@ package dpwm_ref_pkg;
     // Start decisions of the clock last stepped
     bit start_now[];
 
+    // The low-side enable reaches ls_on one clock later
+    bit ls_enable_q;
+
     // Tallies for the tests
     int n_starts;
     int n_skip;
@@ -91,6 +95,7 @@ package dpwm_ref_pkg;
     int n_drop;
     int n_kill_cut;
     int n_park;
+    int n_early_cut;
 
     function new(int phases);
       n = phases;
@@ -127,6 +132,7 @@ package dpwm_ref_pkg;
     function void reset();
       t = 0;
       master = 0;
+      ls_enable_q = 0;
       for (int p = 0; p < n; p++) begin
         started[p] = 0;
         idle[p] = 1;
@@ -157,7 +163,7 @@ package dpwm_ref_pkg;
     endfunction
 
     function bit ls(int p);
-      return started[p] && !idle[p] && t >= ls_rise[p];
+      return started[p] && !idle[p] && t >= ls_rise[p] && ls_enable_q;
     endfunction
 
     function bit hs_rise(int p);
@@ -190,6 +196,7 @@ package dpwm_ref_pkg;
       rep_dlv[p] = (t + 1 > r[p]) ? int'(t + 1 - r[p]) : 0;
       rep_trunc[p] = by_request;
       rep_t[p] = (t + 1 > s[p] + 3) ? t + 1 : s[p] + 3;
+      if (t + 1 < s[p] + 3) n_early_cut++;
     endfunction
 
     function void begin_cycle(int p);
@@ -298,6 +305,7 @@ package dpwm_ref_pkg;
       end
 
       master = (master == period - 1) ? 0 : master + 1;
+      ls_enable_q = in_ls_enable;
       t++;
     endfunction
 

@@ -50,6 +50,7 @@ module tb_dpwm;
   logic [CYC_W-1:0] req_cyc[NUM_PHASES];
   logic run;
   kill_e kill;
+  logic ls_enable;
 
   assign cfg_bus.active = active;
   assign loop_bus.duty = duty;
@@ -57,6 +58,7 @@ module tb_dpwm;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
+  assign seq_bus.ls_enable = ls_enable;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_drive
     assign phase_bus.offset[p] = offset[p];
@@ -84,6 +86,8 @@ module tb_dpwm;
   int ton_log[$];
   int start_count[NUM_PHASES];
   int kill_count[3];
+  int ls_held;
+  int ls_returned;
 
   // Messages are formatted only on a mismatch, which keeps the long tests fast
   `define DPWM_CHECK(ok, what) if (!(ok)) mismatch(what)
@@ -164,6 +168,7 @@ module tb_dpwm;
     model.in_duty = int'(duty);
     model.in_run = run;
     model.in_kill = kill;
+    model.in_ls_enable = ls_enable;
     model.in_timing.period = int'(active.period);
     model.in_timing.dt_lh = int'(active.dt_lh);
     model.in_timing.dt_hl = int'(active.dt_hl);
@@ -211,6 +216,24 @@ module tb_dpwm;
         if (p == 0 && pwm_bus.ton_valid[p]) ton_log.push_back(int'(pwm_bus.ton[p]));
       end
     end
+  end
+
+  // The low sides against the enable of the clock before, independent of the reference
+  logic ls_enable_last = 1'b0;
+  logic ls_enable_earlier = 1'b0;
+  logic [NUM_PHASES-1:0] ls_last = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && !ls_enable_last) begin
+      `DPWM_CHECK(ls_on === '0, $sformatf("ls_on %b with the low-side enable low", ls_on));
+    end
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (ls_last[p] && !ls_on[p] && !ls_enable_last) ls_held++;
+      if (!ls_last[p] && ls_on[p] && !ls_enable_earlier) ls_returned++;
+    end
+    ls_enable_earlier = ls_enable_last;
+    ls_enable_last = ls_enable;
+    ls_last = ls_on;
   end
 
   // Frame updates land in the first clock after a wrap edge
@@ -309,9 +332,10 @@ module tb_dpwm;
   endtask
 
   task automatic quiet_inputs();
-    req  = '0;
+    req = '0;
     kill = KILL_NONE;
-    run  = 1'b0;
+    run = 1'b0;
+    ls_enable = 1'b1;
     duty = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       trim[p] = '0;
@@ -605,6 +629,51 @@ module tb_dpwm;
     end
   endtask
 
+  // The low-side enable falls and rises at random points of the cycle, briefly or for long
+  task automatic test_ls_enable();
+    budget = 700_000;
+    set_now(make_cfg(300, 8, 8, 4, 8, 300), '1);
+    run  = 1'b1;
+    duty = 16'h6000;
+    fork
+      begin : traffic
+        forever begin
+          clocks_wait($urandom_range(1, 200));
+          duty = random_duty();
+          if ($urandom_range(0, 19) == 0) run = ($urandom_range(0, 7) != 0);
+        end
+      end
+      begin : frames
+        forever begin
+          logic [NUM_PHASES-1:0] m;
+          m = ($urandom_range(0, 2) == 0) ? NUM_PHASES'($urandom_range(1, 63)) : '1;
+          stage_frame(random_cfg($urandom_range(112, 600)), m);
+          frames_wait($urandom_range(1, 6));
+        end
+      end
+      stray_requests(1000);
+      kill_driver(40);
+    join_none
+    repeat (500) begin
+      clocks_wait($urandom_range(1, 600));
+      ls_enable = 1'b0;
+      if ($urandom_range(0, 2) == 0) clocks_wait($urandom_range(1, 3));
+      else clocks_wait($urandom_range(4, 1200));
+      ls_enable = 1'b1;
+    end
+    disable fork;
+    run  = 1'b1;
+    kill = KILL_NONE;
+    if (ls_held < 200 || ls_returned < 200 || model.n_starts < 2000) begin
+      fail($sformatf(
+           "low sides cut %0d times, returned %0d times in %0d starts",
+           ls_held,
+           ls_returned,
+           model.n_starts
+           ));
+    end
+  endtask
+
   task automatic test_inactive();
     budget = 120_000;
     set_now(make_cfg(300, 8, 8, 4, 8, 300), 6'b001111);
@@ -679,6 +748,74 @@ module tb_dpwm;
       fail($sformatf("only %0d clocks checked after reset edges", reset_checks));
   endtask
 
+  // End one pulse of phase p in clock s + delay, then watch for its report in s + 3
+  task automatic early_end(input int p, input int delay, input int kind, output bit seen);
+    logic [CYC_W-1:0] cycle;
+    do @(posedge clk); while (!(pwm_bus.start[p] && rst_n));
+    repeat (delay) @(negedge clk);
+    cycle = pwm_bus.cyc[p];
+    case (kind)
+      0: begin
+        req[p] = 1'b1;
+        req_cyc[p] = cycle;
+      end
+      1: kill = KILL_LS_TIME;
+      default: kill = KILL_LS_OFF;
+    endcase
+    @(negedge clk);
+    req[p] = 1'b0;
+    kill   = KILL_NONE;
+
+    seen   = 1'b0;
+    for (int offset = delay + 1; offset <= 4; offset++) begin
+      if (offset > delay + 1) @(negedge clk);
+      if (pwm_bus.report_valid[p] !== (offset == 3)) begin
+        fail($sformatf(
+             "phase %0d ended in s + %0d: report_valid %b in s + %0d",
+             p,
+             delay,
+             pwm_bus.report_valid[p],
+             offset
+             ));
+      end else if (offset == 3) begin
+        if (pwm_bus.report[p].cyc !== cycle || pwm_bus.report[p].ton_dlv !== '0
+            || pwm_bus.report[p].trunc !== (kind == 0)) begin
+          fail($sformatf(
+               "phase %0d ended in s + %0d: report cyc %0d dlv %0d trunc %b",
+               p,
+               delay,
+               pwm_bus.report[p].cyc,
+               pwm_bus.report[p].ton_dlv,
+               pwm_bus.report[p].trunc
+               ));
+        end
+        seen = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic test_early_end();
+    int reports;
+    budget = 80_000;
+    set_now(make_cfg(300, 8, 8, 4, 8, 300), '1);
+    run  = 1'b1;
+    duty = 16'h6000;
+    frames_wait(2);
+    reports = 0;
+    for (int trial = 0; trial < 180; trial++) begin
+      bit seen;
+      early_end(trial % NUM_PHASES, 1 + (trial / NUM_PHASES) % 2, (trial / (2 * NUM_PHASES)) % 3,
+                seen);
+      if (seen) reports++;
+    end
+    // Only the pulses ended in s + 1 have to hold their report for the on-time
+    if (reports != 180 || model.n_early_cut < 90) begin
+      fail($sformatf(
+           "%0d of 180 reports in s + 3, %0d held reports in the model", reports, model.n_early_cut
+           ));
+    end
+  endtask
+
   task automatic test_random_init();
     budget = 200_000;
     set_now(make_cfg(200, 8, 8, 4, 8, 200), '1);
@@ -727,9 +864,10 @@ module tb_dpwm;
     repeat (hold) begin
       @(negedge clk);
       if (test_name == "random_init") begin
-        req  = NUM_PHASES'($urandom);
+        req = NUM_PHASES'($urandom);
         kill = kill_e'($urandom_range(0, 2));
-        run  = 1'($urandom);
+        run = 1'($urandom);
+        ls_enable = 1'($urandom);
         duty = DUTY_W'($urandom);
       end
     end
@@ -744,9 +882,11 @@ module tb_dpwm;
       "period_change": test_period_change();
       "trunc_sweep": test_trunc_sweep();
       "kill_random": test_kill_random();
+      "ls_enable": test_ls_enable();
       "inactive": test_inactive();
       "reset_mid": test_reset_mid();
       "random_init": test_random_init();
+      "early_end": test_early_end();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -58,12 +58,21 @@ module tb_vloop;
   localparam int ERR_SMALL = 1;
   localparam int ERR_BIASED = 2;
   localparam int ERR_ONE = 3;
+  localparam int ERR_KICK = 4;
 
   localparam int COEF_FULL = 0;
   localparam int COEF_MODERATE = 1;
   localparam int COEF_MIXED = 2;
   localparam int COEF_FILTER = 3;
   localparam int COEF_INTEGRATOR = 4;
+  localparam int COEF_TYPE3 = 5;
+
+  // One truncation in the type III run: the sample it lands on, and the clocks it lost
+  localparam int KICK_ERROR = 100;
+  localparam int TRUNC_SAMPLE = 100;
+  localparam int TRUNC_CLOCKS = 6;
+  localparam int TYPE3_PERIOD = 500;
+  localparam int TYPE3_COUNT = 4;
 
   // Driven state
   cfg_t active;
@@ -75,6 +84,13 @@ module tb_vloop;
   longint cycles;
   vloop_ref model;
   ref_out_t expected;
+
+  // Same inputs, old shortfall rule
+  vloop_ref twin;
+  bit truncated;
+  longint trunc_sf;
+  int seen_commands[$];
+  int twin_commands[$];
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom_range(hi - lo));
@@ -123,6 +139,16 @@ module tb_vloop;
         set.a2 = '0;
         set.a3 = '0;
       end
+      COEF_TYPE3: begin
+        // Poles of the vin12 set (1, 0.79 and 0.18) behind a plain gain, so one kick of
+        // KICK_ERROR settles u near half duty without touching a clamp
+        set.b0 = 24'sd232000;
+        set.b1 = '0;
+        set.b2 = '0;
+        set.a1 = 24'sd8262779;
+        set.a2 = -24'sd4667556;
+        set.a3 = 24'sd599081;
+      end
       default: begin
         set.b0 = random_coef(18);
         set.b1 = random_coef(18);
@@ -164,10 +190,15 @@ module tb_vloop;
       active.nl_gain = chance(2000) ? 16'hFFFF : NL_GAIN_W'($urandom_range(4000));
     end
     period = pick(PERIOD_LO, PERIOD_HI);
-    cfg_bus.active = active;
-    cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
     phase_bus.count = 4'($urandom_range(8));
     phase_bus.mask = NUM_PHASES'($urandom);
+    if (coef_mode == COEF_TYPE3) begin
+      period = TYPE3_PERIOD;
+      phase_bus.count = 4'(TYPE3_COUNT);
+      phase_bus.mask = '1;
+    end
+    cfg_bus.active = active;
+    cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
   endfunction
 
   function automatic int new_error();
@@ -175,6 +206,7 @@ module tb_vloop;
       ERR_SMALL: return pick(-20, 20);
       ERR_BIASED: return pick(50, 250);
       ERR_ONE: return 1;
+      ERR_KICK: return (model.samples == 0) ? KICK_ERROR : 0;
       default: return chance(1000) ? (chance(5000) ? -256 : 255) : pick(-256, 255);
     endcase
   endfunction
@@ -231,6 +263,18 @@ module tb_vloop;
       end
     end
 
+    // One truncated pulse of phase 0 between two samples
+    if (err_mode == ERR_KICK && !truncated && !verr_valid && model.samples == TRUNC_SAMPLE) begin
+      truncated = 1'b1;
+      pwm_bus.report_valid[0] = 1'b1;
+      pwm_bus.report[0].trunc = 1'b1;
+      pwm_bus.report[0].ton_cmd = TON_W'(200);
+      pwm_bus.report[0].ton_dlv = TON_W'(200 - TRUNC_CLOCKS);
+      in.shortfall = TRUNC_CLOCKS;
+      trunc_sf = floor_div(longint'(TRUNC_CLOCKS) * ((64'd1 << 32) / TYPE3_PERIOD) *
+                           active_recip(TYPE3_COUNT), 65536);
+    end
+
     in.valid = verr_valid;
     in.code = int'($signed(verr_code));
     in.running = (seq_bus.state == SEQ_SOFT_START || seq_bus.state == SEQ_RUN) && !seq_bus.restart;
@@ -276,6 +320,7 @@ module tb_vloop;
     if (dump_file != 0 && expected.from_sample) begin
       $fwrite(dump_file, "%0d %0d %0d\n", expected.sample_err, loop_bus.duty, dut.u_sum);
     end
+    if (expected.from_sample) seen_commands.push_back(int'(loop_bus.duty));
   endfunction
 
   function automatic void set_knobs();
@@ -356,6 +401,13 @@ module tb_vloop;
         err_mode = ERR_ONE;
         coef_mode = COEF_INTEGRATOR;
       end
+      "sf_type3": begin
+        budget = 5000;
+        want_samples = 2 * TRUNC_SAMPLE;
+        gap_max = 16;
+        err_mode = ERR_KICK;
+        coef_mode = COEF_TYPE3;
+      end
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -363,11 +415,44 @@ module tb_vloop;
     endcase
   endfunction
 
+  // The settled drop after the truncation, in command LSBs, with the new rule and the old one
+  function automatic string type3_result();
+    int  last;
+    int  settled;
+    real sf_lsb;
+    int  drop;
+    int  twin_drop;
+    int  deepest;
+    if (trunc_sf == 0) return "no shortfall injected";
+    if (seen_commands.size() < want_samples || twin_commands.size() < want_samples) begin
+      return "commands missing";
+    end
+    last = want_samples - 1;
+    settled = seen_commands[TRUNC_SAMPLE];
+    sf_lsb = real'(trunc_sf) / 65536.0;
+    drop = settled - seen_commands[last];
+    twin_drop = twin_commands[TRUNC_SAMPLE] - twin_commands[last];
+    deepest = settled;
+    for (int k = TRUNC_SAMPLE; k <= last; k++) begin
+      if (seen_commands[k] < deepest) deepest = seen_commands[k];
+    end
+    $display("sf_type3: sf %0.1f LSB, command drop %0d, deepest %0d, old rule %0d (%0.2f x sf)",
+             sf_lsb, drop, settled - deepest, twin_drop, real'(twin_drop) / sf_lsb);
+    if (settled < 16000 || settled > 50000) return $sformatf("command %0d not near half", settled);
+    if (real'(drop) < sf_lsb - 2.0 || real'(drop) > sf_lsb + 2.0) begin
+      return $sformatf("command fell %0d for sf %0.1f", drop, sf_lsb);
+    end
+    if (real'(settled - deepest) > sf_lsb + 2.0) return "command undershot sf";
+    if (real'(twin_drop) < 4.0 * sf_lsb) return "old rule did not multiply the drop";
+    return "";
+  endfunction
+
   // What each scenario must have reached
   function automatic string missing();
     int steps_hit;
     if (model.commands < want_samples) return $sformatf("only %0d commands", model.commands);
     case (test_name)
+      "sf_type3": return type3_result();
       "nl_path": begin
         if (model.engaged == 0 || model.engaged == model.samples) return "NL path not both ways";
         if (model.set_b_used == 0 || model.set_b_used == model.samples) return "one set only";
@@ -375,6 +460,7 @@ module tb_vloop;
       "shortfall": begin
         if (model.sf_used == 0) return "no shortfall used";
         if (model.sf_limited == 0) return "shortfall never limited";
+        if (model.history_limited == 0) return "lowered history never limited";
         if (model.shortfall_same_clock == 0) return "no report in a sample clock";
       end
       "early_valid": if (model.early == 0) return "no early valid";
@@ -433,10 +519,19 @@ module tb_vloop;
     rst_n = 1'b1;
     model = new();
     expected = model.out;
+    twin = new();
+    twin.newest_only = 1'b1;
+    truncated = 1'b0;
+    trunc_sf = 0;
 
     while (model.commands < want_samples && cycles < budget) begin
+      ref_in_t  in;
+      ref_out_t twin_out;
       compare();
-      expected = model.step(drive());
+      in = drive();
+      expected = model.step(in);
+      twin_out = twin.step(in);
+      if (twin_out.from_sample) twin_commands.push_back(twin_out.duty);
       cycles++;
       @(negedge clk);
     end

@@ -6,6 +6,7 @@ package vloop_ref_pkg;
   localparam int REF_LAT = 6;
   localparam longint SHORTFALL_MAX = 65535;
   localparam longint SF_LIMIT = 64'h1_0000_0000;
+  localparam longint HISTORY_MIN = -SF_LIMIT;
 
   // Inputs of one clock
   typedef struct {
@@ -78,6 +79,9 @@ package vloop_ref_pkg;
   endfunction
 
   class vloop_ref;
+    // Set to lower only v[n] by the shortfall, as the loop did before, for comparison runs
+    bit       newest_only;
+
     longint   now;
     int       quiet;
     longint   shortfall;
@@ -98,6 +102,7 @@ package vloop_ref_pkg;
     int       early;
     int       sf_used;
     int       sf_limited;
+    int       history_limited;
     int       shortfall_same_clock;
     int       gated_clocks;
     int       aborted;
@@ -172,6 +177,14 @@ package vloop_ref_pkg;
       return next;
     endfunction
 
+    function longint lower(longint value, longint sf);
+      if (value - sf < HISTORY_MIN) begin
+        history_limited++;
+        return HISTORY_MIN;
+      end
+      return value - sf;
+    endfunction
+
     function void sample (ref_in_t in);
       longint e;
       longint magnitude;
@@ -184,6 +197,8 @@ package vloop_ref_pkg;
       longint u_clamped;
       longint sf;
       longint v;
+      longint last;
+      longint prev;
       pending_t p;
 
       samples++;
@@ -215,14 +230,22 @@ package vloop_ref_pkg;
       if (sf != 0) sf_used++;
       v = u_clamped - sf;
 
+      // The older values move down with v[n] and stop at -2^32
+      last = v_last;
+      prev = v_prev;
+      if (!newest_only) begin
+        last = lower(v_last, sf);
+        prev = lower(v_prev, sf);
+      end
+
       // History sums of both sets for the next sample
       for (int s = 0; s < 2; s++) begin
         set = s ? in.coef_b : in.coef_a;
-        hist[s] = floor_div(coef(set, 3) * v, 1 << 22) + floor_div(coef(set, 4) * v_last, 1 << 22) +
-            floor_div(coef(set, 5) * v_prev, 1 << 22) +
+        hist[s] = floor_div(coef(set, 3) * v, 1 << 22) + floor_div(coef(set, 4) * last, 1 << 22) +
+            floor_div(coef(set, 5) * prev, 1 << 22) +
             16 * (coef(set, 1) * e + coef(set, 2) * err_last);
       end
-      v_prev = v_last;
+      v_prev = last;
       v_last = v;
       err_last = e;
       shortfall = 0;
