@@ -403,7 +403,7 @@ The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` 
 
 The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
 
-The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
+The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference (D0 is zero while no Vin valid has come). In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. A Vin code of zero divides as if R were at least VIN, giving DUTY_MAX. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. With the integrator pole at one the first command is then D0 plus the error terms. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
 Phase management
 ----------------
@@ -430,13 +430,13 @@ state          behaviour
 =============  ===================================================================================
 OFF            CTRL.EN is low. No switching, ``vref_code`` is zero, retries are reset.
 PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps from zero by one code every SS_INTERVAL clocks. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches VREF_TARGET.
-SOFT_START     switching with the low sides held off, ramp continues to VREF_TARGET, UVP masked. Moves to run when it arrives.
+SOFT_START     switching from a preloaded loop, ramp continues to VREF_TARGET, UVP masked. Moves to run when it arrives.
 RUN            the reference follows VREF_TARGET by one code every DVFS_INTERVAL clocks.
 FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then back to PREBIAS.
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. The low sides are held off in PREBIAS and SOFT_START, so that the first pulses of a loop starting from a zero command cannot discharge a precharged output, and the inductor current freewheels through the low-side body diode instead. The hold reaches the gates one clock after the state, like a kill: ``ls_on`` is low from the second clock of PREBIAS, and from the second clock of RUN each phase drives ``ls_on`` again in its low-side time. The dead time DT_HL is counted from the last clock in which ``hs_on`` was high. The hold applies only in PREBIAS and SOFT_START, so an OVP kill in FAULT_WAIT still turns the low sides on. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
 The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 
@@ -465,4 +465,5 @@ VLOOP_LAT       6       accepted error valid, to the duty command
 PHASE_LAT       9       wrap clock of a frame evaluation, to new trims
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the peak-mode pre-check request
+PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history
 ==============  ======  ================================================================

@@ -9,7 +9,6 @@ module fg_dpwm_props
 
     input kill_e kill,
     input logic  in_mask,
-    input logic  ls_enable,
 
     input logic [ PERIOD_W-1:0] period,
     input logic [     DT_W-1:0] dt_lh,
@@ -96,7 +95,6 @@ module fg_dpwm_props
   logic [LOW_RUN_W-1:0] since_high;
   logic hs_before;
   logic ls_before;
-  logic ls_enable_before;
   logic cut_due;
   logic low_due;
   logic start_before;
@@ -113,7 +111,6 @@ module fg_dpwm_props
       since_high <= '0;
       hs_before <= 1'b0;
       ls_before <= 1'b0;
-      ls_enable_before <= 1'b0;
       cut_due <= 1'b0;
       low_due <= 1'b0;
       start_before <= 1'b0;
@@ -125,7 +122,6 @@ module fg_dpwm_props
       since_high <= hs_on ? '0 : (&since_high ? since_high : since_high + 1'b1);
       hs_before <= hs_on;
       ls_before <= ls_on;
-      ls_enable_before <= ls_enable;
       cut_due <= (trunc_req && trunc_cyc == cyc) || kill != KILL_NONE;
       low_due <= kill != KILL_NONE && (kill != KILL_LS_TIME || !in_mask);
       start_before <= start;
@@ -140,7 +136,6 @@ module fg_dpwm_props
       assert (!(hs_on && ls_on));
       if (hs_on && !hs_before) assert (low_run >= LOW_RUN_W'(dt_lh_l));
       if (ls_on && !ls_before) assert (since_high >= LOW_RUN_W'(dt_hl_l));
-      if (!ls_enable_before) assert (!ls_on);
       assert (dt_lh_l >= DT_W'(DT_MIN) && dt_hl_l >= DT_W'(DT_MIN));
 
       // (2) on-time within the latched bound, cut by a matching request or a kill
@@ -156,7 +151,7 @@ module fg_dpwm_props
       // Helpers that make the proof inductive
       assert (state <= S_LOW);
       assert (hs_on == (state == S_HIGH));
-      assert (ls_on == (state == S_LOW && ls_enable_before));
+      assert (ls_on == (state == S_LOW));
       if (state == S_HIGH) begin
         assert (HIGH_RUN_W'(high_run) + HIGH_RUN_W'(timer) + 1'b1 == HIGH_RUN_W'(ton));
         assert (ton <= ub_l);
@@ -197,7 +192,6 @@ bind fg_dpwm_phase fg_dpwm_props u_props (
     .rst_n    (rst_n),
     .kill     (kill),
     .in_mask  (in_mask),
-    .ls_enable(ls_enable),
     .period   (period),
     .dt_lh    (dt_lh),
     .dt_hl    (dt_hl),
@@ -240,7 +234,6 @@ module fg_dpwm_formal
     input  logic  [   NUM_PHASES*CYC_W-1:0] req_cycs,
     input  logic                            run,
     input  kill_e                           kill,
-    input  logic                            ls_enable,
     output logic  [         NUM_PHASES-1:0] hs_on,
     output logic  [         NUM_PHASES-1:0] ls_on
 );
@@ -259,7 +252,6 @@ module fg_dpwm_formal
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
-  assign seq_bus.ls_enable = ls_enable;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_flat
     assign phase_bus.offset[p] = offsets[p*PERIOD_W+:PERIOD_W];

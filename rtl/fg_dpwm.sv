@@ -52,7 +52,6 @@ module fg_dpwm
         .enable      (phases.mask[p] && seq.run),
         .in_mask     (phases.mask[p]),
         .kill        (seq.kill),
-        .ls_enable   (seq.ls_enable),
         .duty        (loop.duty),
         .trim        (phases.trim[p]),
         .period      (cfg.active.period),

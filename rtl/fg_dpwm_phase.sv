@@ -1,8 +1,8 @@
 // One PWM phase. A start latches the cycle's settings and walks the gate enables
 // through dead time, on-time, dead time and low-side time on one down-counter.
 // We compute the on-time in the three clocks after the start, well inside the
-// first dead time of at least four clocks. Truncation, kill and the low-side
-// enable reach the gate flops on the next edge.
+// first dead time of at least four clocks. Truncation and kill reach the gate
+// flops on the next edge.
 module fg_dpwm_phase
   import fg_pkg::*;
 (
@@ -14,7 +14,6 @@ module fg_dpwm_phase
     input logic  enable,
     input logic  in_mask,
     input kill_e kill,
-    input logic  ls_enable,
 
     // Cycle inputs, sampled in the start clock
     input logic        [   DUTY_W-1:0] duty,
@@ -244,7 +243,7 @@ module fg_dpwm_phase
       state   <= state_next;
       timer   <= timer_next;
       hs_on   <= state_next == S_HIGH;
-      ls_on   <= state_next == S_LOW && ls_enable;
+      ls_on   <= state_next == S_LOW;
       hs_rise <= state_next == S_HIGH && state != S_HIGH;
       if (start) begin
         cyc <= cyc + 1'b1;

@@ -34,7 +34,6 @@ module fg_seq
   seq_state_e                   state_next;
   kill_e                        kill_q;
   logic                         run_q;
-  logic                         ls_enable_q;
   logic                         restart_q;
   logic       [     VREF_W-1:0] vref_q;
   logic       [ INTERVAL_W-1:0] ramp_count;
@@ -195,15 +194,13 @@ module fg_seq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q     <= SEQ_OFF;
-      run_q       <= 1'b0;
-      ls_enable_q <= 1'b1;
-      restart_q   <= 1'b0;
+      state_q   <= SEQ_OFF;
+      run_q     <= 1'b0;
+      restart_q <= 1'b0;
     end else begin
-      state_q     <= state_next;
-      run_q       <= (state_next == SEQ_SOFT_START) || (state_next == SEQ_RUN);
-      ls_enable_q <= (state_next != SEQ_PREBIAS) && (state_next != SEQ_SOFT_START);
-      restart_q   <= (state_next == SEQ_PREBIAS) && (state_q != SEQ_PREBIAS);
+      state_q   <= state_next;
+      run_q     <= (state_next == SEQ_SOFT_START) || (state_next == SEQ_RUN);
+      restart_q <= (state_next == SEQ_PREBIAS) && (state_q != SEQ_PREBIAS);
     end
   end
 
@@ -298,7 +295,6 @@ module fg_seq
   assign seq.state        = state_q;
   assign seq.run          = run_q;
   assign seq.kill         = kill_q;
-  assign seq.ls_enable    = ls_enable_q;
   assign seq.vref         = vref_q;
   assign seq.restart      = restart_q;
   assign stat.fault       = fault_q;

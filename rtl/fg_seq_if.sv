@@ -5,7 +5,6 @@ interface fg_seq_if;
   seq_state_e        state;
   logic              run;
   kill_e             kill;
-  logic              ls_enable;
   logic [VREF_W-1:0] vref;
   logic              restart;
 
@@ -13,7 +12,6 @@ interface fg_seq_if;
       output state,
       output run,
       output kill,
-      output ls_enable,
       output vref,
       output restart
   );
@@ -22,7 +20,6 @@ interface fg_seq_if;
       input state,
       input run,
       input kill,
-      input ls_enable,
       input vref,
       input restart
   );

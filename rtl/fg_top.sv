@@ -128,6 +128,8 @@ module fg_top
       .rst_n(rst_n),
       .verr_valid(verr_valid),
       .verr_code(verr_code),
+      .vin_valid(vin_valid),
+      .vin_code(vin_code),
       .cfg(cfg_bus.sink),
       .pwm(pwm_bus.sink),
       .phases(phase_bus.sink),

@@ -3,7 +3,9 @@
 // on one pipelined multiplier. The sample's own products (b0 e[n], then the nonlinear gain)
 // go first, so the command is out VLOOP_LAT clocks after the valid, and the rest of the
 // schedule works out the shortfall, moves the whole history down by it and sums both sets'
-// history terms for the next sample.
+// history terms for the next sample. Soft start begins from a preload: a serial divider works
+// out the duty that holds the reference at the present Vin, and the loop takes its first sample
+// once the history sums of that duty are in place.
 module fg_vloop
   import fg_pkg::*;
 #(
@@ -13,6 +15,8 @@ module fg_vloop
     input logic                          rst_n,
     input logic                          verr_valid,
     input logic             [VERR_W-1:0] verr_code,
+    input logic                          vin_valid,
+    input logic             [ VIN_W-1:0] vin_code,
           fg_cfg_if.sink                 cfg,
           fg_pwm_if.sink                 pwm,
           fg_phase_if.sink               phases,
@@ -44,6 +48,29 @@ module fg_vloop
   localparam int SHORT_HALF_W = SHORT_W / 2;
   localparam int SCALE_PART_W = SHORT_HALF_W + COUNT_RECIP_W;
   localparam int SCALE_W = SHORT_W + COUNT_RECIP_W;
+
+  // Preload steps, counted in clocks after the first clock of soft start. The divider takes
+  // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
+  // the fourth clock of the first sample, when its u[n] reads them.
+  localparam int PRELOAD_LAT = 20;
+  localparam int PRE_STEP_W = 5;
+  localparam int QUOTIENT_W = DUTY_W;
+  localparam int REM_W = VIN_W;
+  localparam int REF_PRODUCT_W = VREF_W + VREF_SCALE_W;
+  localparam int SCALE_FRAC = 10;
+  localparam int REF_W = REF_PRODUCT_W - SCALE_FRAC;
+  localparam int LOW_COEF_W = A_COEF_FRAC - (HIST_FRAC - DUTY_W);
+  localparam int HIGH_COEF_W = COEF_W - LOW_COEF_W;
+  localparam int HIGH_SUM_W = HIGH_COEF_W + 2;
+  localparam int LOW_PRODUCT_W = LOW_COEF_W + DUTY_W;
+  localparam int LOW_TERM_W = DUTY_W;
+  localparam int LOW_SUM_W = LOW_TERM_W + 2;
+  localparam logic [PRE_STEP_W-1:0] PRE_DIVIDE_LAST = 5'd16;
+  localparam logic [PRE_STEP_W-1:0] PRE_CLAMP = 5'd17;
+  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_A = 5'd18;
+  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_B = 5'd19;
+  localparam logic [PRE_STEP_W-1:0] PRE_LOW_PAIR = 5'd19;
+  localparam logic [PRE_STEP_W-1:0] PRE_LOW_SUM = 5'd20;
 
   // Schedule steps, counted in clocks after the accepted valid. The last history product
   // must land by step 19, the clock before the next sample's b0 product at the earliest.
@@ -113,12 +140,14 @@ module fg_vloop
 
   // Gating and schedule
   logic running;
+  logic loaded;
+  logic preload_begin;
   logic start;
   logic busy;
   logic [STEP_W-1:0] step;
 
   assign running = (seq.state == SEQ_SOFT_START || seq.state == SEQ_RUN) && !seq.restart;
-  assign start   = accept && running;
+  assign start   = accept && running && loaded;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin
@@ -189,8 +218,161 @@ module fg_vloop
       a1[1]         <= cfg.active.coef_b.a1;
       a2[1]         <= cfg.active.coef_b.a2;
       a3[1]         <= cfg.active.coef_b.a3;
+    end else if (preload_begin) begin
+      a1[0] <= cfg.active.coef_a.a1;
+      a2[0] <= cfg.active.coef_a.a2;
+      a3[0] <= cfg.active.coef_a.a3;
+      a1[1] <= cfg.active.coef_b.a1;
+      a2[1] <= cfg.active.coef_b.a2;
+      a3[1] <= cfg.active.coef_b.a3;
     end
   end
+
+  // Vin telemetry, registered at the port
+  logic vin_valid_q;
+  logic [VIN_W-1:0] vin_code_q;
+  logic vin_seen;
+  logic [VIN_W-1:0] vin_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vin_valid_q <= 1'b0;
+      vin_seen    <= 1'b0;
+    end else begin
+      vin_valid_q <= vin_valid;
+      if (vin_valid_q) begin
+        vin_seen <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    vin_code_q <= vin_code;
+    if (vin_valid_q) begin
+      vin_held <= vin_code_q;
+    end
+  end
+
+  // Preload control
+  logic soft_start_q;
+  logic preloading;
+  logic [PRE_STEP_W-1:0] pre_step;
+
+  assign preload_begin = running && seq.state == SEQ_SOFT_START && !soft_start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_start_q <= 1'b0;
+    end else begin
+      soft_start_q <= seq.state == SEQ_SOFT_START;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running) begin
+      preloading <= 1'b0;
+      pre_step   <= '0;
+      loaded     <= 1'b0;
+    end else if (preload_begin) begin
+      preloading <= 1'b1;
+      pre_step   <= PRE_STEP_W'(1);
+      loaded     <= 1'b0;
+    end else if (preloading) begin
+      preloading <= pre_step != PRE_LOW_SUM;
+      pre_step   <= pre_step + PRE_STEP_W'(1);
+      if (pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
+        loaded <= 1'b1;
+      end
+    end
+  end
+
+  // Operands of the first soft-start clock. A Vin valid in that clock itself is still in the
+  // port register, so it does not count.
+  logic [REF_PRODUCT_W-1:0] ref_product;
+  logic [VIN_W-1:0] divisor;
+  logic vin_known;
+  logic [DUTY_W-1:0] preload_max;
+
+  always_ff @(posedge clk) begin
+    if (preload_begin) begin
+      ref_product <= seq.vref * cfg.active.vref_scale;
+      divisor     <= vin_valid_q ? vin_code_q : vin_held;
+      vin_known   <= vin_seen || vin_valid_q;
+      preload_max <= cfg.active.duty_max;
+    end
+  end
+
+  // Restoring divider, floor(65536 R / VIN) for R < VIN, one quotient bit per clock. The
+  // first step divides R straight from the product register.
+  logic [REF_W-1:0] reference;
+  logic [REM_W-1:0] dividend;
+  logic [REM_W+1:0] trial;
+  logic quotient_bit;
+  logic [REM_W-1:0] remainder;
+  logic [QUOTIENT_W-1:0] quotient;
+  logic saturate;
+  logic [DUTY_W-1:0] preload_duty;
+
+  assign reference = REF_W'(ref_product >> SCALE_FRAC);
+  assign dividend = (pre_step == PRE_STEP_W'(1)) ? REM_W'(reference) : remainder;
+  assign trial = {1'b0, dividend, 1'b0} - (REM_W + 2)'(divisor);
+  assign quotient_bit = !trial[REM_W+1];
+
+  always_ff @(posedge clk) begin
+    if (preloading && pre_step <= PRE_DIVIDE_LAST) begin
+      remainder <= quotient_bit ? trial[REM_W-1:0] : {dividend[REM_W-2:0], 1'b0};
+      quotient  <= {quotient[QUOTIENT_W-2:0], quotient_bit};
+    end
+    if (preloading && pre_step == PRE_STEP_W'(1)) begin
+      saturate <= reference >= REF_W'(divisor);
+    end
+    if (preloading && pre_step == PRE_CLAMP) begin
+      if (!vin_known) begin
+        preload_duty <= '0;
+      end else if (saturate || quotient > preload_max) begin
+        preload_duty <= preload_max;
+      end else begin
+        preload_duty <= quotient;
+      end
+    end
+  end
+
+  // Every history value is 65536 D0, so a_k v / 2^22 is a_k D0 / 64. We split each a_k into
+  // its floor part a_k >>> 6, which goes through the shared multiplier once per set as a sum,
+  // and its low six bits, whose floored terms come from small multipliers and seed the sums.
+  logic signed [HIGH_SUM_W-1:0] high_pair[2];
+  logic signed [HIGH_SUM_W-1:0] high_sum[2];
+  logic [LOW_PRODUCT_W-1:0] low_product[2][3];
+  logic [LOW_SUM_W-1:0] low_pair[2];
+  logic [LOW_SUM_W-1:0] low_third[2];
+  logic [LOW_SUM_W-1:0] low_sum[2];
+  logic signed [V_W-1:0] preload_v;
+
+  assign preload_v = $signed(V_W'({preload_duty, 16'h0000}));
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (preloading && pre_step == PRE_STEP_W'(1)) begin
+        high_pair[s] <= HIGH_SUM_W'(a1[s] >>> LOW_COEF_W) + HIGH_SUM_W'(a2[s] >>> LOW_COEF_W);
+      end
+      if (preloading && pre_step == PRE_STEP_W'(2)) begin
+        high_sum[s] <= high_pair[s] + HIGH_SUM_W'(a3[s] >>> LOW_COEF_W);
+      end
+      if (preloading && pre_step == PRE_ISSUE_A) begin
+        low_product[s][0] <= a1[s][LOW_COEF_W-1:0] * preload_duty;
+        low_product[s][1] <= a2[s][LOW_COEF_W-1:0] * preload_duty;
+        low_product[s][2] <= a3[s][LOW_COEF_W-1:0] * preload_duty;
+      end
+      if (preloading && pre_step == PRE_LOW_PAIR) begin
+        low_pair[s]  <= LOW_SUM_W'(low_product[s][0] >> LOW_COEF_W)
+                      + LOW_SUM_W'(low_product[s][1] >> LOW_COEF_W);
+        low_third[s] <= LOW_SUM_W'(low_product[s][2] >> LOW_COEF_W);
+      end
+    end
+  end
+
+  assign low_sum[0] = low_pair[0] + low_third[0];
+  assign low_sum[1] = low_pair[1] + low_third[1];
 
   // Pending shortfall P. A report whose delivered time exceeds its command adds nothing, and P
   // stops at 65535 clocks.
@@ -262,6 +444,10 @@ module fg_vloop
       mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
       mul_y = MUL_Y_W'(code);
       issue_tag = '{kind: PROD_U, set_b: set_b_now};
+    end else if (preloading && (pre_step == PRE_ISSUE_A || pre_step == PRE_ISSUE_B)) begin
+      mul_x = MUL_X_W'(high_sum[pre_step==PRE_ISSUE_B]) <<< LOW_COEF_W;
+      mul_y = MUL_Y_W'(preload_v);
+      issue_tag = '{kind: PROD_A, set_b: pre_step == PRE_ISSUE_B};
     end else if (busy) begin
       case (step)
         STEP_NL: begin
@@ -397,6 +583,9 @@ module fg_vloop
       if (busy && step == STEP_CLAMP) begin
         hist_a <= '0;
         hist_b <= '0;
+      end else if (preloading && pre_step == PRE_LOW_SUM) begin
+        hist_a <= SUM_W'(low_sum[0]);
+        hist_b <= SUM_W'(low_sum[1]);
       end else if (prod_tag.kind == PROD_B || prod_tag.kind == PROD_A) begin
         if (prod_tag.set_b) begin
           hist_b <= hist_b + (prod_tag.kind == PROD_B ? b_term : a_term);
@@ -412,6 +601,11 @@ module fg_vloop
         err_last <= err_now;
         v_prev   <= v_last;
         v_last   <= v_now;
+      end
+      if (preloading && pre_step == PRE_ISSUE_A) begin
+        err_last <= '0;
+        v_prev   <= preload_v;
+        v_last   <= preload_v;
       end
     end
   end

@@ -10,7 +10,6 @@ module fg_dpwm_checker
     input logic  enable,
     input logic  in_mask,
     input kill_e kill,
-    input logic  ls_enable,
 
     input logic [ PERIOD_W-1:0] period,
     input logic [ MIN_ON_W-1:0] min_on,
@@ -85,17 +84,12 @@ module fg_dpwm_checker
   assert property (@(posedge clk) disable iff (!rst_n) $rose(hs_on) |-> low_run >= RUN_W'(dt_lh_l))
   else failed("a_dead_before_high");
 
-  // The low side may drop and rise again with the low-side enable, so DT_HL is timed from the
-  // last high clock rather than from the last clock of either gate.
+  // DT_HL from the last high clock
   a_dead_before_low :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       ls_on
   ) |-> since_high >= RUN_W'(dt_hl_l))
   else failed("a_dead_before_low");
-
-  a_low_side_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !ls_enable |=> !ls_on)
-  else failed("a_low_side_held");
 
   a_dead_min :
   assert property (@(posedge clk) disable iff (!rst_n) dt_lh_l >= DT_W'(DT_MIN) && dt_hl_l >= DT_W'(DT_MIN))
@@ -251,7 +245,6 @@ bind fg_dpwm_phase fg_dpwm_checker u_checker (
     .enable      (enable),
     .in_mask     (in_mask),
     .kill        (kill),
-    .ls_enable   (ls_enable),
     .period      (period),
     .min_on      (min_on),
     .min_off     (min_off),

@@ -9,7 +9,12 @@ module fg_vloop_checker
     input logic [DUTY_W-1:0] duty,
     input logic              duty_update,
     input logic              err_valid,
-    input logic              verr_early
+    input logic              verr_early,
+    input logic              accept,
+    input logic              loaded,
+    input logic              preload_ready,
+    input logic [DUTY_W-1:0] preload_duty,
+    input logic [DUTY_W-1:0] preload_max
 );
 
   localparam int GAP = 16;
@@ -22,7 +27,11 @@ module fg_vloop_checker
   else $error("duty %0d above DUTY_MAX", duty);
 
   duty_changes_with_update :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(duty) |-> duty_update)
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $changed(
+      duty
+  ) |-> duty_update)
   else $error("duty changed without duty_update");
 
   duty_zero_when_stopped :
@@ -37,6 +46,39 @@ module fg_vloop_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(err_valid && verr_early))
   else $error("one error valid both accepted and counted early");
 
+  // Preload
+  preload_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) preload_ready |-> preload_duty <= preload_max)
+  else $error("preload duty %0d above DUTY_MAX %0d", preload_duty, preload_max);
+
+  // A sample taken while the history is still loading gives no command, unless a stop in
+  // between clears the duty
+  preload_holds_commands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && running && !loaded |-> ##VLOOP_LAT (!duty_update || !$past(
+      running
+  )))
+  else $error("a sample taken before the preload reached the duty");
+
+  // Cover points
+  c_duty_at_max :
+  cover property (@(posedge clk) disable iff (!rst_n) duty_update && duty == $past(
+      duty_max_now, VLOOP_LAT
+  ));
+
+  c_duty_floor :
+  cover property (@(posedge clk) disable iff (!rst_n) running && duty_update && duty == '0);
+
+  c_verr_early :
+  cover property (@(posedge clk) disable iff (!rst_n) verr_early);
+
+  c_sample_before_preload :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && running && !loaded);
+
+  c_preload_at_max :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      preload_ready && preload_duty == preload_max && preload_max != '0);
+
 endmodule
 
 bind fg_vloop fg_vloop_checker u_vloop_checker (
@@ -47,5 +89,10 @@ bind fg_vloop fg_vloop_checker u_vloop_checker (
     .duty(duty_q),
     .duty_update(duty_update_q),
     .err_valid(err_valid_q),
-    .verr_early(verr_early_q)
+    .verr_early(verr_early_q),
+    .accept(accept),
+    .loaded(loaded),
+    .preload_ready(preloading && pre_step == PRE_ISSUE_A),
+    .preload_duty(preload_duty),
+    .preload_max(preload_max)
 );

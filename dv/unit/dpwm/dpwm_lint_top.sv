@@ -15,7 +15,6 @@ module dpwm_lint_top
     input  logic        [              NUM_PHASES*CYC_W-1:0] req_cycs,
     input  logic                                             run,
     input  kill_e                                            kill,
-    input  logic                                             ls_enable,
     output logic        [                    NUM_PHASES-1:0] hs_on,
     output logic        [                    NUM_PHASES-1:0] ls_on,
     output logic        [                      PERIOD_W-1:0] master,
@@ -47,7 +46,6 @@ module dpwm_lint_top
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
-  assign seq_bus.ls_enable = ls_enable;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_flat
     assign phase_bus.offset[p] = offsets[p*PERIOD_W+:PERIOD_W];

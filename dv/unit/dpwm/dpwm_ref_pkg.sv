@@ -45,7 +45,6 @@ package dpwm_ref_pkg;
     int in_duty;
     bit in_run;
     kill_e in_kill;
-    bit in_ls_enable;
     timing_t in_timing;
 
     // Phase state
@@ -77,9 +76,6 @@ package dpwm_ref_pkg;
 
     // Start decisions of the clock last stepped
     bit start_now[];
-
-    // The low-side enable reaches ls_on one clock later
-    bit ls_enable_q;
 
     // Tallies for the tests
     int n_starts;
@@ -132,7 +128,6 @@ package dpwm_ref_pkg;
     function void reset();
       t = 0;
       master = 0;
-      ls_enable_q = 0;
       for (int p = 0; p < n; p++) begin
         started[p] = 0;
         idle[p] = 1;
@@ -163,7 +158,7 @@ package dpwm_ref_pkg;
     endfunction
 
     function bit ls(int p);
-      return started[p] && !idle[p] && t >= ls_rise[p] && ls_enable_q;
+      return started[p] && !idle[p] && t >= ls_rise[p];
     endfunction
 
     function bit hs_rise(int p);
@@ -305,7 +300,6 @@ package dpwm_ref_pkg;
       end
 
       master = (master == period - 1) ? 0 : master + 1;
-      ls_enable_q = in_ls_enable;
       t++;
     endfunction
 

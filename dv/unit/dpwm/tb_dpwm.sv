@@ -50,7 +50,6 @@ module tb_dpwm;
   logic [CYC_W-1:0] req_cyc[NUM_PHASES];
   logic run;
   kill_e kill;
-  logic ls_enable;
 
   assign cfg_bus.active = active;
   assign loop_bus.duty = duty;
@@ -58,7 +57,6 @@ module tb_dpwm;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
-  assign seq_bus.ls_enable = ls_enable;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_drive
     assign phase_bus.offset[p] = offset[p];
@@ -86,8 +84,6 @@ module tb_dpwm;
   int ton_log[$];
   int start_count[NUM_PHASES];
   int kill_count[3];
-  int ls_held;
-  int ls_returned;
 
   // Messages are formatted only on a mismatch, which keeps the long tests fast
   `define DPWM_CHECK(ok, what) if (!(ok)) mismatch(what)
@@ -168,7 +164,6 @@ module tb_dpwm;
     model.in_duty = int'(duty);
     model.in_run = run;
     model.in_kill = kill;
-    model.in_ls_enable = ls_enable;
     model.in_timing.period = int'(active.period);
     model.in_timing.dt_lh = int'(active.dt_lh);
     model.in_timing.dt_hl = int'(active.dt_hl);
@@ -216,24 +211,6 @@ module tb_dpwm;
         if (p == 0 && pwm_bus.ton_valid[p]) ton_log.push_back(int'(pwm_bus.ton[p]));
       end
     end
-  end
-
-  // The low sides against the enable of the clock before, independent of the reference
-  logic ls_enable_last = 1'b0;
-  logic ls_enable_earlier = 1'b0;
-  logic [NUM_PHASES-1:0] ls_last = '0;
-
-  always @(posedge clk) begin
-    if (rst_n && !ls_enable_last) begin
-      `DPWM_CHECK(ls_on === '0, $sformatf("ls_on %b with the low-side enable low", ls_on));
-    end
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (ls_last[p] && !ls_on[p] && !ls_enable_last) ls_held++;
-      if (!ls_last[p] && ls_on[p] && !ls_enable_earlier) ls_returned++;
-    end
-    ls_enable_earlier = ls_enable_last;
-    ls_enable_last = ls_enable;
-    ls_last = ls_on;
   end
 
   // Frame updates land in the first clock after a wrap edge
@@ -332,10 +309,9 @@ module tb_dpwm;
   endtask
 
   task automatic quiet_inputs();
-    req = '0;
+    req  = '0;
     kill = KILL_NONE;
-    run = 1'b0;
-    ls_enable = 1'b1;
+    run  = 1'b0;
     duty = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       trim[p] = '0;
@@ -629,51 +605,6 @@ module tb_dpwm;
     end
   endtask
 
-  // The low-side enable falls and rises at random points of the cycle, briefly or for long
-  task automatic test_ls_enable();
-    budget = 700_000;
-    set_now(make_cfg(300, 8, 8, 4, 8, 300), '1);
-    run  = 1'b1;
-    duty = 16'h6000;
-    fork
-      begin : traffic
-        forever begin
-          clocks_wait($urandom_range(1, 200));
-          duty = random_duty();
-          if ($urandom_range(0, 19) == 0) run = ($urandom_range(0, 7) != 0);
-        end
-      end
-      begin : frames
-        forever begin
-          logic [NUM_PHASES-1:0] m;
-          m = ($urandom_range(0, 2) == 0) ? NUM_PHASES'($urandom_range(1, 63)) : '1;
-          stage_frame(random_cfg($urandom_range(112, 600)), m);
-          frames_wait($urandom_range(1, 6));
-        end
-      end
-      stray_requests(1000);
-      kill_driver(40);
-    join_none
-    repeat (500) begin
-      clocks_wait($urandom_range(1, 600));
-      ls_enable = 1'b0;
-      if ($urandom_range(0, 2) == 0) clocks_wait($urandom_range(1, 3));
-      else clocks_wait($urandom_range(4, 1200));
-      ls_enable = 1'b1;
-    end
-    disable fork;
-    run  = 1'b1;
-    kill = KILL_NONE;
-    if (ls_held < 200 || ls_returned < 200 || model.n_starts < 2000) begin
-      fail($sformatf(
-           "low sides cut %0d times, returned %0d times in %0d starts",
-           ls_held,
-           ls_returned,
-           model.n_starts
-           ));
-    end
-  endtask
-
   task automatic test_inactive();
     budget = 120_000;
     set_now(make_cfg(300, 8, 8, 4, 8, 300), 6'b001111);
@@ -864,10 +795,9 @@ module tb_dpwm;
     repeat (hold) begin
       @(negedge clk);
       if (test_name == "random_init") begin
-        req = NUM_PHASES'($urandom);
+        req  = NUM_PHASES'($urandom);
         kill = kill_e'($urandom_range(0, 2));
-        run = 1'($urandom);
-        ls_enable = 1'($urandom);
+        run  = 1'($urandom);
         duty = DUTY_W'($urandom);
       end
     end
@@ -882,7 +812,6 @@ module tb_dpwm;
       "period_change": test_period_change();
       "trunc_sweep": test_trunc_sweep();
       "kill_random": test_kill_random();
-      "ls_enable": test_ls_enable();
       "inactive": test_inactive();
       "reset_mid": test_reset_mid();
       "random_init": test_random_init();

@@ -161,19 +161,18 @@ module tb_seq_env
 
   seq_state_e m_state;
   kill_e      m_kill;
-  bit m_run, m_restart, m_pgood, m_ls_enable;
+  bit m_run, m_restart, m_pgood;
   int m_vref, m_ramp, m_wait, m_retry;
   int m_ovp, m_uvp, m_pg;
-  int                   m_ocp          [ NUM_PHASES];
+  int                   m_ocp       [ NUM_PHASES];
   bit [FAULT_KINDS-1:0] m_fault;
   int                   m_ocp_phase;
 
   // What the tests look at
-  int                   fault_count    [FAULT_KINDS];
-  int                   state_visits   [          8];
+  int                   fault_count [FAULT_KINDS];
+  int                   state_visits[          8];
   int                   restarts;
   int                   pgood_rises;
-  int                   ls_state_clocks[          8];
 
   function automatic int debounce(input int count);
     return (count == 0) ? 1 : count;
@@ -187,7 +186,6 @@ module tb_seq_env
     m_state = SEQ_OFF;
     m_kill = KILL_NONE;
     m_run = 1'b0;
-    m_ls_enable = 1'b1;
     m_restart = 1'b0;
     m_pgood = 1'b0;
     m_vref = 0;
@@ -212,8 +210,6 @@ module tb_seq_env
       report_error($sformatf("state %0d expected %0d", seq.state, m_state));
     if (seq.kill !== m_kill) report_error($sformatf("kill %0d expected %0d", seq.kill, m_kill));
     if (seq.run !== m_run) report_error($sformatf("run %0d expected %0d", seq.run, m_run));
-    if (seq.ls_enable !== m_ls_enable)
-      report_error($sformatf("ls_enable %0d expected %0d", seq.ls_enable, m_ls_enable));
     if (seq.restart !== m_restart)
       report_error($sformatf("restart %0d expected %0d", seq.restart, m_restart));
     if (seq.vref !== VREF_W'(m_vref) || vref_code !== VREF_W'(m_vref))
@@ -340,7 +336,6 @@ module tb_seq_env
     m_restart = (next == SEQ_PREBIAS) && (m_state != SEQ_PREBIAS);
     if (m_restart) restarts++;
     m_run = (next == SEQ_SOFT_START) || (next == SEQ_RUN);
-    m_ls_enable = (next != SEQ_PREBIAS) && (next != SEQ_SOFT_START);
     if (next != m_state) state_visits[int'(next)]++;
     m_state = next;
   endtask
@@ -357,15 +352,6 @@ module tb_seq_env
         $display("FAIL %s: clock budget of %0d exceeded", test_name, budget);
         $fatal(1);
       end
-    end
-  end
-
-  // Low-side enable against the state it is seen with, in every test
-  always @(posedge clk) begin
-    if (enable && rst_n) begin
-      if (seq.ls_enable !== !(seq.state inside {SEQ_PREBIAS, SEQ_SOFT_START}))
-        report_error($sformatf("ls_enable %b in state %0d", seq.ls_enable, seq.state));
-      if (!$isunknown(seq.state)) ls_state_clocks[int'(seq.state)]++;
     end
   end
 
@@ -714,50 +700,6 @@ module tb_seq_env
     clocks(3);
   endtask
 
-  // Every state once, with the low sides held off only in pre-bias and soft start
-  task automatic t_ls_enable();
-    cfg_t c;
-    budget = 60000;
-    c = cfg.active;
-    c.ss_interval = 16'd3;
-    c.hiccup_time = 16'd1;
-    c.retry_max = 4'd1;
-    c.vdeb = 4'd1;
-    set_cfg(c);
-    err_on = 1'b0;
-    start_up(40);
-    clocks(50);
-    err_on = 1'b1;
-    err_force = 2;
-    err_value = -100;
-    wait_state(SEQ_FAULT_WAIT, 200);
-    expect_true(m_kill == KILL_LS_TIME && seq.ls_enable === 1'b1,
-                "OVP kill without the low sides enabled");
-    err_on = 1'b0;
-    wait_state(SEQ_PREBIAS, 600);
-    wait_state(SEQ_RUN, 1000);
-    err_on = 1'b1;
-    err_force = 2;
-    err_value = 100;
-    wait_state(SEQ_LATCHED, 200);
-    clocks(20);
-    cfg.enable = 1'b0;
-    wait_state(SEQ_OFF, 3);
-    clocks(10);
-    // A zero target passes pre-bias and soft start in one clock each
-    err_on = 1'b0;
-    c.vref_target = '0;
-    set_cfg(c);
-    cfg.enable = 1'b1;
-    wait_state(SEQ_RUN, 5);
-    clocks(10);
-    cfg.enable = 1'b0;
-    wait_state(SEQ_OFF, 3);
-    for (int s = 0; s <= 5; s++) begin
-      expect_true(ls_state_clocks[s] > 0, $sformatf("ls_enable not seen in state %0d", s));
-    end
-  endtask
-
   task automatic t_reset();
     cfg_t c;
     budget = 300000;
@@ -775,10 +717,8 @@ module tb_seq_env
       cfg.enable = 1'b1;
       clocks(int'($urandom_range(10, 3000)));
       do_reset(int'($urandom_range(1, 5)));
-      expect_true(
-          seq.state == SEQ_OFF && vref_code == '0 && !pgood && seq.kill == KILL_NONE
-                  && seq.ls_enable === 1'b1,
-          "reset values");
+      expect_true(seq.state == SEQ_OFF && vref_code == '0 && !pgood && seq.kill == KILL_NONE,
+                  "reset values");
       clocks(int'($urandom_range(1, 50)));
     end
   endtask
@@ -823,7 +763,7 @@ module tb_seq_env
   task automatic t_rand_init();
     budget = 100000;
     if ($isunknown(
-            {seq.state, seq.run, seq.kill, seq.ls_enable, seq.vref, seq.restart, vref_code, pgood}
+            {seq.state, seq.run, seq.kill, seq.vref, seq.restart, vref_code, pgood}
         ) || $isunknown(
             {stat.fault, stat.ocp_phase, stat.pgood, stat.retry_count}
         ))
@@ -859,7 +799,6 @@ module tb_seq_env
     for (int p = 0; p < NUM_PHASES; p++) level[p] = 0;
     for (int k = 0; k < FAULT_KINDS; k++) fault_count[k] = 0;
     for (int s = 0; s < 8; s++) state_visits[s] = 0;
-    for (int s = 0; s < 8; s++) ls_state_clocks[s] = 0;
     restarts = 0;
     pgood_rises = 0;
     do_reset(4);
@@ -874,7 +813,6 @@ module tb_seq_env
       "dvfs":        t_dvfs();
       "pgood":       t_pgood();
       "pgood_hold":  t_pgood_hold();
-      "ls_enable":   t_ls_enable();
       "reset":       t_reset();
       "random":      t_random();
       "rand_init":   t_rand_init();

@@ -11,6 +11,8 @@ module tb_vloop;
   logic rst_n = 1'b0;
   logic verr_valid;
   logic [VERR_W-1:0] verr_code;
+  logic vin_valid;
+  logic [VIN_W-1:0] vin_code;
 
   fg_cfg_if #(.NUM_PHASES(NUM_PHASES)) cfg_bus ();
   fg_pwm_if #(.NUM_PHASES(NUM_PHASES)) pwm_bus ();
@@ -26,6 +28,8 @@ module tb_vloop;
       .rst_n(rst_n),
       .verr_valid(verr_valid),
       .verr_code(verr_code),
+      .vin_valid(vin_valid),
+      .vin_code(vin_code),
       .cfg(cfg_bus.sink),
       .pwm(pwm_bus.sink),
       .phases(phase_bus.sink),
@@ -51,6 +55,12 @@ module tb_vloop;
   int stop_per_10k;
   int restart_per_10k;
   bit duty_max_random;
+  bit scale_random;
+  int vin_pct;
+  int vref_change_pct;
+  int soft_max;
+  int reset_per_10k;
+  bit hold_check;
   string dump_name;
   int dump_file;
 
@@ -59,6 +69,7 @@ module tb_vloop;
   localparam int ERR_BIASED = 2;
   localparam int ERR_ONE = 3;
   localparam int ERR_KICK = 4;
+  localparam int ERR_PRELOAD = 5;
 
   localparam int COEF_FULL = 0;
   localparam int COEF_MODERATE = 1;
@@ -66,6 +77,13 @@ module tb_vloop;
   localparam int COEF_FILTER = 3;
   localparam int COEF_INTEGRATOR = 4;
   localparam int COEF_TYPE3 = 5;
+  localparam int COEF_HOLD = 6;
+
+  // Preload outcomes, by how D0 came about
+  localparam int HOLD_NO_VIN = 0;
+  localparam int HOLD_SATURATED = 1;
+  localparam int HOLD_LIMITED = 2;
+  localparam int HOLD_DIVIDED = 3;
 
   // One truncation in the type III run: the sample it lands on, and the clocks it lost
   localparam int KICK_ERROR = 100;
@@ -79,7 +97,11 @@ module tb_vloop;
   int period;
   int gap_left;
   int stop_left;
+  int soft_left;
+  bit restart_pending;
   seq_state_e stop_state;
+  seq_state_e state_last;
+  int vin_quiet;
   int errors;
   longint cycles;
   vloop_ref model;
@@ -91,6 +113,19 @@ module tb_vloop;
   longint trunc_sf;
   int seen_commands[$];
   int twin_commands[$];
+
+  // The testbench's own view of the preload, for the first command of each soft start
+  bit tb_vin_seen;
+  longint tb_vin;
+  longint hold_expected;
+  int hold_kind;
+  bit hold_vin_before;
+  bit vin_valid_last;
+  longint first_duty_max;
+  bit hold_vin_at;
+  int hold_checked[4];
+  int hold_vin_edges[2];
+  int resets;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom_range(hi - lo));
@@ -139,6 +174,20 @@ module tb_vloop;
         set.a2 = '0;
         set.a3 = '0;
       end
+      COEF_HOLD: begin
+        // The a_k add up to exactly one with random low bits, so with a zero first error the
+        // first command is D0
+        int x;
+        int y;
+        x = pick(-(1 << 20), 1 << 20);
+        y = pick(-(1 << 20), 1 << 20);
+        set.b0 = random_coef(16);
+        set.b1 = random_coef(16);
+        set.b2 = random_coef(14);
+        set.a1 = COEF_W'((1 << A_COEF_FRAC) + x);
+        set.a2 = COEF_W'(-y);
+        set.a3 = COEF_W'(y - x);
+      end
       COEF_TYPE3: begin
         // Poles of the vin12 set (1, 0.79 and 0.18) behind a plain gain, so one kick of
         // KICK_ERROR settles u near half duty without touching a clamp
@@ -177,6 +226,8 @@ module tb_vloop;
         default: active.duty_max = DUTY_W'($urandom);
       endcase
     end
+    active.vref_scale = VREF_SCALE_W'('h400);
+    if (scale_random) active.vref_scale = VREF_SCALE_W'($urandom);
     active.coef_sel = 1'b0;
     active.nl_en = 1'b0;
     active.nl_use_b = 1'b0;
@@ -207,6 +258,11 @@ module tb_vloop;
       ERR_BIASED: return pick(50, 250);
       ERR_ONE: return 1;
       ERR_KICK: return (model.samples == 0) ? KICK_ERROR : 0;
+      ERR_PRELOAD: begin
+        // Large errors before the preload would move the first command if they got in
+        if (!model.compensating()) return pick(-200, 200);
+        return (model.first_due || !model.loaded) ? 0 : pick(-20, 20);
+      end
       default: return chance(1000) ? (chance(5000) ? -256 : 255) : pick(-256, 255);
     endcase
   endfunction
@@ -229,27 +285,49 @@ module tb_vloop;
     // Settings, as a commit activation would change them
     if (chance(cfg_change_per_10k)) new_settings();
 
-    // Sequencer
+    // Sequencer, in its own order: a stop, soft start, then run. A restart comes with the first
+    // clock of pre-bias.
     seq_bus.restart = 1'b0;
-    if (stop_left > 0) begin
-      stop_left--;
-    end else if (chance(stop_per_10k)) begin
-      stop_left = pick(1, 40);
-      case ($urandom_range(
-          3
-      ))
-        0: stop_state = SEQ_OFF;
-        1: stop_state = SEQ_PREBIAS;
-        2: stop_state = SEQ_FAULT_WAIT;
-        default: stop_state = SEQ_LATCHED;
-      endcase
-    end else if (chance(restart_per_10k)) begin
-      seq_bus.restart = 1'b1;
+    if (stop_left == 0 && soft_left == 0) begin
+      if (chance(stop_per_10k)) begin
+        stop_left = pick(1, 40);
+        case ($urandom_range(
+            3
+        ))
+          0: stop_state = SEQ_OFF;
+          1: stop_state = SEQ_PREBIAS;
+          2: stop_state = SEQ_FAULT_WAIT;
+          default: stop_state = SEQ_LATCHED;
+        endcase
+        restart_pending = stop_state == SEQ_PREBIAS && chance(5000);
+      end else if (chance(restart_per_10k)) begin
+        stop_left = pick(1, 3);
+        stop_state = SEQ_PREBIAS;
+        restart_pending = 1'b1;
+      end
     end
-    seq_bus.state = stop_left > 0 ? stop_state : (chance(5000) ? SEQ_RUN : SEQ_SOFT_START);
+    if (stop_left > 0) begin
+      seq_bus.state   = stop_state;
+      seq_bus.restart = restart_pending;
+      restart_pending = 1'b0;
+      stop_left--;
+      if (stop_left == 0) soft_left = pick(1, soft_max);
+    end else if (soft_left > 0) begin
+      seq_bus.state = SEQ_SOFT_START;
+      soft_left--;
+    end else begin
+      seq_bus.state = SEQ_RUN;
+    end
+    if ($urandom_range(99) < vref_change_pct) seq_bus.vref = VREF_W'($urandom);
+
+    // Vin telemetry; the code moves in every clock and counts only with its valid
+    vin_code  = VIN_W'(chance(300) ? 0 : $urandom);
+    vin_valid = 1'b0;
+    if (vin_quiet > 0) vin_quiet--;
+    else vin_valid = $urandom_range(99) < vin_pct;
 
     // Pulse reports
-    in.shortfall  = 0;
+    in.shortfall = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       pwm_bus.report_valid[p] = $urandom_range(99) < report_pct;
       pwm_bus.report[p].cyc = CYC_W'($urandom);
@@ -278,6 +356,11 @@ module tb_vloop;
     in.valid = verr_valid;
     in.code = int'($signed(verr_code));
     in.running = (seq_bus.state == SEQ_SOFT_START || seq_bus.state == SEQ_RUN) && !seq_bus.restart;
+    in.state = seq_bus.state;
+    in.vref = int'(seq_bus.vref);
+    in.vref_scale = int'(active.vref_scale);
+    in.vin_valid = vin_valid;
+    in.vin_code = int'(vin_code);
     in.coef_a = active.coef_a;
     in.coef_b = active.coef_b;
     in.coef_sel = active.coef_sel;
@@ -288,8 +371,42 @@ module tb_vloop;
     in.duty_max = longint'(active.duty_max);
     in.recip = (64'd1 << 32) / 64'(period);
     in.count = int'(phase_bus.count);
+
+    if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
+    state_last = seq_bus.state;
+    if (verr_valid && model.quiet >= REF_GAP && model.compensating()
+        && (model.first_due || !model.loaded)) begin
+      first_duty_max = longint'(active.duty_max);
+    end
+    if (vin_valid) begin
+      tb_vin_seen = 1'b1;
+      tb_vin = longint'(vin_code);
+    end
     return in;
   endfunction
+
+  // D0 worked out here from the inputs of the first soft-start clock
+  function automatic void hold_begin(ref_in_t in);
+    longint r;
+    r = (longint'(in.vref) * longint'(in.vref_scale)) >> 10;
+    hold_vin_before = vin_valid_last;
+    hold_vin_at = vin_valid;
+    if (!tb_vin_seen) begin
+      hold_kind = HOLD_NO_VIN;
+      hold_expected = 0;
+    end else if (r >= tb_vin) begin
+      hold_kind = HOLD_SATURATED;
+      hold_expected = in.duty_max;
+    end else if ((r << 16) / tb_vin > in.duty_max) begin
+      hold_kind = HOLD_LIMITED;
+      hold_expected = in.duty_max;
+    end else begin
+      hold_kind = HOLD_DIVIDED;
+      hold_expected = (r << 16) / tb_vin;
+    end
+  endfunction
+
+  always @(posedge clk) vin_valid_last <= rst_n && vin_valid;
 
   function automatic void mismatch(string what, longint seen, longint want);
     errors++;
@@ -321,6 +438,16 @@ module tb_vloop;
       $fwrite(dump_file, "%0d %0d %0d\n", expected.sample_err, loop_bus.duty, dut.u_sum);
     end
     if (expected.from_sample) seen_commands.push_back(int'(loop_bus.duty));
+    if (hold_check && expected.from_sample && expected.sample_first) begin
+      // The command itself is clamped with the DUTY_MAX of its own sample
+      if (loop_bus.duty !== DUTY_W'(clamp(hold_expected, 0, first_duty_max))) begin
+        mismatch("first command against D0", loop_bus.duty, clamp(hold_expected, 0, first_duty_max
+                 ));
+      end
+      hold_checked[hold_kind]++;
+      if (hold_vin_before) hold_vin_edges[0]++;
+      if (hold_vin_at) hold_vin_edges[1]++;
+    end
   endfunction
 
   function automatic void set_knobs();
@@ -337,6 +464,12 @@ module tb_vloop;
     stop_per_10k = 0;
     restart_per_10k = 0;
     duty_max_random = 0;
+    scale_random = 0;
+    vin_pct = 0;
+    vref_change_pct = 1;
+    soft_max = 50;
+    reset_per_10k = 0;
+    hold_check = 0;
     case (test_name)
       "smoke": begin
         budget = 50_000;
@@ -354,6 +487,24 @@ module tb_vloop;
         stop_per_10k = 10;
         restart_per_10k = 5;
         duty_max_random = 1;
+        scale_random = 1;
+        vin_pct = 2;
+      end
+      "preload": begin
+        budget = 400_000;
+        want_samples = 4000;
+        err_mode = ERR_PRELOAD;
+        coef_mode = COEF_HOLD;
+        cfg_change_per_10k = 200;
+        stop_per_10k = 40;
+        restart_per_10k = 10;
+        reset_per_10k = 4;
+        duty_max_random = 1;
+        scale_random = 1;
+        vin_pct = 10;
+        vref_change_pct = 10;
+        report_pct = 2;
+        hold_check = 1;
       end
       "nl_path": begin
         want_samples = 4000;
@@ -464,6 +615,21 @@ module tb_vloop;
         if (model.shortfall_same_clock == 0) return "no report in a sample clock";
       end
       "early_valid": if (model.early == 0) return "no early valid";
+      "preload": begin
+        if (resets < 5) return "too few resets";
+        if (model.samples_before_preload < 100) return "too few samples during a preload";
+        if (hold_checked[HOLD_NO_VIN] < 5 || hold_checked[HOLD_SATURATED] < 20
+            || hold_checked[HOLD_LIMITED] < 5 || hold_checked[HOLD_DIVIDED] < 20) begin
+          return $sformatf(
+              "first commands checked: %0d without Vin, %0d saturated, %0d limited, %0d divided",
+              hold_checked[HOLD_NO_VIN],
+              hold_checked[HOLD_SATURATED],
+              hold_checked[HOLD_LIMITED],
+              hold_checked[HOLD_DIVIDED]
+          );
+        end
+        if (hold_vin_edges[0] < 5 || hold_vin_edges[1] < 5) return "no Vin valid next to the start";
+      end
       "state_gate": begin
         steps_hit = 0;
         for (int k = 1; k <= 17; k++) steps_hit += model.abort_step[k];
@@ -483,6 +649,35 @@ module tb_vloop;
     return "";
   endfunction
 
+  // Reset with the sequencer stopped and Vin valids that must be ignored, then start again
+  // without Vin for a while, so that soft start meets a loop that has seen none
+  task automatic reset_mid_run();
+    int hold;
+    hold = pick(1, 4);
+    rst_n = 1'b0;
+    verr_valid = 1'b0;
+    seq_bus.state = SEQ_PREBIAS;
+    seq_bus.restart = 1'b0;
+    repeat (hold) begin
+      vin_valid = 1'($urandom);
+      vin_code  = VIN_W'($urandom);
+      cycles++;
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    vin_valid = 1'b0;
+    model.reset();
+    twin.reset();
+    expected = model.out;
+    tb_vin_seen = 1'b0;
+    state_last = SEQ_PREBIAS;
+    stop_left = 0;
+    soft_left = pick(1, soft_max);
+    vin_quiet = chance(5000) ? pick(20, 400) : 0;
+    gap_left = pick(1, gap_max);
+    resets++;
+  endtask
+
   initial begin
     string reason;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -498,7 +693,14 @@ module tb_vloop;
 
     active = '0;
     stop_left = 0;
+    soft_left = pick(1, soft_max);
+    restart_pending = 1'b0;
     stop_state = SEQ_OFF;
+    state_last = SEQ_PREBIAS;
+    vin_quiet = 0;
+    tb_vin_seen = 1'b0;
+    tb_vin = 0;
+    resets = 0;
     gap_left = 1;
     errors = 0;
     cycles = 0;
@@ -510,8 +712,11 @@ module tb_vloop;
     end
     verr_valid = 1'b0;
     verr_code = '0;
-    seq_bus.state = SEQ_RUN;
+    vin_valid = 1'b0;
+    vin_code = '0;
+    seq_bus.state = SEQ_PREBIAS;
     seq_bus.restart = 1'b0;
+    seq_bus.vref = VREF_W'($urandom);
     pwm_bus.report_valid = '0;
     for (int p = 0; p < NUM_PHASES; p++) pwm_bus.report[p] = '0;
 
@@ -534,6 +739,7 @@ module tb_vloop;
       if (twin_out.from_sample) twin_commands.push_back(twin_out.duty);
       cycles++;
       @(negedge clk);
+      if (chance(reset_per_10k)) reset_mid_run();
     end
     compare();
 
@@ -543,6 +749,13 @@ module tb_vloop;
         test_name, cycles, model.samples, model.commands, model.engaged, model.set_b_used,
         model.early, model.sf_used, model.sf_limited, model.clamp_high, model.clamp_low,
         model.aborted);
+    if (hold_check) begin
+      $display(
+          "%s: %0d preloads, %0d samples during a preload, first commands checked: %0d without Vin, %0d saturated, %0d limited, %0d divided, %0d with Vin one clock before, %0d with Vin in the start clock, %0d resets",
+          test_name, model.preloads, model.samples_before_preload, hold_checked[HOLD_NO_VIN],
+          hold_checked[HOLD_SATURATED], hold_checked[HOLD_LIMITED], hold_checked[HOLD_DIVIDED],
+          hold_vin_edges[0], hold_vin_edges[1], resets);
+    end
     reason = missing();
     if (cycles >= budget) reason = $sformatf("clock budget of %0d used up; %s", budget, reason);
     if (errors != 0) reason = $sformatf("%0d mismatches", errors);

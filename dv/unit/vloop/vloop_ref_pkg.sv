@@ -4,26 +4,32 @@ package vloop_ref_pkg;
 
   localparam int REF_GAP = 16;
   localparam int REF_LAT = 6;
+  localparam int REF_PRELOAD_LAT = 20;
   localparam longint SHORTFALL_MAX = 65535;
   localparam longint SF_LIMIT = 64'h1_0000_0000;
   localparam longint HISTORY_MIN = -SF_LIMIT;
 
   // Inputs of one clock
   typedef struct {
-    bit        valid;
-    int        code;
-    bit        running;
-    coef_set_t coef_a;
-    coef_set_t coef_b;
-    bit        coef_sel;
-    bit        nl_en;
-    bit        nl_use_b;
-    int        nl_thresh;
-    longint    nl_gain;
-    longint    duty_max;
-    longint    recip;
-    int        count;
-    longint    shortfall;
+    bit         valid;
+    int         code;
+    bit         running;
+    seq_state_e state;
+    int         vref;
+    int         vref_scale;
+    bit         vin_valid;
+    int         vin_code;
+    coef_set_t  coef_a;
+    coef_set_t  coef_b;
+    bit         coef_sel;
+    bit         nl_en;
+    bit         nl_use_b;
+    int         nl_thresh;
+    longint     nl_gain;
+    longint     duty_max;
+    longint     recip;
+    int         count;
+    longint     shortfall;
   } ref_in_t;
 
   // Outputs expected in the following clock
@@ -38,6 +44,7 @@ package vloop_ref_pkg;
     bit     from_sample;
     int     sample_err;
     longint sample_u;
+    bit     sample_first;
   } ref_out_t;
 
   typedef struct {
@@ -46,6 +53,7 @@ package vloop_ref_pkg;
     bit     nl;
     int     err;
     longint u;
+    bit     first;
   } pending_t;
 
   // floor(num / den) for den > 0, without relying on arithmetic shifts
@@ -78,46 +86,80 @@ package vloop_ref_pkg;
     endcase
   endfunction
 
+  // D0 = min(DUTY_MAX, floor(65536 R / VIN)), R = floor(VREF * VREF_SCALE / 1024); zero
+  // before any Vin valid, and DUTY_MAX when R >= VIN
+  function automatic longint hold_duty(bit vin_seen, longint vin, longint vref, longint vref_scale,
+                                       longint duty_max);
+    longint r;
+    if (!vin_seen) return 0;
+    r = (vref * vref_scale) / 1024;
+    if (r >= vin) return duty_max;
+    return clamp((65536 * r) / vin, 0, duty_max);
+  endfunction
+
   class vloop_ref;
     // Set to lower only v[n] by the shortfall, as the loop did before, for comparison runs
-    bit       newest_only;
+    bit        newest_only;
 
-    longint   now;
-    int       quiet;
-    longint   shortfall;
-    longint   err_last;
-    longint   v_last;
-    longint   v_prev;
-    longint   hist                 [ 2];
-    pending_t pending              [ $];
-    ref_out_t out;
+    longint    now;
+    int        quiet;
+    longint    shortfall;
+    longint    err_last;
+    longint    v_last;
+    longint    v_prev;
+    longint    hist                   [ 2];
+    bit        soft_start_last;
+    bit        vin_seen;
+    longint    vin_newest;
+    bit        loaded;
+    bit        first_due;
+    longint    preload_due;
+    longint    preload_duty;
+    coef_set_t preload_set            [ 2];
+    pending_t  pending                [ $];
+    ref_out_t  out;
 
     // Scenario counts, so a test can show that it reached what it was meant to
-    int       samples;
-    int       commands;
-    int       engaged;
-    int       set_b_used;
-    int       clamp_high;
-    int       clamp_low;
-    int       early;
-    int       sf_used;
-    int       sf_limited;
-    int       history_limited;
-    int       shortfall_same_clock;
-    int       gated_clocks;
-    int       aborted;
-    bit       abort_step           [32];
-    longint   last_start;
+    int        samples;
+    int        commands;
+    int        engaged;
+    int        set_b_used;
+    int        clamp_high;
+    int        clamp_low;
+    int        early;
+    int        sf_used;
+    int        sf_limited;
+    int        history_limited;
+    int        shortfall_same_clock;
+    int        gated_clocks;
+    int        preloads;
+    int        preloads_applied;
+    int        samples_before_preload;
+    int        aborted;
+    bit        abort_step             [32];
+    longint    last_start;
 
     function new();
       now = 0;
+      reset();
+    endfunction
+
+    // Power-up and reset state; the tallies carry on
+    function void reset();
       last_start = -1000;
       quiet = REF_GAP;
       out = '{default: 0};
+      pending.delete();
+      soft_start_last = 0;
+      vin_seen = 0;
+      vin_newest = 0;
       clear_history();
     endfunction
 
     function void clear_history();
+      loaded = 0;
+      first_due = 0;
+      preload_due = -1;
       shortfall = 0;
       err_last = 0;
       v_last = 0;
@@ -151,6 +193,8 @@ package vloop_ref_pkg;
         next.duty = 0;
         next.nl_active = 0;
       end else begin
+        if (in.state == SEQ_SOFT_START && !soft_start_last) begin_preload(in);
+        if (preload_due == now) apply_preload();
         if (pending.size() != 0 && pending[0].due == now + 1) begin
           next.duty = pending[0].duty;
           next.duty_update = 1;
@@ -159,12 +203,15 @@ package vloop_ref_pkg;
           next.from_sample = 1;
           next.sample_err = pending[0].err;
           next.sample_u = pending[0].u;
+          next.sample_first = pending[0].first;
           commands++;
           void'(pending.pop_front());
         end
-        if (accept) begin
+        if (accept && loaded) begin
           if (in.shortfall != 0) shortfall_same_clock++;
           sample (in);
+        end else if (accept) begin
+          samples_before_preload++;
         end
         shortfall = shortfall + in.shortfall;
         if (shortfall > SHORTFALL_MAX) shortfall = SHORTFALL_MAX;
@@ -172,9 +219,45 @@ package vloop_ref_pkg;
 
       if (accept) quiet = 1;
       else if (quiet < REF_GAP) quiet++;
+      soft_start_last = in.state == SEQ_SOFT_START;
+      if (in.vin_valid) begin
+        vin_seen   = 1;
+        vin_newest = in.vin_code;
+      end
       now++;
       out = next;
       return next;
+    endfunction
+
+    // First clock of soft start: the operands of this clock and the Vin of earlier clocks
+    function void begin_preload(ref_in_t in);
+      clear_history();
+      preload_duty = hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max);
+      preload_due = now + REF_PRELOAD_LAT;
+      preload_set[0] = in.coef_a;
+      preload_set[1] = in.coef_b;
+      preloads++;
+    endfunction
+
+    // Every history value becomes 65536 D0 and the error history zero
+    function void apply_preload();
+      longint v0;
+      v0 = 65536 * preload_duty;
+      v_last = v0;
+      v_prev = v0;
+      err_last = 0;
+      for (int s = 0; s < 2; s++) begin
+        hist[s] = 0;
+        for (int k = 3; k <= 5; k++) hist[s] += floor_div(coef(preload_set[s], k) * v0, 1 << 22);
+      end
+      loaded = 1;
+      first_due = 1;
+      preloads_applied++;
+    endfunction
+
+    // Whether a sample accepted in the coming clock reaches the compensator
+    function bit compensating();
+      return loaded || preload_due == now;
     endfunction
 
     function longint lower(longint value, longint sf);
@@ -255,6 +338,8 @@ package vloop_ref_pkg;
       p.nl = engage;
       p.err = int'(e);
       p.u = u;
+      p.first = first_due;
+      first_due = 0;
       pending.push_back(p);
     endfunction
   endclass
