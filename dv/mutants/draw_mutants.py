@@ -86,7 +86,7 @@ def main():
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()
             if line and not line.startswith(("#", "id\t"))]
     taken = {(row[2], row[3]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     added = []
     for item in options.plan:
