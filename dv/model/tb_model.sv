@@ -215,6 +215,217 @@ module tb_model;
     check(m.counters[5] == 1, "early error sample counted");
   endfunction
 
+  // A shortfall lowers all three history values, so the next command drops
+  // by sf times the sum of the feedback coefficients
+  function automatic void test_history();
+    fg_model plain, cut;
+    int codes[5] = '{10, 12, 9, 11, 10};
+    longint recip, cr, sf, old_v[3], expected_drop;
+    plain = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    cut   = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    foreach (codes[n]) begin
+      fg_model twin[2];
+      twin[0] = plain;
+      twin[1] = cut;
+      foreach (twin[i]) begin
+        if (n == 0) begin
+          twin[i].ctrl_en = 1;
+          twin[i].seq = SEQ_RUN;
+          twin[i].act.coef[0][0] = 1 << 20;
+          twin[i].act.coef[0][3] = 3 << 21;
+          twin[i].act.coef[0][4] = -(3 << 20);
+          twin[i].act.coef[0][5] = 1 << 20;
+        end
+      end
+      if (n == 3) begin
+        cut.shortfall_p = 200;
+        old_v = cut.v_hist;
+      end
+      for (int i = 0; i < 20; i++) begin
+        clear_snap();
+        s.cycle = clock;
+        if (i == 0) begin
+          s.verr_valid = 1;
+          s.verr_code  = 9'(codes[n]);
+        end
+        plain.step(s);
+        cut.step(s);
+        clock++;
+      end
+      if (n == 3) begin
+        recip = (longint'(1) << 32) / 450;
+        cr = (65536 + 3) / 6;
+        sf = (200 * recip * cr) >>> 16;
+        check(cut.shortfall_p == 0, "shortfall clocks cleared when used");
+        check(cut.v_hist[0] == plain.v_hist[0] - sf, $sformatf(
+              "newest history lowered by sf %0d: %0d vs %0d", sf, cut.v_hist[0], plain.v_hist[0]));
+        check(cut.v_hist[1] == old_v[0] - sf && cut.v_hist[2] == old_v[1] - sf,
+              "older history values lowered by the same sf");
+        check(plain.v_hist[1] - cut.v_hist[1] == sf && plain.v_hist[2] - cut.v_hist[2] == sf,
+              "both older values differ from the uncut loop by sf");
+        check(cut.duty == plain.duty, "the command of the cut sample itself is unchanged");
+      end
+      if (n == 4) begin
+        expected_drop = (sf + 32768) >>> 16;
+        check(
+            plain.duty - cut.duty >= expected_drop - 1 && plain.duty - cut.duty <= expected_drop + 1,
+            $sformatf(
+            "next command lower by about sf with unit feedback sum: %0d vs %0d",
+            plain.duty - cut.duty,
+            expected_drop
+            ));
+      end
+    end
+  endfunction
+
+  // Soft start from the reference 40, ramped at four clocks a code, with
+  // VREF_SCALE 1.25 and a unit integrator. Returns the first SOFT_START clock.
+  function automatic longint start_soft(int vin_code, int vin_late_code);
+    longint soft_first;
+    reset_model(2);
+    m.act.vref_target = 40;
+    m.act.ss_interval = 4;
+    m.act.vref_scale = 1280;
+    m.act.coef[0][0] = 1 << 20;
+    m.act.coef[0][1] = 1 << 20;
+    m.act.coef[0][3] = 1 << 22;
+    m.ctrl_en = 1;
+    soft_first = -1;
+    for (int i = 0; i < 400 && soft_first < 0; i++) begin
+      clear_snap();
+      if (i == 10 && vin_code >= 0) begin
+        s.vin_valid = 1;
+        s.vin_code  = 12'(vin_code);
+      end
+      if (i == 20) begin
+        s.verr_valid = 1;
+        s.verr_code  = -9'sd3;
+      end
+      if (m.seq == SEQ_SOFT_START) begin
+        soft_first = clock;
+        if (vin_late_code >= 0) begin
+          s.vin_valid = 1;
+          s.vin_code  = 12'(vin_late_code);
+        end
+      end
+      tick();
+    end
+    check(soft_first > 0, "ramp reaches soft start");
+    return soft_first;
+  endfunction
+
+  // Error samples at the given clocks after S, duty of every clock up to S + last.
+  // Clocks run before the call are filled with the duty of the last one.
+  function automatic void run_soft(longint soft_first, int at[$], int codes[$], int last,
+                                   ref int duty_seen[$]);
+    duty_seen.delete();
+    while (duty_seen.size() < clock - soft_first) duty_seen.push_back(m.duty);
+    while (clock <= soft_first + last) begin
+      clear_snap();
+      foreach (at[k]) begin
+        if (clock == soft_first + at[k]) begin
+          s.verr_valid = 1;
+          s.verr_code  = 9'(codes[k]);
+        end
+      end
+      tick();
+      duty_seen.push_back(m.duty);
+    end
+  endfunction
+
+  function automatic void test_preload();
+    longint soft_first;
+    int duty_seen[$];
+    int lat, expect_d0;
+    bit early_command;
+    lat = m.preload_lat;
+
+    // R = floor(40 * 1280 / 1024) = 50 Vin codes, D0 = floor(65536 * 50 / 2000).
+    // The Vin valid in the first soft-start clock comes too late to count.
+    expect_d0 = 1638;
+    soft_first = start_soft(2000, 1000);
+    check(m.preload_duty == expect_d0, $sformatf(
+          "preload duty %0d, expected %0d", m.preload_duty, expect_d0));
+    check(m.preload_at == soft_first + lat, "preload lands PRELOAD_LAT after S");
+    while (clock < soft_first + lat) begin
+      clear_snap();
+      check(m.v_hist[0] == 0, "history still clear before S + PRELOAD_LAT");
+      tick();
+    end
+    foreach (m.v_hist[k])
+    check(m.v_hist[k] == 65536 * longint'(expect_d0), $sformatf(
+          "history value %0d preloaded in clock S + PRELOAD_LAT", k));
+    check(m.e_hist[0] == 0 && m.e_hist[1] == 0, "error history zero after the preload");
+
+    // First sample at exactly S + PRELOAD_LAT: D0 plus 256 per error code
+    soft_first = start_soft(2000, -1);
+    run_soft(soft_first, '{lat}, '{10}, lat + VLOOP_LAT + 2, duty_seen);
+    check(duty_seen[lat+VLOOP_LAT-1] == 0, "no command before the sample's VLOOP_LAT");
+    check(duty_seen[lat+VLOOP_LAT] == expect_d0 + 2560, $sformatf(
+          "first command %0d, expected D0 + 2560 = %0d", duty_seen[lat+VLOOP_LAT], expect_d0 + 2560
+          ));
+
+    // Samples before S + PRELOAD_LAT give no command and leave no error history,
+    // but still reach the protection
+    soft_first = start_soft(2000, -1);
+    m.act.ovp_th = 4;
+    m.act.vdeb = 2;
+    m.act.hiccup_time = 4;
+    run_soft(soft_first, '{2, lat - 1}, '{-5, -6}, lat + VLOOP_LAT + 4, duty_seen);
+    early_command = 0;
+    foreach (duty_seen[k]) if (duty_seen[k] != 0) early_command = 1;
+    check(!early_command, "samples before the preload give no command");
+    check(m.seq == SEQ_FAULT_WAIT && m.status[ST_OVP], "samples before the preload trip OVP");
+
+    soft_first = start_soft(2000, -1);
+    run_soft(soft_first, '{lat - 1, lat + 16}, '{7, 10}, lat + 16 + VLOOP_LAT + 1, duty_seen);
+    early_command = 0;
+    for (int k = 0; k < lat + 16 + VLOOP_LAT; k++) if (duty_seen[k] != 0) early_command = 1;
+    check(!early_command, "a sample in the clock before S + PRELOAD_LAT gives no command");
+    check(duty_seen[lat+16+VLOOP_LAT] == expect_d0 + 2560, $sformatf(
+          "an early sample adds nothing to the first command: %0d vs %0d",
+          duty_seen[lat+16+VLOOP_LAT],
+          expect_d0 + 2560
+          ));
+
+    // No Vin valid yet gives D0 zero
+    soft_first = start_soft(-1, 1000);
+    check(m.preload_duty == 0, "no Vin before S gives a zero preload");
+    run_soft(soft_first, '{lat}, '{10}, lat + VLOOP_LAT + 1, duty_seen);
+    check(duty_seen[lat+VLOOP_LAT] == 2560, "first command from a zero preload");
+
+    // A low Vin stops D0 at DUTY_MAX
+    soft_first = start_soft(40, -1);
+    check(m.preload_duty == m.act.duty_max, "preload stops at DUTY_MAX");
+    soft_first = start_soft(0, -1);
+    check(m.preload_duty == m.act.duty_max, "a zero Vin code gives DUTY_MAX");
+
+    // The preloaded history is summed with the feedback set of clock S, even
+    // when a gated sample comes after a coefficient change
+    soft_first = start_soft(2000, -1);
+    while (clock < soft_first + 5) begin
+      clear_snap();
+      tick();
+    end
+    m.act.coef[0][3] = 1 << 21;
+    run_soft(soft_first, '{lat - 2, lat + 14}, '{3, 10}, lat + 14 + VLOOP_LAT + 1, duty_seen);
+    check(duty_seen[lat+14+VLOOP_LAT] == expect_d0 + 2560, $sformatf(
+          "first command with the coefficients of clock S: %0d vs %0d",
+          duty_seen[lat+14+VLOOP_LAT],
+          expect_d0 + 2560
+          ));
+
+    // The loop stopping before S + PRELOAD_LAT cancels the preload
+    soft_first = start_soft(2000, -1);
+    while (clock <= soft_first + lat + 2) begin
+      clear_snap();
+      if (clock == soft_first + 3) m.ctrl_en = 0;
+      tick();
+    end
+    check(m.seq == SEQ_OFF && m.v_hist[0] == 0 && m.v_hist[2] == 0,
+          "no preload after the loop stopped");
+  endfunction
+
   // Plant of the detection cases: feeds back the model's own strobes
   function automatic void plant_tick(int knee_at);
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -528,6 +739,8 @@ module tb_model;
     test_clamps();
     test_ton();
     test_loop();
+    test_history();
+    test_preload();
     test_detect();
     test_precheck();
     test_strobes();

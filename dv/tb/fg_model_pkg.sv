@@ -575,6 +575,7 @@ package fg_model_pkg;
     int prot_lat = 2;
     int sat_fault_lat = 10;
     int mask_load_lead = 4;
+    int preload_lat = 20;
     bit shed_at_report = 1;
 
     // Event trace for debugging
@@ -670,6 +671,14 @@ package fg_model_pkg;
     int duty_val_q[$];
     longint shortfall_p;
     bit nl_request;
+
+    // Soft-start preload
+    int seq_last;
+    bit preload_pending;
+    longint preload_at;
+    longint gate_until;
+    int preload_duty;
+    longint preload_coef[2][6];
 
     // Phase management
     longint avg[8];
@@ -813,6 +822,11 @@ package fg_model_pkg;
       req_phase_q.delete();
       req_cyc_q.delete();
       last_accept = -1;
+      coef_prev = act.coef;
+      seq_last = SEQ_OFF;
+      gate_until = -1;
+      preload_at = -1;
+      preload_duty = 0;
       clear_loop();
       nl_request = 0;
       trim_at_q.delete();
@@ -845,6 +859,7 @@ package fg_model_pkg;
       duty_at_q.delete();
       duty_val_q.delete();
       shortfall_p = 0;
+      preload_pending = 0;
     endfunction
 
     function void clear_pm_runs();
@@ -1311,10 +1326,11 @@ package fg_model_pkg;
       while (avg_at_q.size() > 0 && avg_at_q[0] <= now + 1) begin
         int p;
         longint y;
-        void'(avg_at_q.pop_front());
+        longint at;
+        at = avg_at_q.pop_front();
         p = avg_phase_q.pop_front();
         y = avg_y_q.pop_front();
-        avg[p] = avg[p] + ((y - avg[p]) >>> act.avg_shift);
+        avg[p] = avg[p] + ((y - avg[p]) >>> active_at(at - phase_avg_lat + 5).avg_shift);
       end
     endfunction
 
@@ -1767,7 +1783,8 @@ package fg_model_pkg;
       seq_e_pending = 1;
       seq_e = e;
 
-      if (running()) begin
+      if (preload_pending && preload_at <= now) preload_apply();
+      if (running() && now >= gate_until) begin
         mag = e < 0 ? -e : e;
         engaged = act.nl_en && mag > act.nl_thresh;
         set = (act.coef_sel || (engaged && act.nl_use_b)) ? 1 : 0;
@@ -1798,13 +1815,55 @@ package fg_model_pkg;
         v = clamp(u, 0, 65536 * longint'(act.duty_max)) - sf;
         e_hist[1] = e_hist[0];
         e_hist[0] = e;
-        v_hist[2] = v_hist[1];
-        v_hist[1] = v_hist[0];
+
+        // The shortfall lowers the whole history, not only the newest value
+        v_hist[2] = v_hist[1] - sf;
+        v_hist[1] = v_hist[0] - sf;
         v_hist[0] = v;
         duty_at_q.push_back(now + vloop_lat);
         duty_val_q.push_back(int'(d));
       end
       coef_prev = act.coef;
+    endfunction
+
+    // The duty that holds the reference, from the state of the first soft-start
+    // clock. Vin valids of that clock itself are too late for it, and a zero Vin
+    // code gives DUTY_MAX whatever the reference.
+    function void preload_take();
+      longint vin, r, d0;
+      if (seq == SEQ_SOFT_START && seq_last != SEQ_SOFT_START) begin
+        vin = -1;
+        for (int i = vin_at.size() - 1; i >= 0; i--) begin
+          if (vin_at[i] < now) begin
+            vin = vin_val[i];
+            break;
+          end
+        end
+        r = (longint'(vref) * act.vref_scale) >>> 10;
+        if (vin < 0) d0 = 0;
+        else if (vin == 0) d0 = act.duty_max;
+        else d0 = clamp((65536 * r) / vin, 0, act.duty_max);
+        preload_pending = 1;
+        preload_at = now + preload_lat;
+        gate_until = preload_at;
+        preload_duty = int'(d0);
+        preload_coef = act.coef;
+        note($sformatf(
+             "soft start, vref %0d vin %0d preload duty %0d from clock %0d",
+             vref,
+             vin,
+             d0,
+             preload_at
+             ));
+      end
+      seq_last = seq;
+    endfunction
+
+    function void preload_apply();
+      foreach (v_hist[k]) v_hist[k] = 65536 * longint'(preload_duty);
+      foreach (e_hist[k]) e_hist[k] = 0;
+      coef_prev = preload_coef;
+      preload_pending = 0;
     endfunction
 
     function void duty_step();
@@ -2009,11 +2068,12 @@ package fg_model_pkg;
       trim_at_q.push_back(now + phase_lat);
       trim_val_q.push_back(new_trim);
 
-      // Sheds of this frame
+      // Sheds of this frame. A mark was made with the SHED_COUNT of its report
+      // clock, so a new count activated at this edge does not void it.
       shed_set = 0;
-      if (frame_running && act.shed_count != 0)
+      if (frame_running && (shed_at_report || act.shed_count != 0))
         for (int p = 0; p < num_phases; p++)
-        if (frame_run[p] >= act.shed_count) begin
+        if (shed_at_report ? frame_run[p] != 0 : frame_run[p] >= act.shed_count) begin
           shed_set[p]  = 1;
           shed_run[p]  = 0;
           shed_flag[p] = 0;
@@ -2130,6 +2190,7 @@ package fg_model_pkg;
       if (in_reset) first_clock = now;
       in_reset = 0;
       duty_step();
+      preload_take();
       eval_outputs();
       vref_hist.push_back(vref);
       if (vref_hist.size() > 8) void'(vref_hist.pop_front());
@@ -2182,6 +2243,7 @@ package fg_model_pkg;
           shed_flag[p] = 0;
         end
       end
+      if (preload_pending && preload_at <= now + 1) preload_apply();
       if (wrap) begin
         wrap_edge();
         frame_eval();
@@ -2260,6 +2322,7 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
       if ($value$plusargs("FG_SHED_AT_REPORT=%d", value)) model.shed_at_report = value;
       if ($value$plusargs("FG_TON_VALID_LAT=%d", value)) model.ton_valid_lat = value;
+      if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
@@ -2522,12 +2585,12 @@ package fg_model_pkg;
           "  not compared: irq, and the reads of STATUS, FAULT_LOG, LOG_STATUS, KNEE, AVG_TRIM, STATE[29]");
       $display(
           "  not modelled: the fault log, and the timing of STATUS bits other than the counters' events");
-      $display(
-          "  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
-          model.phase_avg_lat, model.ton_valid_lat);
+      $display("  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
+               model.phase_avg_lat, model.ton_valid_lat);
       $display(
           "  OCP fault state 1 clock after the sample is on the lane, mask reload %0d clocks before the wrap",
           model.mask_load_lead + 1);
+      $display("  soft-start preload in the loop history from S+%0d", model.preload_lat);
       $display(
           "  fixed latencies: VLOOP_LAT %0d, PHASE_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
           model.vloop_lat, model.phase_lat, model.precheck_lat, model.sat_fault_lat);
