@@ -303,7 +303,7 @@ where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-A cycle teaches the correction when its slope tests were armed, it raised no truncation request, at least four post-blanking samples arrived before any restart, both the ratio test and the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. A cycle that is already steep at its first decision therefore cannot teach a saturated slope. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
+A cycle teaches the correction when its slope tests were armed, it raised no truncation request, at least four post-blanking samples arrived before any restart, the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. The ratio test does not take part: excluding cycles that pass it would teach only from early slopes below RATIO times the baseline, which drags the correction down with noise until the baseline collapses. BASE_BOUND limits how far a cycle that is saturated from its first sample can move the correction. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
@@ -346,7 +346,7 @@ A master counter runs from 0 to PERIOD - 1 whenever the block is out of reset. T
 Cycle
 ~~~~~
 
-Phase p starts in the clock in which the master counter equals its offset, the phase is in the active mask, the sequencer runs and no kill is asserted. Let s be that clock. On the edge ending s the phase latches its settings and the cycle id steps by one, modulo 16. The cycle id is zero after reset, so the first cycle has id 1. The on-time of the cycle is known in clock s + 3. ``ls_on`` is low from clock s + 1. ``hs_on`` is high from clock ``r = s + 1 + DT_LH`` for TON clocks, and ``ls_on`` rises ``DT_HL`` clocks after ``hs_on`` falls and stays high until the next start.
+Phase p starts in the clock in which the master counter equals its offset, the phase is in the active mask, the sequencer runs, the loop is ready and no kill is asserted. The loop is ready from the clock in which its first command since it last stopped is on the duty output (a soft start begins switching with the preloaded command, not with a zero command whose skipped pulses would hold the low sides on against a precharged output). Let s be that clock. On the edge ending s the phase latches its settings and the cycle id steps by one, modulo 16. The cycle id is zero after reset, so the first cycle has id 1. The on-time of the cycle is known in clock s + 3. ``ls_on`` is low from clock s + 1. ``hs_on`` is high from clock ``r = s + 1 + DT_LH`` for TON clocks, and ``ls_on`` rises ``DT_HL`` clocks after ``hs_on`` falls and stays high until the next start.
 
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
@@ -401,14 +401,14 @@ The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is 
 
 The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is on the duty output from clock ``t + VLOOP_LAT`` (6) for a valid in clock t, so a phase that starts in that clock uses it.
 
-The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
+The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A sample on which the nonlinear path is engaged clears P without using it (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
 
-The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference (D0 is zero while no Vin valid has come). In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. A Vin code of zero divides as if R were at least VIN, giving DUTY_MAX. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. With the integrator pole at one the first command is then D0 plus the error terms. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
+The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference. D0 is zero while no Vin valid has come, and also when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. With the integrator pole at one the first command is then D0 plus the error terms. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RECIP / 2^22)`` with ``RECIP = floor(2^32 / PERIOD)``, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker voids the cycle named in its tag, and a sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RECIP of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RECIP / 2^22)`` with ``RECIP = floor(2^32 / PERIOD)``, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker of the running cycle counts as a repeat of the phase's previous sample on the lane, so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RECIP of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase that leaves the mask voids its running sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``.
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with it as signed 14-bit numbers.
 
