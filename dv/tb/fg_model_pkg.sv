@@ -1748,8 +1748,12 @@ package fg_model_pkg;
 
     function void learn_correction(int p, fg_cycle c);
       longint delta, bound;
+      longint half;
       if (!c.armed || c.raised || c.first_count < 4 || !c.curv3_failed || c.knee_in_first4) return;
-      delta   = floor_div(c.early_slope - c.expected - corr[p], longint'(1) << act.base_shift);
+
+      // Rounded to nearest
+      half  = (act.base_shift == 0) ? 0 : longint'(1) << (act.base_shift - 1);
+      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << act.base_shift);
       bound   = act.base_bound > 32767 ? 32767 : act.base_bound;
       corr[p] = clamp(corr[p] + delta, -bound, bound);
       note($sformatf(
