@@ -63,6 +63,7 @@ module fg_satdet_lane
   localparam int NORM_W = 8;
   localparam int GAP_W = SUM_W + 3;
   localparam int ROUND_HALF = 32768;
+  localparam int HALF_W = 1 << SHIFT_W;
   localparam logic signed [THR_W-1:0] THR_MAX = {1'b0, {(THR_W - 1) {1'b1}}};
   localparam logic signed [THR_W-1:0] THR_MIN = {1'b1, {(THR_W - 1) {1'b0}}};
 
@@ -416,6 +417,12 @@ module fg_satdet_lane
       {1'b0, p1.recip[RCP_LO_W-1:0]}
   )) + PART_W'(ROUND_HALF);
 
+  // Half of the correction step's divisor, taken off E + C so that the shift in
+  // stage 4 rounds to nearest instead of down. A shift of zero gets no offset.
+  logic [HALF_W-1:0] round_half;
+
+  assign round_half = (HALF_W'(1) << p1.base_shift) >> 1;
+
   // Window size constants of the next sample
   logic [NORM_W-1:0] ratio_norm_next;
   logic [NORM_W-1:0] curv_norm_next;
@@ -452,7 +459,7 @@ module fg_satdet_lane
       p2.prod_top <= prod_top;
       p2.prod_mid <= prod_mid;
       p2.prod_lo <= prod_lo;
-      p2.ec <= p1.ec;
+      p2.ec <= p1.ec - (EXP_W + 2)'($signed({1'b0, round_half}));
       p2.base_shift <= p1.base_shift;
     end
   end
@@ -475,8 +482,8 @@ module fg_satdet_lane
   logic signed [SLOPE_W-1:0] slope_q4;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The early slope less E_cycle + C, with the rounding constant; subtracting
-  // a multiple of 2^16 leaves the rounding alone
+  // The early slope less E_cycle + C - H. Subtracting a multiple of 2^16 leaves
+  // the readout's own rounding alone.
   assign readout_sum = (PROD_W'(p2.prod_top) <<< (RCP_LO_W + S_LO_W))
       + (PROD_W'(p2.prod_mid) <<< RCP_LO_W) + PROD_W'(p2.prod_lo);
   assign gap_sum = (PROD_W'(p2.prod_top) <<< (RCP_LO_W + S_LO_W))

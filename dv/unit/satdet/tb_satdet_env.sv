@@ -100,6 +100,10 @@ module tb_satdet_env
   int load_on_learn;
   int vin_delay;
   int exact_older;
+  int noise_amp;
+  int vin_jitter;
+  int steep_percent;
+  int learn_from;
   string dump_name;
   int dump_fd;
   int debug_level;
@@ -144,6 +148,10 @@ module tb_satdet_env
     load_on_learn = 0;
     vin_delay = 20;
     exact_older = 0;
+    noise_amp = 2;
+    vin_jitter = 1;
+    steep_percent = 0;
+    learn_from = NEVER;
   endfunction
 
   // Expected slope for a pre-knee slope of 16 LSB per sample at the default Vin and Vref
@@ -230,6 +238,14 @@ module tb_satdet_env
   int m_expected[NUM_PHASES];
   bit m_armed;
   int older_exact_hits;
+
+  // Learning statistics from learn_from on: taught cycles, their mismatch F - E_cycle
+  // and the correction they ran with, and steep cycles kept from teaching
+  int taught[NUM_PHASES];
+  longint taught_mismatch[NUM_PHASES];
+  longint taught_corr[NUM_PHASES];
+  int steep_kept[NUM_PHASES];
+  int corr_worst[NUM_PHASES];
 
   // Expected outputs for the next clock
   bit exp_valid;
@@ -443,10 +459,11 @@ module tb_satdet_env
       dump_window(p, m, n, s, now_clock);
     end
 
-    // Early slope for the correction
+    // Early slope for the correction; the ratio test takes no part
     if (idx >= 0 && n == 3 && w_first[p] && w_clean[p] && !reach && !curv_ok) begin
       rec[p][idx].teach = 1;
       rec[p][idx].early = q4_readout(s, 4);
+      if (ratio_ok && now_clock >= learn_from) steep_kept[p]++;
     end
     if (reach) begin
       w_clean[p] = 0;
@@ -552,9 +569,17 @@ module tb_satdet_env
           int step;
           int bound;
           int value;
+          int mismatch;
+          int half;
           bound = rec[p][1].base_bound;
-          step = int'(floor_shift(longint'(rec[p][1].early) - rec[p][1].expected - m_corr[p],
-                                  rec[p][1].base_shift));
+          mismatch = rec[p][1].early - rec[p][1].expected;
+          half = (rec[p][1].base_shift == 0) ? 0 : 1 << (rec[p][1].base_shift - 1);
+          if (now_clock >= learn_from) begin
+            taught[p]++;
+            taught_mismatch[p] += mismatch;
+            taught_corr[p] += m_corr[p];
+          end
+          step  = int'(floor_shift(longint'(mismatch) - m_corr[p] + half, rec[p][1].base_shift));
           value = m_corr[p] + step;
           if (value > bound) value = bound;
           if (value < -bound) value = -bound;
@@ -778,7 +803,12 @@ module tb_satdet_env
     ph_knee_pos[p] = -1;
     ph_exact_placed[p] = 0;
     ph_s2[p] = ph_s1[p];
-    if (knee_sweep != 0 || $urandom_range(0, 99) < sat_percent) begin
+    if (steep_percent != 0 && $urandom_range(0, 99) < steep_percent) begin
+      // Steep from one sample before the first post-blanking sample
+      ph_knee_pos[p] = 0;
+      ph_knee_time[p] = pb_first - 4;
+      ph_s2[p] = ph_s1[p] * urand(knee_ratio_min, knee_ratio_max);
+    end else if (knee_sweep != 0 || $urandom_range(0, 99) < sat_percent) begin
       int span;
       span = ph_npb[p] > 0 ? ph_npb[p] : 1;
       if (knee_sweep != 0) begin
@@ -856,7 +886,7 @@ module tb_satdet_env
           sample.tag.idx = sample.tag.on ? IDX_W'(((t - ph_r[p]) / 4 > 31) ? 31 : (t - ph_r[p]) / 4) : '0;
           sample.pb_index = (sample.tag.on && !sample.tag.blanked) ? (t - ph_t0[p]) / 4 : -1;
           sample.serial = ph_serial[p];
-          noise = int'($urandom_range(0, 4)) - 2;
+          noise = int'($urandom_range(0, 2 * noise_amp)) - noise_amp;
           sample.current = clip_current(current_at(p, t) + noise);
           sample.drop = $urandom_range(0, 999) < drop_per_mille;
           sample.valid = !sample.drop;
@@ -900,7 +930,7 @@ module tb_satdet_env
 
     // Vin telemetry and reference
     vin_valid <= (t % 97 == 5) && t >= vin_delay;
-    vin_code  <= VIN_W'(vin_value + $urandom_range(0, 2) - 1);
+    vin_code  <= VIN_W'(vin_value + int'($urandom_range(0, 2 * vin_jitter)) - vin_jitter);
     vref_now = vref_start;
     if (vref_end != vref_start) begin
       int steps;
@@ -1085,6 +1115,11 @@ module tb_satdet_env
     assign lane1_value = 0;
   end
 
+  // Correction that matches the stimulus slope error of phase p
+  function automatic int mismatch_target(int p);
+    return $rtoi(real'(m_expected[p]) * slope_mismatch) * ((p % 2 == 0) ? 1 : -1);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Main loop
   // ---------------------------------------------------------------------------
@@ -1140,6 +1175,13 @@ module tb_satdet_env
     set_defaults();
     errors = 0;
     older_exact_hits = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      taught[p] = 0;
+      taught_mismatch[p] = 0;
+      taught_corr[p] = 0;
+      steep_kept[p] = 0;
+      corr_worst[p] = 0;
+    end
     checked_clocks = 0;
     exp_valid = 0;
     dump_fd = 0;
@@ -1253,6 +1295,14 @@ module tb_satdet_env
     drive_clock(now, reset_next);
 
     if (now == 1000) first_e = m_expected[0];
+    if (now >= learn_from) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int distance;
+        distance = m_corr[p] - mismatch_target(p);
+        if (distance < 0) distance = -distance;
+        if (distance > corr_worst[p]) corr_worst[p] = distance;
+      end
+    end
     if (now >= run_clocks) finish_test();
     if (now >= budget) begin
       fail($sformatf("clock budget of %0d exceeded", budget));
@@ -1372,6 +1422,37 @@ module tb_satdet_env
         knee_init_value = 1500;
         run_clocks = 120_000;
         budget = 130_000;
+      end
+      "learn_round": begin
+        // Dithered early slopes and a correction that averages them, no knees
+        period  = 160;
+        ton_min = 40;
+        ton_max = 120;
+        if (!$value$plusargs("BASE_SHIFT=%d", base_shift)) base_shift = 4;
+        noise_amp = 4;
+        curv_min = 'h80;
+        sat_percent = 0;
+        slope_mismatch = 0.12;
+        learn_from = 60_000;
+        run_clocks = 260_000;
+        budget = 270_000;
+      end
+      "learn_steep": begin
+        // Cycles steep from their first sample teach too, and BASE_BOUND holds the correction
+        period = 300;
+        ton_min = 40;
+        ton_max = 140;
+        noise_amp = 0;
+        vin_jitter = 0;
+        curv_min = 'h80;
+        sat_percent = 0;
+        steep_percent = 35;
+        knee_ratio_min = 2.0;
+        knee_ratio_max = 2.5;
+        slope_mismatch = 0.06;
+        learn_from = 40_000;
+        run_clocks = 150_000;
+        budget = 160_000;
       end
       "drops": begin
         period = 300;
@@ -1539,12 +1620,47 @@ module tb_satdet_env
       "learn": begin
         for (int p = 0; p < NUM_PHASES; p++) begin
           int target;
-          target = $rtoi(real'(m_expected[p]) * slope_mismatch) * ((p % 2 == 0) ? 1 : -1);
+          target = mismatch_target(p);
           $display("%s: phase %0d correction %0d, expected slope %0d, mismatch target %0d",
                    test_name, p, m_corr[p], m_expected[p], target);
           if (m_corr[p] - target > 16 || target - m_corr[p] > 16)
             reason = "correction did not converge";
         end
+      end
+      "learn_round": begin
+        real offset;
+        real pooled;
+        pooled = 0.0;
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          if (taught[p] < 500) begin
+            reason = $sformatf("phase %0d taught only %0d cycles", p, taught[p]);
+            continue;
+          end
+          offset = real'(taught_corr[p] - taught_mismatch[p]) / taught[p];
+          pooled += offset / NUM_PHASES;
+          $display(
+              "%s: phase %0d over %0d taught cycles, mismatch %.2f, correction %.2f, offset %.2f",
+              test_name, p, taught[p], real'(taught_mismatch[p]) / taught[p],
+              real'(taught_corr[p]) / taught[p], offset);
+          if (offset > 2.0 || offset < -2.0) reason = $sformatf("phase %0d correction biased", p);
+        end
+        $display("%s: BASE_SHIFT %0d, mean offset of the correction %.2f Q.4 LSB", test_name,
+                 base_shift, pooled);
+        if (reason == "" && (pooled > 1.0 || pooled < -1.0)) reason = "correction biased";
+      end
+      "learn_steep": begin
+        int kept;
+        kept = 0;
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          kept += steep_kept[p];
+          $display(
+              "%s: phase %0d taught %0d, %0d steep cycles taught, correction %0d, target %0d",
+              test_name, p, taught[p], steep_kept[p], m_corr[p], mismatch_target(p));
+          if (taught[p] < 50) reason = $sformatf("phase %0d taught too few cycles", p);
+          else if (m_corr[p] > 32'(base_bound) || m_corr[p] < -32'(base_bound))
+            reason = $sformatf("phase %0d correction beyond BASE_BOUND", p);
+        end
+        if (reason == "" && kept < 100) reason = "too few steep cycles";
       end
       "reset_mid": begin
         if (confirms == 0) reason = "no knee was confirmed";
