@@ -70,6 +70,25 @@ module fg_phase_checker
     else $error("shed bit %0d cleared without a clear", p);
   end
 
+  // Cover points
+  c_phase_add :
+  cover property ($past(rst_n) && run && $past(run) && count > $past(count));
+
+  c_phase_drop :
+  cover property ($past(rst_n) && run && $past(run) && count < $past(count));
+
+  c_one_phase_running :
+  cover property (run && count == 4'd1);
+
+  c_all_phases_running :
+  cover property (run && count == 4'(NUM_PHASES));
+
+  c_shed :
+  cover property ($past(rst_n) && (shed & ~$past(shed)) != '0);
+
+  c_shed_cleared :
+  cover property ((shed & shed_clear) != '0);
+
 endmodule
 
 bind fg_phase fg_phase_checker #(

@@ -98,6 +98,29 @@ module fg_regs_checker
       |(status_q & irq_en_q)
   ));
 
+  // Cover points
+  c_slave_error :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr);
+
+  c_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_write);
+
+  c_wrap_before_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_armed && wrap && !activate);
+
+  c_activate :
+  cover property (@(posedge clk) disable iff (!rst_n) activate);
+
+  c_write_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && pwrite && !pslverr && commit_armed);
+
+  c_log_full :
+  cover property (@(posedge clk) disable iff (!rst_n) log_count == 4'(LOG_DEPTH));
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
+
 endmodule
 
 bind fg_regs fg_regs_checker #(

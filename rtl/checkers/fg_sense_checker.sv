@@ -115,6 +115,16 @@ module fg_sense_checker
     end
   end
 
+  // Cover points
+  c_sample_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) sample_drop != '0);
+
+  c_sample_error :
+  cover property (@(posedge clk) disable iff (!rst_n) sample_err != '0);
+
+  c_lanes_together :
+  cover property (@(posedge clk) disable iff (!rst_n) lane_valid == '1 && NUM_LANES > 1);
+
 endmodule
 
 bind fg_sense fg_sense_checker #(

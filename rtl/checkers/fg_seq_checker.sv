@@ -58,6 +58,37 @@ module fg_seq_checker
   assert property (restart |-> state == SEQ_PREBIAS && $past(state) != SEQ_PREBIAS)
   else $error("restart without a pre-bias entry");
 
+  // Cover points
+  c_prebias_to_soft_start :
+  cover property ($past(rst_n) && $past(state) == SEQ_PREBIAS && state == SEQ_SOFT_START);
+
+  c_soft_start_to_run :
+  cover property ($past(rst_n) && $past(state) == SEQ_SOFT_START && state == SEQ_RUN);
+
+  c_kill_timed_low :
+  cover property (kill == KILL_LS_TIME);
+
+  c_kill_low_off :
+  cover property (kill == KILL_LS_OFF);
+
+  c_hiccup_restart :
+  cover property (restart);
+
+  c_latched :
+  cover property ($past(rst_n) && $past(state) != SEQ_LATCHED && state == SEQ_LATCHED);
+
+  c_pgood :
+  cover property ($past(rst_n) && $rose(pgood));
+
+  c_vref_down_in_run :
+  cover property ($past(
+      rst_n
+  ) && state == SEQ_RUN && $past(
+      state
+  ) == SEQ_RUN && vref < $past(
+      vref
+  ));
+
 endmodule
 
 bind fg_seq fg_seq_checker u_fg_seq_checker (

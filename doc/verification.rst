@@ -1,0 +1,325 @@
+Forging-VRC verification plan
+=============================
+
+We check Forging-VRC at two levels. Every unit has its own testbench that drives the unit's interfaces directly and compares every output, clock by clock, with a reference written from the interface specification. The top testbench drives the ports of ``fg_top`` through models of the power stage, the three ADCs and an APB master, and a transaction-level model of the whole block checks what comes out. Bound checker modules (``rtl/checkers``) hold the concurrent assertions of each unit and stay on in every run.
+
+Every test lives in a ``tests.txt`` list beside its testbench, one line per test with its top module, seed and plusargs. ``make test`` runs all of them in the simulator, and ``make coverage`` runs the same lists again under Verilator to measure line, branch and cover-point coverage. A test passes when the simulator exits with zero and prints ``PASS <name>``. Each test sets a budget of simulated clocks, and a watchdog fails it when the budget runs out.
+
+Reference models
+----------------
+
+The references are written from the interface specification, and no expected value is taken from the design. Where the specification and the RTL disagree, the specification decides.
+
+===============================  ==========================================================================
+reference                        role
+===============================  ==========================================================================
+``dpwm_ref_pkg``                 clock-level PWM: starts, dead times, on-time bounds, dither, truncation, kill
+sense bench model                strobes, due clocks, tags and trimmed currents, in 64-bit arithmetic
+satdet bench model               slope fit, baseline and knee decisions, with a post-run check of the slopes
+``vloop_ref_pkg``                compensator, nonlinear path, shortfall and clamps, in wide integers
+phase bench model                averages, add and drop, shedding, balance trims and interleave offsets
+seq bench model                  state machine, ramps, debounce, hiccup and power good
+``regs_model_pkg``               register map, access types, commit timing, clamps, counters and fault log
+``fg_model_pkg``                 whole block at the ports, with the scoreboard of the top testbench
+===============================  ==========================================================================
+
+The compensator coefficients of the top tests come from ``dv/cases/comp_coef.txt``. Five tests also run a Python check on a dump after the simulation (``check_slope.py`` after the three ``detect`` tests and ``check_comp.py`` after ``comp_random`` and ``comp_const``), and a failing check fails the test.
+
+Unit tests
+----------
+
+fg_dpwm
+~~~~~~~
+
+The testbench runs six phases against ``dpwm_ref_pkg`` and compares the gate enables, starts, on-times and reports in every clock.
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+ton_arith        on-time arithmetic over random duty, trims and periods, including skipped, low-clamped and high-clamped cycles
+duty_res         16 consecutive on-times add up exactly to the command times PERIOD, from PERIOD 112 to 1500
+max_duty         full duty at PERIOD 112 with the widest dead times, with no deferred or dropped start
+period_change    alternating short and long periods with random masks, so starts are deferred and dropped
+trunc_sweep      a truncation request at every clock of the on-time, plus late and stale requests
+kill_random      both kill kinds at random points, with the low side kept off or timed out
+inactive         a phase leaving the mask in mid-pulse parks, and a stop of the sequencer parks every phase
+reset_mid        40 resets at random points of full traffic
+random_init      normal operation after a reset from a random start state
+early_end        a truncation or either kill one or two clocks after the start gives one report in s + 3 with no delivered on-time
+===============  ===========================================================================
+
+fg_sense
+~~~~~~~~
+
+The testbench holds six builds (``+BUILD``), from one phase at 8 bits to eight phases at 12 bits, and compares every lane output, ``sample_drop`` and ``sample_err`` in every clock. Each test fails when it has not reached what it is for, for example a latency of the sweep that delivered no sample.
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+smoke            ADC_LAT 4, unity gain, no gaps or spurious valids
+traffic          random ADC_LAT, missing conversions, spurious valids, random gain, offset and BLANK
+lat_sweep        ADC_LAT 1 to 31 and back, changed in mid-traffic
+lat_reset        the same sweep with a reset before each change
+corners          corner codes, gains and offsets, saturation of the trimmed current
+blanking         frequent BLANK changes and long on-times
+reset_mid        resets of 1 to 8 clocks at random points
+random_init      normal operation after a reset from a random start state
+===============  ===========================================================================
+
+The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suffix run the same tests at the other builds.
+
+fg_satdet
+~~~~~~~~~
+
+The testbench holds four builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, and b3 is five phases at 8 bits. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+knee_sweep       a knee at every post-blanking position, from 1 to 22 samples per pulse
+four_samples     exactly four post-blanking samples per pulse, the least that can confirm
+long_adc         ADC_LAT 31 with long pulses
+mode_lat1/31     short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
+vref_ramp        a moving reference and Vin, which move the expected slope
+persist4         PERSIST 4
+detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
+learn            knee learning and the load of learned knees
+drops            dropped samples inside the fit window
+reset_mid        resets in mid-traffic with the peak backstop on
+random_init      normal operation after a reset from a random start state
+limit_older      peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
+===============  ===========================================================================
+
+fg_vloop
+~~~~~~~~
+
+The testbench compares every duty command with ``vloop_ref_pkg`` and fails a test whose scenario was not reached (for example a clamp seen only one way).
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+smoke            steady error samples with one coefficient set
+random           everything at once: full-range errors, mixed sets, stops and restarts, DUTY_MAX changes
+nl_path          the nonlinear path engaged and released, with both coefficient sets
+shortfall        pulse reports whose shortfall feeds the anti-windup, limited and unlimited
+early_valid      error samples sooner than 16 clocks after the last, counted and dropped
+state_gate       stops at each of the 17 steps of the compensator schedule
+clamp            commands clamped at zero and at DUTY_MAX
+comp_random      step and noise response of a filter set, checked offline
+comp_const       integrator response to a constant error, checked offline
+sf_type3         one truncation shortfall with a type-3 set lowers the settled command by the shortfall
+preload          soft-start preload with Vin, DUTY_MAX and VREF_SCALE changing, stops, restarts and resets
+===============  ===========================================================================
+
+fg_phase
+~~~~~~~~
+
+Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eight phase copy of the testbench. The model predicts the mask, offsets, trims and shed bits at every wrap.
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+ema, mean        average currents for every AVG_SHIFT and the mean of the active phases
+balance          balance trims bring every phase within 5 % of the mean
+add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
+fast_add         the voltage loop's add-all request brings every phase back at once
+shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
+shed_sat         a shed that would empty the set gives a saturation fault and keeps the mask
+shed_drop        a shed and a drop in one frame
+shed_clear       a new shed beats a clear on the same edge
+commit           mask changes that wait for a commit activation
+offsets          interleave offsets for every mask size at PERIOD 112, 1500 and random
+reset            resets in mid-traffic return the reset mask
+random           random settings, loads and truncations
+rand_init        known outputs after a reset from a random start state
+ripple           balance trims stay within the sampling bias when the phase currents carry ripple
+===============  ===========================================================================
+
+fg_seq
+~~~~~~
+
+The model follows the sequencer clock by clock and checks state, kill, reference, power good and the status outputs.
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+transitions      every state and edge, both kill kinds, EN cleared in each state
+prebias          start into a precharged output without a false OVP
+faults           OVP, UVP, OCP and saturation faults, also in one clock, in soft start and run
+debounce         random VDEB and OCP_DEB, including zero, against noisy samples
+hiccup           FAULT_WAIT length and the retry count up to RETRY_MAX, then the latch
+dvfs             reference ramps up and down, intervals zero and one, a target moved in mid-ramp
+pgood            PG_WIN and PG_DEB, including zero and one, and the fall outside the window
+pgood_hold       pgood holds over 300 samples in the window, past the 8-bit run count, and falls outside it
+reset            resets in mid-traffic
+random           random settings and stimuli
+rand_init        known outputs after a reset from a random start state
+===============  ===========================================================================
+
+fg_regs
+~~~~~~~
+
+The testbench drives APB transfers and the unit's status inputs and compares ``prdata``, ``pslverr`` and every output to the active set with ``regs_model_pkg`` in every clock.
+
+===============  ===========================================================================
+test             checks
+===============  ===========================================================================
+reset_values     the reset value of every register, and an error at every unmapped address
+access           every access type, byte strobes, and each error case
+commit_timing    a commit at every clock position of the frame, and the second commit refused
+clamps           every clamp of the copy and CFG_ERR, with the programmed set unchanged
+status           W1C against a hardware set in the same clock, and the interrupt
+counters         a clear against an event in the same clock, and saturation
+log              priority of several sources in one clock, pop with push, overflow
+shed             a SHED clear against a new shed
+knee_load        KNEE_INIT loaded at activation, writes while armed kept for the next commit
+reset_mid        reset inside a transfer, then an access in the first clock after reset
+rand_init        random traffic after a reset from a random start state
+random           random traffic on every register
+===============  ===========================================================================
+
+Top-level tests
+---------------
+
+``tb_top`` runs the default build unless the line gives ``-G`` parameters. The plant is a real-valued buck with one inductor per phase, and its inductors saturate at a set current. The scoreboard checks the ports against ``fg_model_pkg`` in every clock, and each test adds its own checks on the converter.
+
+====================  =======================================================================================
+test                  checks
+====================  =======================================================================================
+regulate              start-up, regulation within 10 mV, load steps up and down, pgood
+random_init           start-up and regulation after a reset from a random start state
+reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
+latency               TRUNC_LAT from the confirming sample to ``hs_on`` low on every phase
+commit_every_pos      a commit at every position of the frame activates on the right wrap
+max_duty_4mhz         maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
+blank_knee            a knee inside blanking is cut by the peak backstop
+sat_min_on            truncation against MIN_ON 24
+sample_gaps           dropped and spurious current samples on a saturating rail
+ovp_random            OVP at random points of the cycle under the dead-time monitor
+uvp_ocp_random        UVP and OCP at random points, every gate low, retry after a short hiccup
+fault_soft_start      OVP acts in soft start, UVP is masked there, and pre-bias masks both
+fault_commit_shed     faults a few clocks either side of a commit activation and of a shed
+hiccup_latch          two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
+precharge_start       enable into a precharged output without OVP or a dip
+start_offsets         start positions against the interleave offsets for several periods and masks
+dvfs_ramp             reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
+freq_change           PERIOD changed by commit in both directions while the detector is cutting
+freq_change_pending   the same with a detection pending at the activation
+adc_lat_4mhz          PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
+sat_fault_2ph         two phases saturating together take a saturation fault and latch (two phases)
+drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
+shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
+balance               every phase within 5 % of the mean with power stages spread by 20 %
+detection             detection within two samples and false truncations, at four builds
+====================  =======================================================================================
+
+The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
+
+Cover points
+------------
+
+Each cover point below is a ``cover property`` in the bound checker of its unit. The reported name is the checker module and the label. A cover point counts as hit when any instance of its checker hit it in any test.
+
+============================================  ================================  ==================================================================
+cover point                                   written in                        shows
+============================================  ================================  ==================================================================
+``fg_dpwm_checker.c_trunc_cut``               rtl/checkers/fg_dpwm_checker.sv   a truncation request for the running cycle while ``hs_on`` is high
+``fg_dpwm_checker.c_trunc_stale``             rtl/checkers/fg_dpwm_checker.sv   a truncation request for an older cycle
+``fg_dpwm_checker.c_report_trunc``            rtl/checkers/fg_dpwm_checker.sv   a pulse report marked truncated
+``fg_dpwm_checker.c_deferred_start``          rtl/checkers/fg_dpwm_checker.sv   a deferred start taken after its wrap
+``fg_dpwm_checker.c_skip_cycle``              rtl/checkers/fg_dpwm_checker.sv   a cycle with zero on-time
+``fg_dpwm_checker.c_on_bound``                rtl/checkers/fg_dpwm_checker.sv   an on-time at its upper bound
+``fg_dpwm_checker.c_kill_high``               rtl/checkers/fg_dpwm_checker.sv   a kill while ``hs_on`` is high
+``fg_dpwm_checker.c_kill_low_timed``          rtl/checkers/fg_dpwm_checker.sv   the OVP kill letting the low side finish its time
+``fg_sense_checker.c_sample_drop``            rtl/checkers/fg_sense_checker.sv  a drop marker for a missing conversion
+``fg_sense_checker.c_sample_error``           rtl/checkers/fg_sense_checker.sv  a valid with no sample due
+``fg_sense_checker.c_lanes_together``         rtl/checkers/fg_sense_checker.sv  every lane delivering in one clock
+``fg_vloop_checker.c_duty_at_max``            rtl/checkers/fg_vloop_checker.sv  a duty command clamped at DUTY_MAX
+``fg_vloop_checker.c_duty_floor``             rtl/checkers/fg_vloop_checker.sv  a duty command of zero while running
+``fg_vloop_checker.c_verr_early``             rtl/checkers/fg_vloop_checker.sv  an error sample counted as early
+``fg_vloop_checker.c_sample_before_preload``  rtl/checkers/fg_vloop_checker.sv  an error sample accepted while the preload is still loading
+``fg_vloop_checker.c_preload_at_max``         rtl/checkers/fg_vloop_checker.sv  a preload duty clamped at DUTY_MAX
+``fg_phase_checker.c_phase_add``              rtl/checkers/fg_phase_checker.sv  the active phase count rising in run
+``fg_phase_checker.c_phase_drop``             rtl/checkers/fg_phase_checker.sv  the active phase count falling in run
+``fg_phase_checker.c_one_phase_running``      rtl/checkers/fg_phase_checker.sv  a single active phase in run
+``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
+``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
+``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
+``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
+``fg_seq_checker.c_kill_timed_low``           rtl/checkers/fg_seq_checker.sv    the OVP kill kind
+``fg_seq_checker.c_kill_low_off``             rtl/checkers/fg_seq_checker.sv    the kill kind of UVP, OCP and the saturation fault
+``fg_seq_checker.c_hiccup_restart``           rtl/checkers/fg_seq_checker.sv    a restart from FAULT_WAIT into pre-bias
+``fg_seq_checker.c_latched``                  rtl/checkers/fg_seq_checker.sv    LATCHED entered
+``fg_seq_checker.c_pgood``                    rtl/checkers/fg_seq_checker.sv    pgood rising
+``fg_seq_checker.c_vref_down_in_run``         rtl/checkers/fg_seq_checker.sv    the reference stepping down in run
+``fg_regs_checker.c_slave_error``             rtl/checkers/fg_regs_checker.sv   an access answered with ``pslverr``
+``fg_regs_checker.c_commit``                  rtl/checkers/fg_regs_checker.sv   a commit copied into the pending set
+``fg_regs_checker.c_wrap_before_ready``       rtl/checkers/fg_regs_checker.sv   a wrap inside PREP_CLOCKS that does not activate
+``fg_regs_checker.c_activate``                rtl/checkers/fg_regs_checker.sv   a pending set activated
+``fg_regs_checker.c_write_in_flight``         rtl/checkers/fg_regs_checker.sv   a programmed-set write while a commit is in flight
+``fg_regs_checker.c_log_full``                rtl/checkers/fg_regs_checker.sv   a full fault log
+``fg_regs_checker.c_irq``                     rtl/checkers/fg_regs_checker.sv   ``irq`` rising
+============================================  ================================  ==================================================================
+
+Coverage measurement
+--------------------
+
+Line and branch coverage is measured with Verilator 5.052, because the simulator counts neither. ``dv/scripts/coverage.py`` reads the same ``tests.txt`` lists as ``make test``, builds each distinct file list, top and ``-G`` set once with ``--coverage-line --coverage-user --assert --timing``, and runs every test with its own seed (``+verilator+seed+N``). A random start state is requested with ``+verilator+rand+reset+2``. The data of the passing tests are merged with ``verilator_coverage``, and the script counts lines and branch arms per RTL file. Interfaces, packages and the checkers are not counted.
+
+A line or branch arm counts as covered when any instance of its module took it in any test, at any build. Generate branches that no build elaborates have no coverage point and do not appear in the figures. Continuous assignments have no line point in Verilator, so they are left out too.
+
+The targets are 90 % of the lines and 90 % of the branch arms over all counted files, and every cover point of the table above hit. ``make coverage`` ends with ``N passed, N failed``, where each test that ran is a check, and so is each target and each cover point. A test that fails under Verilator, an RTL file that no test build compiles, a planned cover point that the data does not hold and a waiver that matches no coverage point are failures. A file that compiles but holds no statement (``fg_top.sv`` has only instances and assignments) is listed without figures. The script also lists every missed line and branch arm by file and line, and leaves the merged data in ``build/coverage/merged.dat`` and, for ``genhtml``, ``merged.info``.
+
+Exclusions are listed in ``dv/coverage_waivers.txt``, one per line with the file, the line or range and the reason. A range can end in a branch kind (for example ``107-111:if``) to exclude only that arm. A waiver without a reason fails the run. We exclude only code that cannot be reached from a legal active set, such as the ``default`` of a full case. The one other kind of exclusion is an ``if`` arm whose body is a bare ``return``, which Verilator 5.052 never counts although it is taken. A waiver on a point that ran fails the run too. Waivers name lines, so this check also catches most waivers left behind when their file changes, but they should be read again whenever their file is edited.
+
+Combinational logic also runs once on the zeroed flops before the first reset edge, and Verilator counts that evaluation. The dead-time clamps and the ``room <= 0`` arm of ``fg_dpwm_phase`` are taken only this way, in the top-level tests. After reset they cannot be reached, because the commit clamps DT_LH and DT_HL to at least 4 and keeps PERIOD - DT_LH - DT_HL - MIN_OFF at or above MIN_ON. We leave them in the figures rather than waive them, because a waiver on a point that ran fails the run.
+
+Verilator checks neither ``or``, ``within`` nor ``[->N]`` in SVA, so any assertion that uses them is checked only in the simulator runs.
+
+Results
+-------
+
+The figures below were measured with ``make coverage``. 135 of the 144 listed tests passed under Verilator and were merged, both targets were met and all 37 cover points of the table above were hit. The run still ends with ``174 passed, 9 failed``, because of the nine top-level tests listed after the table.
+
+==================  ============  =====  ===========  =====  =====================
+file                lines         %      branch arms  %      excluded
+==================  ============  =====  ===========  =====  =====================
+fg_dpwm.sv          8/8           100.0  4/4          100.0
+fg_dpwm_phase.sv    154/154       100.0  42/42        100.0
+fg_phase.sv         153/153       100.0  44/44        100.0
+fg_phase_avg.sv     76/76         100.0  22/22        100.0
+fg_regs.sv          332/332       100.0  39/39        100.0  5 branch arms
+fg_regs_commit.sv   116/116       100.0  36/36        100.0
+fg_regs_log.sv      41/41         100.0  20/20        100.0
+fg_regs_recip.sv    17/17         100.0  4/4          100.0
+fg_satdet.sv        52/52         100.0  15/16        93.8
+fg_satdet_lane.sv   210/213       98.6   53/54        98.1
+fg_satdet_phase.sv  113/115       98.3   51/52        98.1
+fg_sense.sv         117/117       100.0  40/40        100.0
+fg_seq.sv           96/96         100.0  51/51        100.0  3 branch arms, 1 line
+fg_top.sv           no statement
+fg_vloop.sv         268/268       100.0  90/90        100.0
+fg_vloop_mul.sv     16/16         100.0  no branch
+total               1769/1774     99.7   511/514      99.4   9 points
+==================  ============  =====  ===========  =====  =====================
+
+The missed points are all in the saturation detector and need tests that do not exist yet:
+
+- ``fg_satdet.sv`` line 135, the clamp of the expected slope at EXP_MAX. It needs a headroom (Vin code minus the reference) times INV_L of at least 2^27, for example a Vin code near 4095, a low reference and INV_L of 0x8000 or more.
+- ``fg_satdet_lane.sv`` lines 573 to 576, the saturation of the ratio and curvature thresholds in ``saturate``. It needs a threshold outside the signed ``CUR_W + 4`` bit range, for example RATIO 0xFF against the largest expected slope.
+- ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
+
+Nine top-level tests failed under Verilator, so their data is not in the figures. Seven of them also fail in the simulator: ``freq_change``, ``freq_change_pending``, ``balance``, ``precharge_start``, ``hiccup_latch`` and ``detection_p2s8w4`` are listed in ``dv/known_issues.txt``, and ``detection_p1s10w5`` fails there with 71 % false truncations. The other two pass in the simulator, which draws a different random stream from the same seed:
+
+================  =========================================================================
+test              result under Verilator
+================  =========================================================================
+``sample_gaps``   13 scoreboard mismatches. Phase 2 is cut 3 clocks before the end of its 81-clock pulse in 6 of 136 cycles where the model predicts no truncation.
+``detection``     false truncations 0.214 %, limit 0.1 %
+================  =========================================================================
+
+Not run
+-------
+
+Toggle, expression and FSM coverage are not measured, and no covergroup is used. The simulator runs count no coverage, so the figures come only from the Verilator runs, whose random stimulus differs from the simulator's for the same seed. Assertions that use ``or``, ``within`` or ``[->N]`` are not checked in the Verilator runs. Coverage of the gate-level netlist is not measured.
