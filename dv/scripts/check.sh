@@ -46,9 +46,7 @@ step elab make --no-print-directory elab
 step formal make --no-print-directory formal
 counted test make --no-print-directory test
 counted mutants make --no-print-directory mutants
-if [ -f dv/scripts/coverage.py ]; then
-  counted coverage make --no-print-directory coverage
-fi
+counted coverage make --no-print-directory coverage
 
 echo "wall time $(( $(date +%s) - start )) s"
 echo "$passed passed, $failed failed"
