@@ -307,7 +307,7 @@ A cycle teaches the correction when its slope tests were armed, it raised no tru
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
-where E_cycle is the E_p latched at that cycle's start. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations.
+where E_cycle is the E_p latched at that cycle's start and BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations.
 
 Tests and confirmation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -403,14 +403,14 @@ The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` 
 
 The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A sample on which the nonlinear path is engaged clears P without using it (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
 
-The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference. D0 is zero while no Vin valid has come, and also when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. With the integrator pole at one the first command is then D0 plus the error terms. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
+The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference. D0 is zero while no Vin valid has come, and also when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
 Phase management
 ----------------
 
 Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RECIP / 2^22)`` with ``RECIP = floor(2^32 / PERIOD)``, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous sample on the lane, so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RECIP of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase that leaves the mask voids its running sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``.
 
-Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with it as signed 14-bit numbers.
+Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
 - balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor((BAL_GAIN * (M8 - A) + 2^13) / 2^14), -TRIM_MAX, TRIM_MAX)``, rounded to nearest so that the trims do not drift together, and inactive phases' trims are zero. New trims are on the trim outputs from clock W + 9 (``PHASE_LAT``). Clearing BAL_EN zeroes the trims at the next frame's W + 9, and any clock outside soft start and run zeroes them at once;
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there;
