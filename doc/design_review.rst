@@ -113,3 +113,101 @@ Second reading
      - high
      - The ratio test must pass on PERSIST samples and the curvature test on at least one of the last PERSIST + WINDOW - 1.
      - Detector test ``persist4``.
+
+Findings from testing
+---------------------
+
+The top-level tests and the detection analysis found four weaknesses in the reviewed plan. Each changed the architecture, so each went through the review below as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-18
+     - With inductors spread by 20% the phase currents stayed 9% apart. The per-sample average had a time constant shorter than the period, so at the wrap each phase's average depended on where it sat on its ripple, and the floored trim step drifted every trim down together.
+     - high
+     - Each phase averages whole cycles, scaled by the period reciprocal, and the trim step is rounded to nearest.
+     - Phase tests ``ripple``, ``ripple_five`` and ``ripple_eight``, top-level test ``balance``.
+   * - DR-19
+     - Subtracting the shortfall from v[n] alone let the compensator's fast poles multiply it. One cancelled pulse at 4 MHz dropped the command from about 0.053 to 0.013 within five samples.
+     - high
+     - The whole history moves by the shortfall, so the command drops by it once.
+     - Loop test ``sf_type3``.
+   * - DR-20
+     - Soft start from a zero command skipped the first pulses and held the low sides on, which discharged a precharged output by 80 to 125 mV and led to UVP from 0.72 V. Holding the low sides off during soft start was tried and withdrawn, because the step from discontinuous to continuous conduction at RUN overshot into OVP.
+     - high
+     - The loop history is preloaded with the duty that holds the reference, 20 clocks into soft start.
+     - Loop test ``preload``, top-level test ``precharge_start``.
+   * - DR-21
+     - The floored correction step left the baseline low by half of 2^BASE_SHIFT in Q.4, a few percent at a coarse sense LSB, which cost false truncations.
+     - medium
+     - The correction step is rounded to nearest.
+     - Detector tests ``learn_round`` and ``learn_round_s5``.
+
+Review of the later changes
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-22
+     - Between the first soft-start clock and the first command after the preload (26 to 41 clocks) the command is zero, so a phase that started then skipped its pulse and held its low side on for a whole period against a precharged output.
+     - high
+     - A phase starts only once the loop has produced its first command since it last stopped.
+     - PWM test ``ready_gate``.
+   * - DR-23
+     - A proposed rule that kept cycles passing the ratio test at n = 3 from teaching let learning see only early slopes below RATIO times the baseline. With noise at one LSB per sample the correction collapsed the baseline to zero and 80% of cycles were cut.
+     - high
+     - The proposal was withdrawn. The ratio test takes no part in teaching, and BASE_BOUND limits the pull of a cycle that is steep from its first sample.
+     - Detector test ``learn_steep``.
+   * - DR-24
+     - The shortfall counted the nonlinear term, which lies outside the history. With the nonlinear path engaged and the phases truncated back to the linear command, each sample lowered the integrator by the nonlinear share.
+     - high
+     - A sample on which the nonlinear path is engaged discards the pending shortfall.
+     - Loop test ``nl_shortfall``.
+   * - DR-25
+     - A drop marker voided a whole cycle average, so at PERIOD 1500 with 1% drops only 2% of cycles gave an average and the balance stepped on stale values.
+     - medium
+     - A drop marker counts as a repeat of the phase's previous sample.
+     - Phase test ``avg_drops``.
+   * - DR-26
+     - A dropped phase kept its cycle id, so samples taken after it parked completed the cycle's sum with near-zero current.
+     - medium
+     - The average is updated only for a phase in the active mask, and leaving the mask voids the running sum.
+     - Phase test ``avg_parked``.
+   * - DR-27
+     - A Vin code of zero made the preload DUTY_MAX and drove an output at 0 V hard until OVP.
+     - medium
+     - The preload is zero when no Vin code is known, when the reference is zero, or when Vin is not above the reference.
+     - Loop test ``preload``.
+   * - DR-28
+     - After a period commit, the lost clocks of cycles started with the old period are converted with the new period's reciprocal, so a commit from 1500 to 112 clocks with a truncation pending lowers the integrator by about 0.04 duty instead of 0.003.
+     - medium
+     - Not fixed. The fix is to convert each report with the reciprocal latched at that phase's start. Listed as a known issue.
+     - none yet
+   * - DR-29
+     - The pending shortfall sums every report since the last error sample, so a ten-period gap in the error samples can lower the history by a full duty.
+     - low
+     - Not fixed. Listed as a known issue.
+     - none yet
+   * - DR-30
+     - The reported on-time is the one after the UB and MAX_ON clamp, so the history can wind above the delivered duty when UB is below DUTY_MAX.
+     - low
+     - Not fixed. Listed as a known issue.
+     - none yet
+   * - DR-31
+     - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
+     - low
+     - Not fixed. Listed as a known issue.
+     - none yet
