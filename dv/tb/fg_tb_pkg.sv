@@ -31,6 +31,7 @@ endinterface
 
 package fg_tb_pkg;
   import fg_pkg::*;
+  import fg_model_pkg::*;
 
   // Converter scales
   localparam real TCLK = 2.222e-9;
@@ -41,6 +42,10 @@ package fg_tb_pkg;
   localparam int VERR_MAX = 255;
   localparam int VERR_MIN = -256;
   localparam int LATENCY_LIMIT = 6;
+
+  // The scoreboard numbers clocks from the first snapshot, one behind the
+  // environment's count
+  localparam int MODEL_CLOCK_OFFSET = 1;
 
   function automatic int round_real(real value);
     if (value >= 0.0) return $rtoi($floor(value + 0.5));
@@ -57,10 +62,11 @@ package fg_tb_pkg;
     return value;
   endfunction
 
-  // Current sense: 50 mA per LSB at every width, so the slope per sample
-  // stays well above the noise. An 8-bit build clips near 11 A.
+  // Current sense: every width spans the same range, -6.4 A at code zero to
+  // about 44.8 A at full scale, as a board scales its ADC to the phase current.
+  // That is 200 mA per LSB at 8 bits, 50 mA at 10 and 12.5 mA at 12.
   function automatic real isense_lsb(int sample_width);
-    return 0.05;
+    return 0.05 * real'(1 << 12) / real'(1 << (sample_width + 2));
   endfunction
 
   // ADC code of zero amps, so negative currents stay in range
@@ -382,23 +388,33 @@ package fg_tb_pkg;
   // Gate monitor
   //--------------------------------------------------------------------------
 
+  typedef enum int {
+    CUT_NONE,
+    CUT_SLOPE,
+    CUT_PEAK,
+    CUT_PRECHECK
+  } fg_cut_e;
+
   typedef struct {
-    int     phase;
-    longint rise;
-    longint fall;
-    int     width;
-    bit     truncated;
-    longint confirm_valid;
-    bit     confirm_in_pulse;
-    int     confirm_index;
-    int     knee_index;
-    int     post_blank;
-    real    peak;
-    bit     saturated;
-    longint first_hit;
-    bit     ambiguous;
-    real    rise_current;
-    int     useful;
+    int      phase;
+    longint  rise;
+    longint  fall;
+    int      width;
+    bit      truncated;
+    bit      shortened;
+    fg_cut_e cut;
+    int      latency;
+    longint  confirm_valid;
+    bit      confirm_in_pulse;
+    int      confirm_index;
+    int      knee_index;
+    int      post_blank;
+    real     peak;
+    bit      saturated;
+    longint  first_hit;
+    bit      ambiguous;
+    real     rise_current;
+    int      useful;
   } fg_pulse_t;
 
   typedef struct {
@@ -453,7 +469,20 @@ package fg_tb_pkg;
     int n_cancelled[8];
     int n_tie[8];
     int worst_latency[8];
+    int n_slope[8];
+    int n_peak[8];
+    int n_precheck_cut[8];
+    int n_precheck_cancel[8];
+    int n_request_cancel[8];
+    int n_unmatched[8];
+    int worst_slope_latency;
+    int worst_peak_latency;
     int latency_violations;
+
+    // Truncation records of the scoreboard, matched to pulses by their fall
+    fg_scoreboard sb;
+    int record_index;
+    fg_trunc_rec open_records[8][$];
     int deadtime_violations;
     int shoot_through;
     int width_violations;
@@ -475,7 +504,35 @@ package fg_tb_pkg;
         n_cancelled[p] = 0;
         n_tie[p] = 0;
         worst_latency[p] = 0;
+        n_slope[p] = 0;
+        n_peak[p] = 0;
+        n_precheck_cut[p] = 0;
+        n_precheck_cancel[p] = 0;
+        n_request_cancel[p] = 0;
+        n_unmatched[p] = 0;
       end
+      worst_slope_latency = 0;
+      worst_peak_latency  = 0;
+    endfunction
+
+    // Cancelled pulses never rise, so they are counted as their records arrive
+    function void pull_records();
+      if (sb == null) return;
+      while (record_index < sb.truncs.size()) begin
+        fg_trunc_rec record = sb.truncs[record_index];
+        record_index++;
+        if (record.phase >= num_phases) continue;
+        if (record.cancelled) begin
+          if (record.kind == "precheck") n_precheck_cancel[record.phase]++;
+          else n_request_cancel[record.phase]++;
+          continue;
+        end
+        open_records[record.phase].push_back(record);
+      end
+    endfunction
+
+    function int total_latency_measured();
+      return total(n_slope) + total(n_peak);
     endfunction
 
     function void violation(string msg);
@@ -484,6 +541,7 @@ package fg_tb_pkg;
     endfunction
 
     function void observe(longint now, logic [7:0] hs, logic [7:0] ls, fg_plant plant);
+      pull_records();
       for (int p = 0; p < num_phases; p++) begin
         fg_phase_track t = track[p];
         bit high = (hs[p] === 1'b1);
@@ -596,17 +654,21 @@ package fg_tb_pkg;
       v.rise = sample.rise;
       v.index = sample.index;
       track[p].valids.push_back(v);
-      if (track[p].valids.size() > 24) void'(track[p].valids.pop_front());
+      if (track[p].valids.size() > 64) void'(track[p].valids.pop_front());
     endfunction
 
     function void finish_pulse(int p, longint fall);
       fg_phase_track t = track[p];
       fg_pulse_t pulse;
+      fg_trunc_rec record;
+      longint model_fall = fall - MODEL_CLOCK_OFFSET;
       pulse.phase = p;
       pulse.rise = t.rise;
       pulse.fall = fall;
       pulse.width = int'(fall - t.rise);
-      pulse.truncated = expected_width[p] > 0 && pulse.width < expected_width[p];
+      pulse.shortened = expected_width[p] > 0 && pulse.width < expected_width[p];
+      pulse.cut = CUT_NONE;
+      pulse.latency = -1;
       pulse.confirm_valid = -1;
       pulse.confirm_in_pulse = 0;
       pulse.confirm_index = -1;
@@ -619,13 +681,32 @@ package fg_tb_pkg;
       pulse.useful = t.useful;
       pulse.ambiguous = t.ambiguous;
 
-      // Newest valid of the phase at or before fall - 5
-      for (int k = t.valids.size() - 1; k >= 0; k--) begin
-        if (t.valids[k].clock <= fall - TRUNC_LAT) begin
-          pulse.confirm_valid = t.valids[k].clock;
+      // The record whose predicted fall is this fall ended the pulse. Older open
+      // records belong to pulses that a kill ended first.
+      pull_records();
+      if (sb == null) violation("no scoreboard, truncations cannot be told from short pulses");
+      while (open_records[p].size() > 0 && open_records[p][0].predicted_fall < model_fall) begin
+        void'(open_records[p].pop_front());
+        n_unmatched[p]++;
+      end
+      if (open_records[p].size() > 0 && open_records[p][0].predicted_fall == model_fall)
+        record = open_records[p].pop_front();
+      pulse.truncated = (record != null);
+
+      if (record != null) begin
+        if (record.kind == "precheck") pulse.cut = CUT_PRECHECK;
+        else if (record.kind == "peak") pulse.cut = CUT_PEAK;
+        else pulse.cut = CUT_SLOPE;
+      end
+
+      // Latency from the confirming sample, for slope and peak requests only
+      if (pulse.cut == CUT_SLOPE || pulse.cut == CUT_PEAK) begin
+        pulse.confirm_valid = record.valid_clock + MODEL_CLOCK_OFFSET;
+        pulse.latency = int'(model_fall - record.valid_clock);
+        foreach (t.valids[k]) begin
+          if (t.valids[k].clock != pulse.confirm_valid) continue;
           pulse.confirm_in_pulse = t.valids[k].post_blank && t.valids[k].rise == t.rise;
           pulse.confirm_index = t.valids[k].index;
-          break;
         end
       end
 
@@ -640,30 +721,48 @@ package fg_tb_pkg;
         violation($sformatf(
                   "phase %0d on-time %0d above %0d at clock %0d", p, pulse.width, max_width, fall));
       end
-      if (pulse.truncated) begin
-        n_truncated[p]++;
-        if (pulse.confirm_in_pulse) begin
-          int latency = int'(fall - pulse.confirm_valid);
+
+      case (pulse.cut)
+        CUT_SLOPE, CUT_PEAK: begin
+          n_truncated[p]++;
           n_measured[p]++;
-          if (latency > worst_latency[p]) worst_latency[p] = latency;
-          if (latency > LATENCY_LIMIT) begin
-            latency_violations++;
-            violation($sformatf("phase %0d truncation latency %0d at clock %0d", p, latency, fall));
+          if (pulse.cut == CUT_SLOPE) begin
+            n_slope[p]++;
+            if (pulse.latency > worst_slope_latency) worst_slope_latency = pulse.latency;
+          end else begin
+            n_peak[p]++;
+            if (pulse.latency > worst_peak_latency) worst_peak_latency = pulse.latency;
           end
-        end else begin
-          n_other_cut[p]++;
+          if (pulse.latency > worst_latency[p]) worst_latency[p] = pulse.latency;
+          if (pulse.latency > LATENCY_LIMIT) begin
+            latency_violations++;
+            violation($sformatf(
+                      "phase %0d %s truncation latency %0d at clock %0d, sample valid %0d",
+                      p,
+                      record.kind,
+                      pulse.latency,
+                      fall,
+                      pulse.confirm_valid
+                      ));
+          end
         end
-      end
+        CUT_PRECHECK: begin
+          n_truncated[p]++;
+          n_precheck_cut[p]++;
+        end
+        default: if (pulse.shortened) n_other_cut[p]++;
+      endcase
       if (keep_pulses) pulses.push_back(pulse);
       if (log_pulses)
         $display(
-            "[%0t] pulse phase %0d rise %0d fall %0d width %0d trunc %0d rise_i %.2f peak %.2f knee_idx %0d hit %0d confirm %0d/%0d in_pulse %0d",
+            "[%0t] pulse phase %0d rise %0d fall %0d width %0d cut %s latency %0d rise_i %.2f peak %.2f knee_idx %0d hit %0d confirm %0d/%0d in_pulse %0d",
             $time,
             p,
             pulse.rise,
             fall,
             pulse.width,
-            pulse.truncated,
+            pulse.cut.name(),
+            pulse.latency,
             pulse.rise_current,
             pulse.peak,
             pulse.knee_index,
@@ -708,6 +807,15 @@ package fg_tb_pkg;
     real il_sum[8];
     real il_min[8];
     real il_max[8];
+
+    // Plant current per switching cycle, cycles delimited by the rise of hs_on,
+    // followed by the same first-order average as the phase's AVG field
+    int avg_shift = 4;
+    real cycle_sum[8];
+    int cycle_clocks[8];
+    real cycle_average[8];
+    int cycles_closed[8];
+    bit hs_before[8];
 
     function new(virtual fg_tb_if vif, int num_phases, int sample_width, int window);
       this.vif = vif;
@@ -769,6 +877,22 @@ package fg_tb_pkg;
       mon.observe(clock, hs, ls, plant);
       plant.step(hs, ls);
       mon.observe_current(plant);
+      for (int p = 0; p < num_phases; p++) begin
+        if (hs[p] === 1'b1 && !hs_before[p]) begin
+          if (cycle_clocks[p] > 0) begin
+            real cycle_mean = cycle_sum[p] / real'(cycle_clocks[p]);
+            cycle_average[p] += (cycle_mean - cycle_average[p]) / real'(1 << avg_shift);
+            cycles_closed[p]++;
+          end
+          cycle_sum[p] = 0.0;
+          cycle_clocks[p] = 0;
+        end
+        if (hs[p] === 1'b1 || cycle_clocks[p] > 0 || cycles_closed[p] > 0) begin
+          cycle_sum[p] += plant.il[p];
+          cycle_clocks[p]++;
+        end
+        hs_before[p] = (hs[p] === 1'b1);
+      end
       if (gate_trace_from > 0 && clock >= gate_trace_from && clock < gate_trace_from + 400)
         $display(
             "gate clock %0d hs %b ls %b strobe %b vref %0d iL0 %.3f Vout %.4f",
@@ -1182,6 +1306,7 @@ package fg_tb_pkg;
     fg_apb_driver apb;
     fg_regs regs;
     fg_settings cfg;
+    fg_scoreboard sb;
     int num_phases;
     int sample_width;
     int window;
@@ -1264,6 +1389,9 @@ package fg_tb_pkg;
       check(env.mon.shoot_through == 0, "high and low side on together");
       check(env.mon.deadtime_violations == 0, {"dead time cut: ", env.mon.first_violation});
       check(env.mon.width_violations == 0, {"on-time limit: ", env.mon.first_violation});
+      check(env.mon.latency_violations == 0, $sformatf(
+            "%0d truncations slower than %0d clocks", env.mon.latency_violations, LATENCY_LIMIT));
+      check(sb != null && env.mon.sb != null, "no scoreboard attached");
       check(apb.protocol_errors == 0, apb.first_error);
       check(regs.errors == 0, regs.first_error);
     endfunction
@@ -1433,6 +1561,23 @@ package fg_tb_pkg;
       ok = reached;
       if (!reached) begin
         fail($sformatf("no RUN within %0d clocks, states %s", timeout_clocks, state_list(seen)));
+        read_status(raw);
+        note($sformatf(
+             "failed start: STATUS 0x%04h, Vout %.4f V, vref_code %0d",
+             raw[15:0],
+             env.plant.vout,
+             vif.vref_code
+             ));
+        for (int k = 0; k < 8; k++) begin
+          regs.read("FAULT_LOG", raw);
+          if (raw == 0) break;
+          note($sformatf(
+               "failed start: log entry cause %0d phase %0d time %0d",
+               raw[31:28],
+               raw[27:24],
+               raw[23:0]
+               ));
+        end
         return;
       end
       order = 0;
@@ -2719,7 +2864,10 @@ package fg_tb_pkg;
     task body();
       bit ok;
       real mean, vmin, vmax, total, worst;
+      real   avg_tolerance;
       string text;
+      // Two sense LSBs for the floor of the readout and the sampled ripple
+      avg_tolerance = 2.0 * isense_lsb(sample_width) + 0.05;
       if (num_phases < 2) begin
         note("needs two phases or more");
         return;
@@ -2749,6 +2897,7 @@ package fg_tb_pkg;
       void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
       void'($value$plusargs("AVG_SHIFT=%d", cfg.avg_shift));
       apply_settings();
+      env.avg_shift   = cfg.avg_shift;
       env.plant.iload = 0.1 * 10.0 * real'(num_phases);
       wait_clocks(40000);
       env.plant.iload = 0.4 * 10.0 * real'(num_phases);
@@ -2762,22 +2911,27 @@ package fg_tb_pkg;
            text,
            100.0 * worst
            ));
+      // The AVG field against the plant's own cycle means, averaged alike
       for (int p = 0; p < num_phases; p++) begin
         bit [31:0] raw;
+        real reading, truth;
         regs.read_phase(p, PH_AVG_TRIM, raw);
+        truth   = env.cycle_average[p];
+        reading = real'($signed(raw[13:0])) * isense_lsb(sample_width);
         note($sformatf(
-             "phase %0d: plant mean %.3f A, AVG %.3f A, trim %0d",
+             "phase %0d: plant mean %.3f A, cycle average %.3f A, AVG %.3f A, trim %0d",
              p,
              env.phase_mean(
                  p
              ),
-             real'(raw[13:0]) * isense_lsb(
-                 sample_width
-             ),
+             truth,
+             reading,
              $signed(
                  raw[27:16]
              )
              ));
+        check(reading - truth <= avg_tolerance && truth - reading <= avg_tolerance, $sformatf(
+              "phase %0d AVG reads %.3f A, plant cycle average %.3f A", p, reading, truth));
       end
       check(worst <= 0.05, $sformatf("phase current %.1f%% from the mean, limit 5%%", 100.0 * worst
             ));
@@ -2800,6 +2954,7 @@ package fg_tb_pkg;
     int detected;
     int clean;
     int false_cuts;
+    int false_prechecks;
     int late_or_missed;
 
     function new(string name = "detection");
@@ -2818,9 +2973,11 @@ package fg_tb_pkg;
           clean++;
           if (pulse.truncated) begin
             false_cuts++;
+            if (pulse.cut == CUT_PRECHECK) false_prechecks++;
             if (false_cuts <= 5)
               note($sformatf(
-                   "cut without a knee: phase %0d rise %0d fall %0d width %0d, knee sample %0d, confirm %0d, %0d post-blanking samples, peak %.2f A",
+                   "cut without a knee: %s request, phase %0d rise %0d fall %0d width %0d, knee sample %0d, confirm %0d, %0d post-blanking samples, peak %.2f A",
+                   pulse.cut.name(),
                    pulse.phase,
                    pulse.rise,
                    pulse.fall,
@@ -2883,16 +3040,20 @@ package fg_tb_pkg;
       void'($value$plusargs("RATIO=%h", cfg.ratio));
       void'($value$plusargs("CURV_MIN=%h", cfg.curv_min));
       void'($value$plusargs("PERSIST=%d", cfg.persist));
+      void'($value$plusargs("BASE_SHIFT=%d", cfg.base_shift));
+      void'($value$plusargs("BASE_BOUND=%h", cfg.base_bound));
       env.adc.noise_lsb = 2;
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
       note($sformatf(
-           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, %0d saturating and %0d clean segments",
+           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h, %0d saturating and %0d clean segments",
            vin,
            cfg.max_on,
            cfg.ratio,
            cfg.curv_min,
            cfg.persist,
+           cfg.base_shift,
+           cfg.base_bound,
            segments,
            clean_segments
            ));
@@ -2900,6 +3061,7 @@ package fg_tb_pkg;
       apply_settings();
       start_up(1.1, 0.0, 80000, ok);
       if (!ok) return;
+      env.mon.clear_counts();
 
       // Clean and saturating segments interleaved, so both see the same Vin drift
       for (int segment = 0; segment < segments + clean_segments; segment++)
@@ -2915,7 +3077,44 @@ package fg_tb_pkg;
            late_or_missed
            ));
       note($sformatf(
-           "%0d unsaturated cycles, %0d cut (%.3f%%)", clean, false_cuts, 100.0 * false_rate));
+           "%0d unsaturated cycles, %0d cut (%.3f%%), %0d of them by a pre-check",
+           clean,
+           false_cuts,
+           100.0 * false_rate,
+           false_prechecks
+           ));
+      note($sformatf(
+           "requests: %0d slope and %0d peak cuts (worst latency %0d and %0d clocks), %0d pre-check cuts, %0d pre-check and %0d other cancellations, %0d pulses shortened by the loop alone",
+           env.mon.total(
+               env.mon.n_slope
+           ),
+           env.mon.total(
+               env.mon.n_peak
+           ),
+           env.mon.worst_slope_latency,
+           env.mon.worst_peak_latency,
+           env.mon.total(
+               env.mon.n_precheck_cut
+           ),
+           env.mon.total(
+               env.mon.n_precheck_cancel
+           ),
+           env.mon.total(
+               env.mon.n_request_cancel
+           ),
+           env.mon.total(
+               env.mon.n_other_cut
+           )
+           ));
+      check(env.mon.total_latency_measured() > 0, "no truncation latency measured");
+      check(env.mon.latency_violations == 0, $sformatf(
+            "%0d truncations slower than %0d clocks, first: %s",
+            env.mon.latency_violations,
+            LATENCY_LIMIT,
+            env.mon.first_violation
+            ));
+      check(env.mon.total(env.mon.n_unmatched) == 0, $sformatf(
+            "%0d truncation records matched no pulse", env.mon.total(env.mon.n_unmatched)));
       least_saturating = (num_phases >= 4) ? 500 : 100 * num_phases;
       least_clean = 1000 * num_phases < 3000 ? 1000 * num_phases : 3000;
       check(eligible >= least_saturating, $sformatf("only %0d saturating cycles", eligible));
@@ -3110,7 +3309,7 @@ package fg_tb_pkg;
       start = env.mon.track[0].starts[$];
       while (start < env.clock + 20) start += cfg.period;
       env.adc.force_value = (1 << sample_width) - 1;
-      env.adc.force_from = start - 3;
+      env.adc.force_from  = start - 3;
       env.adc.force_until = start;
       env.adc.force_phase = 0;
       wait_until_clock(start + 1);
@@ -3133,8 +3332,10 @@ package fg_tb_pkg;
            after_low
            ));
       check(cut0 == 1 && cut_other == 0, $sformatf(
-            "forced pre-check: phase 0 cut %0d times, other phases %0d, expected 1 and 0", cut0,
-            cut_other));
+            "forced pre-check: phase 0 cut %0d times, other phases %0d, expected 1 and 0",
+            cut0,
+            cut_other
+            ));
       env.mon.keep_starts = 0;
     endtask
 
@@ -3222,8 +3423,8 @@ package fg_tb_pkg;
     task check_logged(string label, int status_bit, logic [3:0] cause, logic [3:0] phase);
       bit [31:0] raw;
       regs.read("STATE", raw);
-      check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf("%s: STATE %0d, expected FAULT_WAIT", label,
-                                                  raw[2:0]));
+      check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf(
+            "%s: STATE %0d, expected FAULT_WAIT", label, raw[2:0]));
       read_status(raw);
       check(raw[status_bit], $sformatf("%s: STATUS 0x%04h", label, raw[15:0]));
       regs.read("FAULT_LOG", raw);
@@ -3269,8 +3470,8 @@ package fg_tb_pkg;
       limit = current_code(20.0, sample_width);
       if (limit > ((1 << sample_width) - 1 - isense_zero_code(sample_width)) / 2)
         limit = ((1 << sample_width) - 1 - isense_zero_code(sample_width)) / 2;
-      cfg.ocp_limit = limit;
-      cfg.retry_max = 15;
+      cfg.ocp_limit   = limit;
+      cfg.retry_max   = 15;
       cfg.hiccup_time = 4;
       env.plant.iload = 6.0;
       reset_dut();
@@ -3297,7 +3498,11 @@ package fg_tb_pkg;
     endtask
   endclass
 
-  // Faults during soft start: OVP acts there, UVP is masked, and PREBIAS masks both
+  // Faults during soft start: OVP acts there, UVP is masked, and PREBIAS masks both.
+  // The forced error codes also reach the compensator, and with the low sides held
+  // off in soft start a large forced UVP code overshoots the rail into a real OVP.
+  // The UVP check therefore runs at a low UVP_TH with a small forced code, and the
+  // threshold returns to its default before the OVP check.
   class fg_test_fault_soft_start extends fg_test_base;
     function new(string name = "fault_soft_start");
       super.new(name);
@@ -3316,9 +3521,12 @@ package fg_tb_pkg;
       bit [31:0] raw;
       int seen[$];
       longint forced_at;
+      longint wait_length;
+      real mean, vmin, vmax;
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
       cfg.vdeb = 2;
       cfg.hiccup_time = 8;
+      cfg.uvp_th = 8;
       env.plant.iload = 6.0;
       reset_dut();
       apply_settings();
@@ -3339,13 +3547,27 @@ package fg_tb_pkg;
       check(reached, {"no soft start, states ", state_list(seen)});
       if (!reached) return;
       wait_clocks(2000 + $urandom_range(449, 0));
-      force_error(200, cfg.vdeb + 2);
+      force_error(cfg.uvp_th, cfg.vdeb + 2);
       regs.read("STATE", raw);
       check(raw[2:0] == SEQ_SOFT_START, $sformatf("UVP in soft start: STATE %0d", raw[2:0]));
+      measure_vout(1500, mean, vmin, vmax);
+      note($sformatf(
+           "after the forced UVP codes: Vout %.4f to %.4f V, reference %0d codes",
+           vmin,
+           vmax,
+           vif.vref_code
+           ));
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_SOFT_START, $sformatf(
+            "1500 clocks after the forced UVP codes: STATE %0d", raw[2:0]));
       check_no_faults("UVP in soft start");
+      cfg.uvp_th = 64;
+      apply_settings();
 
       // OVP in soft start faults and retries
-      wait_clocks(2000 + $urandom_range(449, 0));
+      wait_clocks(1000 + $urandom_range(449, 0));
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_SOFT_START, $sformatf("before the forced OVP: STATE %0d", raw[2:0]));
       env.eadc.force_code  = -200;
       env.eadc.force_count = cfg.vdeb;
       while (env.eadc.force_count > 0) wait_clocks(1);
@@ -3359,14 +3581,28 @@ package fg_tb_pkg;
       check(raw[ST_OVP] && !raw[ST_UVP], $sformatf("OVP in soft start: STATUS 0x%04h", raw[15:0]));
       regs.read("FAULT_LOG", raw);
       check(raw[31:28] == CAUSE_OVP, $sformatf("OVP in soft start: log entry 0x%08h", raw));
-      while (env.clock < forced_at + 8 * 256 - 40) begin
-        if (vif.hs_on !== '0 || vif.vref_code !== '0) begin
-          fail($sformatf("clock %0d of FAULT_WAIT: hs_on %b, vref_code %0d", env.clock - forced_at,
-                         vif.hs_on, vif.vref_code));
-          break;
-        end
+      regs.read("LOG_STATUS", raw);
+      check(raw[3:0] == 0, $sformatf("OVP in soft start: %0d more log entries", raw[3:0]));
+
+      // The state changes two clocks after the last forced valid, FAULT_WAIT lasts
+      // HICCUP_TIME x 256 clocks, and the new ramp reaches code 1 one SS_INTERVAL
+      // into PREBIAS.
+      while (vif.hs_on === '0 && vif.vref_code === '0 &&
+             env.clock < forced_at + longint'(cfg.hiccup_time) * 256 + 400)
         wait_clocks(1);
-      end
+      wait_length = env.clock - forced_at;
+      note($sformatf("reference left zero %0d clocks after the last forced OVP sample", wait_length
+           ));
+      check(vif.hs_on === '0, $sformatf(
+            "clock %0d after the fault: high side on in FAULT_WAIT", wait_length));
+      check(
+          wait_length >= longint'(cfg.hiccup_time) * 256 + cfg.ss_interval - 4 &&
+                wait_length <= longint'(cfg.hiccup_time) * 256 + cfg.ss_interval + 6,
+          $sformatf(
+          "reference left zero %0d clocks after the fault, expected %0d",
+          wait_length,
+          cfg.hiccup_time * 256 + 2 + cfg.ss_interval
+          ));
       seen.delete();
       wait_state(SEQ_RUN, 120000, seen, reached);
       note({"states after the fault: ", state_list(seen)});
@@ -3437,8 +3673,11 @@ package fg_tb_pkg;
       wait_clocks(3 * next + 10);
       if (env.mon.track[0].starts.size() >= 2)
         check(env.mon.track[0].starts[$] - env.mon.track[0].starts[$-1] == next, $sformatf(
-              "%s: phase 0 starts %0d apart, period %0d", label,
-              env.mon.track[0].starts[$] - env.mon.track[0].starts[$-1], next));
+              "%s: phase 0 starts %0d apart, period %0d",
+              label,
+              env.mon.track[0].starts[$] - env.mon.track[0].starts[$-1],
+              next
+              ));
       else fail({label, ": phase 0 not switching after the restart"});
       current = next;
     endtask
@@ -3477,8 +3716,8 @@ package fg_tb_pkg;
       // SHED bits and the mask never overlap, and every event is logged
       repeat (20) begin
         regs.read("STATE", raw);
-        check((raw[15:8] & raw[23:16]) == 0, $sformatf("%s: STATE 0x%08h, shed phase in the mask",
-                                                      label, raw));
+        check((raw[15:8] & raw[23:16]) == 0, $sformatf(
+              "%s: STATE 0x%08h, shed phase in the mask", label, raw));
         wait_clocks(40);
       end
       do begin
@@ -3488,13 +3727,13 @@ package fg_tb_pkg;
       end while (raw != 0);
       regs.read("SHED", raw);
       check(fault_logged, {label, ": no UVP entry in the log"});
-      check(raw[shed_phase] == shed_logged, $sformatf("%s: SHED 0x%02h but shed entry logged %0d",
-                                                      label, raw[7:0], shed_logged));
+      check(raw[shed_phase] == shed_logged, $sformatf(
+            "%s: SHED 0x%02h but shed entry logged %0d", label, raw[7:0], shed_logged));
       note($sformatf("%s: SHED 0x%02h", label, raw[7:0]));
       restart(label);
       regs.read("STATE", raw);
-      check((raw[15:8] & raw[23:16]) == 0, $sformatf("%s: STATE 0x%08h after the restart", label,
-                                                    raw));
+      check((raw[15:8] & raw[23:16]) == 0, $sformatf(
+            "%s: STATE 0x%08h after the restart", label, raw));
     endtask
 
     task body();
@@ -3533,6 +3772,24 @@ package fg_tb_pkg;
     endtask
 
     // Clocks from the first FAULT_WAIT read to the first read of another state
+    task wait_plant_settled(int timeout_clocks);
+      longint stop = env.clock + timeout_clocks;
+      real largest;
+      do begin
+        wait_clocks(100);
+        largest = 0.0;
+        for (int p = 0; p < num_phases; p++) begin
+          if (env.plant.il[p] > largest) largest = env.plant.il[p];
+          if (-env.plant.il[p] > largest) largest = -env.plant.il[p];
+        end
+      end while (largest > 0.05 && env.clock < stop);
+      note($sformatf(
+           "restart after the latch: largest phase current %.3f A, Vout %.4f V",
+           largest,
+           env.plant.vout
+           ));
+    endtask
+
     task time_fault_wait(output longint length, output int next_state);
       int state;
       bit [31:0] raw;
@@ -3570,10 +3827,10 @@ package fg_tb_pkg;
         wait_clocks(4000 + $urandom_range(449, 0));
         overvoltage();
         time_fault_wait(length, next_state);
-        note($sformatf("retry %0d: FAULT_WAIT seen for %0d clocks, then state %0d", n, length,
-                       next_state));
-        check(next_state == SEQ_PREBIAS, $sformatf("retry %0d: state %0d after FAULT_WAIT", n,
-                                                   next_state));
+        note($sformatf(
+             "retry %0d: FAULT_WAIT seen for %0d clocks, then state %0d", n, length, next_state));
+        check(next_state == SEQ_PREBIAS, $sformatf(
+              "retry %0d: state %0d after FAULT_WAIT", n, next_state));
         check(length >= 8 * 256 - 4 && length <= 8 * 256 + 4, $sformatf(
               "retry %0d: FAULT_WAIT %0d clocks, expected %0d", n, length, 8 * 256));
         regs.read("STATE", raw);
@@ -3606,6 +3863,12 @@ package fg_tb_pkg;
             ));
       regs.write("STATUS", 32'hFFFF);
       do regs.read("FAULT_LOG", raw); while (raw != 0);
+
+      // The latched OVP held the low sides on, so the output filter still rings
+      // with several amps per phase. We let the body diodes end that current
+      // before the restart, because the stored energy alone overshoots a ramp
+      // that starts from zero.
+      wait_plant_settled(40000);
 
       // RETRY_MAX 0 latches at the first fault
       cfg.retry_max = 0;
@@ -3654,8 +3917,8 @@ package fg_tb_pkg;
         if (env.plant.vout < low) low = env.plant.vout;
         if (env.plant.vout > high) high = env.plant.vout;
         if (state == SEQ_PREBIAS && (vif.hs_on !== '0 || vif.ls_on !== '0)) switched_early = 1;
-        check(state >= last && state <= SEQ_RUN, $sformatf("%s: state %0d after %0d", label, state,
-                                                          last));
+        check(state >= last && state <= SEQ_RUN, $sformatf(
+              "%s: state %0d after %0d", label, state, last));
         last = state;
         if (state == SEQ_RUN) break;
         wait_clocks(5);
@@ -3695,8 +3958,8 @@ package fg_tb_pkg;
       int bad = 0;
       string label = $sformatf("PERIOD %0d, PHASE_EN 0x%02h", period, mask);
 
-      cfg.period = period;
-      cfg.max_on = period;
+      cfg.period   = period;
+      cfg.max_on   = period;
       cfg.phase_en = mask;
       apply_settings();
       wait_clocks(4 * period + 2000);
@@ -3716,14 +3979,14 @@ package fg_tb_pkg;
       for (int p = 0; p < num_phases; p++) begin
         longint starts[$] = env.mon.track[p].starts;
         if (!mask[p]) begin
-          check(starts.size() == 0, $sformatf("%s: inactive phase %0d started %0d times", label, p,
-                                              starts.size()));
+          check(starts.size() == 0, $sformatf(
+                "%s: inactive phase %0d started %0d times", label, p, starts.size()));
           continue;
         end
         foreach (active[k]) begin
           if (active[k] != p) continue;
-          check(starts.size() >= 3, $sformatf("%s: phase %0d started %0d times", label, p,
-                                              starts.size()));
+          check(starts.size() >= 3, $sformatf(
+                "%s: phase %0d started %0d times", label, p, starts.size()));
           foreach (starts[j]) begin
             longint relative = (starts[j] - base) % period;
             if (relative < 0) relative += period;
@@ -3732,12 +3995,21 @@ package fg_tb_pkg;
               if (bad <= 3)
                 fail($sformatf(
                      "%s: phase %0d (rank %0d of %0d) starts %0d after the rank 0 phase, expected %0d",
-                     label, p, k, active.size(), relative, offset_of(k, period, active.size())));
+                     label,
+                     p,
+                     k,
+                     active.size(),
+                     relative,
+                     offset_of(
+                         k, period, active.size()
+                     )
+                     ));
             end
             if (j > 0 && starts[j] - starts[j-1] != period) begin
               bad++;
               if (bad <= 3)
-                fail($sformatf("%s: phase %0d starts %0d apart", label, p, starts[j] - starts[j-1]));
+                fail($sformatf("%s: phase %0d starts %0d apart", label, p, starts[j] - starts[j-1]
+                     ));
             end
           end
         end

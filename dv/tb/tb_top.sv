@@ -129,6 +129,8 @@ module tb_top;
       $fatal(1, "unknown test");
     end
     test.connect(bus, NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    test.sb = sb;
+    test.env.mon.sb = sb;
     test.run();
     mismatches = sb.report();
     if (port_errors != 0) test.fail({"port check: ", port_first_error});
