@@ -95,11 +95,13 @@ module fg_phase
     localparam int BASE = l * LANE_PHASES;
     localparam int SLOTS = (NUM_PHASES - BASE < LANE_PHASES) ? NUM_PHASES - BASE : LANE_PHASES;
 
+    logic        [SLOTS-1:0] lane_mask;
     logic        [SLOTS-1:0] lane_start;
     logic        [CYC_W-1:0] lane_cyc    [SLOTS];
     logic signed [AVG_W-1:0] lane_average[SLOTS];
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
+      assign lane_mask[k]    = mask_q[BASE+k];
       assign lane_start[k]   = pwm.start[BASE+k];
       assign lane_cyc[k]     = pwm.cyc[BASE+k];
       assign average[BASE+k] = lane_average[k];
@@ -120,6 +122,7 @@ module fg_phase
         .sample_slot   (lane.phase[l][SLOT_W-1:0]),
         .sample_current(lane.current[l]),
         .sample_cyc    (lane.tag[l].cyc),
+        .in_mask       (lane_mask),
         .start         (lane_start),
         .cyc           (lane_cyc),
         .average       (lane_average)

@@ -1,7 +1,8 @@
 // Whole-cycle current averages of the phases on one lane.
 // Each phase sums the first N = PERIOD/4 samples tagged with one cycle id, using the
-// PERIOD and reciprocal it latched at the start of that cycle. The finished sum goes
-// through a shared multiply pipeline that scales it to a cycle average in 1/256 units,
+// PERIOD and reciprocal it latched at the start of that cycle. A drop marker counts as
+// a repeat of the phase's previous sample, and a phase out of the mask keeps no sum.
+// A shared multiply pipeline scales a finished sum to a cycle average in 1/256 units,
 // and the phase's running average then moves towards it by 2^-AVG_SHIFT.
 module fg_phase_avg
   import fg_pkg::*;
@@ -23,8 +24,9 @@ module fg_phase_avg
     input logic signed [ CUR_W-1:0] sample_current,
     input logic        [ CYC_W-1:0] sample_cyc,
 
+    input logic [SLOTS-1:0] in_mask,
     input logic [SLOTS-1:0] start,
-    input logic [CYC_W-1:0] cyc  [SLOTS],
+    input logic [CYC_W-1:0] cyc[SLOTS],
 
     output logic signed [AVG_W-1:0] average[SLOTS]
 );
@@ -71,6 +73,9 @@ module fg_phase_avg
     logic        [  RECIP_W-1:0] sum_recip;
     logic        [SAMPLES_W-1:0] sum_count;
     logic signed [    SUM_W-1:0] sum_value;
+    logic signed [    CUR_W-1:0] held_current;
+
+    logic signed [    CUR_W-1:0] current;
 
     logic                        hit;
     logic                        fresh;
@@ -109,20 +114,29 @@ module fg_phase_avg
     assign fresh = sample_cyc != sum_id;
     assign match_start = start_seen && (start_id == sample_cyc);
     assign match_prior = prior_seen && (prior_id == sample_cyc);
-    assign live = fresh ? (match_start || match_prior) : collecting;
+    assign live = in_mask[k] && (fresh ? (match_start || match_prior) : collecting);
     assign target = !fresh ? sum_target : match_start ? start_target : prior_target;
     assign recip_next[k] = !fresh ? sum_recip : match_start ? start_recip : prior_recip;
     assign count_next = (fresh ? '0 : sum_count) + 1'b1;
-    assign sum_next[k] = (fresh ? '0 : sum_value) + SUM_W'(sample_current);
-    assign finish[k] = hit && sample_valid && live && (count_next == target);
+    assign current = sample_valid ? sample_current : held_current;
+    assign sum_next[k] = (fresh ? '0 : sum_value) + SUM_W'(current);
+    assign finish[k] = hit && live && (count_next == target);
 
+    // Last real current, stood in for by drop markers
+    always_ff @(posedge clk) begin
+      if (!rst_n) held_current <= '0;
+      else if (hit && sample_valid) held_current <= sample_current;
+    end
+
+    // Leaving the mask voids the sum, because the samples after parking carry the same id
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         collecting <= 1'b0;
         sum_id     <= '0;
-      end else if (hit) begin
-        collecting <= live && sample_valid && !finish[k];
-        sum_id     <= sample_cyc;
+      end else begin
+        if (!in_mask[k]) collecting <= 1'b0;
+        else if (hit) collecting <= live && !finish[k];
+        if (hit) sum_id <= sample_cyc;
       end
     end
 

@@ -2,17 +2,20 @@
 module fg_phase_checker
   import fg_pkg::*;
 #(
-    parameter int NUM_PHASES = 6
+    parameter int NUM_PHASES = 6,
+    parameter int AVG_W = 20,
+    parameter int AVG_LAT = 7
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  wrap,
-    input logic                  run,
-    input logic [NUM_PHASES-1:0] mask,
-    input logic [NUM_PHASES-1:0] shed,
-    input logic [NUM_PHASES-1:0] shed_clear,
-    input logic [           3:0] count,
-    input logic [  PERIOD_W-1:0] offset    [NUM_PHASES]
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         wrap,
+    input logic                         run,
+    input logic        [NUM_PHASES-1:0] mask,
+    input logic        [NUM_PHASES-1:0] shed,
+    input logic        [NUM_PHASES-1:0] shed_clear,
+    input logic        [           3:0] count,
+    input logic        [  PERIOD_W-1:0] offset    [NUM_PHASES],
+    input logic signed [     AVG_W-1:0] average   [NUM_PHASES]
 );
 
   default clocking @(posedge clk);
@@ -68,6 +71,24 @@ module fg_phase_checker
     a_shed_cleared :
     assert property ($past(rst_n) && $fell(shed[p]) |-> $past(shed_clear[p]))
     else $error("shed bit %0d cleared without a clear", p);
+
+    // An average moves only for a cycle that ended while its phase was active
+    logic [  AVG_W-1:0] phase_average;
+    logic [  AVG_W-1:0] average_before;
+    logic [AVG_LAT-1:0] mask_history;
+    logic [  AVG_LAT:0] rst_history;
+
+    assign phase_average = average[p];
+
+    always_ff @(posedge clk) begin
+      average_before <= phase_average;
+      mask_history   <= {mask_history[AVG_LAT-2:0], mask[p]};
+      rst_history    <= {rst_history[AVG_LAT-1:0], rst_n};
+    end
+
+    a_parked_average :
+    assert property (&rst_history && (phase_average != average_before) |-> mask_history[AVG_LAT-1])
+    else $error("average of phase %0d moved for a cycle that ended out of the mask", p);
   end
 
   // Cover points
@@ -92,7 +113,8 @@ module fg_phase_checker
 endmodule
 
 bind fg_phase fg_phase_checker #(
-    .NUM_PHASES(NUM_PHASES)
+    .NUM_PHASES(NUM_PHASES),
+    .AVG_W(AVG_W)
 ) u_fg_phase_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -102,5 +124,6 @@ bind fg_phase fg_phase_checker #(
     .shed(shed_q),
     .shed_clear(cfg.shed_clear),
     .count(count_q),
-    .offset(offset_q)
+    .offset(offset_q),
+    .average(average)
 );

@@ -12,6 +12,7 @@ module tb_phase_env
   localparam int CUR_W = SAMPLE_WIDTH + 2;
   localparam int CUR_HI = (1 << (CUR_W - 1)) - 1;
   localparam int CUR_LO = -(1 << (CUR_W - 1));
+  localparam int AVG_W = CUR_W + 8;
   localparam int PHASE_LAT = 9;
   localparam int PHASE_AVG_LAT = 7;
   localparam int SHIFT_CLOCK = PHASE_AVG_LAT - 2;  // AVG_SHIFT is read here
@@ -77,6 +78,7 @@ module tb_phase_env
   int skip_pct = 0;  // starts left out
   int stray_pct = 0;  // samples with a wrong cycle id
   int tag_shift = 0;  // tags ahead of the starts by this many ids
+  bit park_current = 1'b0;  // phases out of the mask carry only noise
   int trunc_mode[NUM_PHASES];  // 0 never, 1 always, 2 half
   int report_every = 97;
   int report_jitter = 3;
@@ -97,6 +99,7 @@ module tb_phase_env
   int since_start[NUM_PHASES];
   int cyc_history[NUM_PHASES][HISTORY];
   int position_history[NUM_PHASES][HISTORY];
+  bit mask_history[NUM_PHASES][HISTORY];
   bit activate_next = 1'b0;
   int report_timer[NUM_PHASES];
 
@@ -181,6 +184,7 @@ module tb_phase_env
             ($urandom_range(99) >= skip_pct);
         cyc_history[p][drive_clock%HISTORY] = cycle_id[p];
         position_history[p][drive_clock%HISTORY] = since_start[p];
+        mask_history[p][drive_clock%HISTORY] = phases.mask[p];
       end
 
       // Lanes: phase 4l+s in slot s, tagged at its strobe lane_delay clocks back
@@ -204,6 +208,8 @@ module tb_phase_env
             int value;
             value = level[p] + int'($urandom_range(2 * noise)) - noise +
                 ripple_at(position_history[p][strobe], period);
+            if (park_current && !mask_history[p][strobe])
+              value = int'($urandom_range(2 * noise)) - noise;
             if (plant_trim) value = value + (int'(phases.trim[p]) >>> plant_shift);
             lane.valid[l]   = 1'b1;
             lane.current[l] = CUR_W'(clamp_current(value));
@@ -247,34 +253,47 @@ module tb_phase_env
   // Reference model
   // -------------------------------------------------------------------------
 
-  longint avg_seen    [NUM_PHASES];  // visible in this clock
-  longint avg_next    [NUM_PHASES];  // newest value, waiting to show
+  longint avg_seen      [NUM_PHASES];  // visible in this clock
+  longint avg_next      [NUM_PHASES];  // newest value, waiting to show
 
   // Settings of the cycle ids of the two newest starts
-  int     start_last  [NUM_PHASES];
-  bit     start_known [NUM_PHASES]                                   [16];
-  int     start_target[NUM_PHASES]                                   [16];
-  longint start_recip [NUM_PHASES]                                   [16];
+  int     start_last    [NUM_PHASES];
+  bit     start_known   [NUM_PHASES]                                    [16];
+  int     start_target  [NUM_PHASES]                                    [16];
+  longint start_recip   [NUM_PHASES]                                    [16];
 
   // Sum of the cycle in progress
-  int     sum_id      [NUM_PHASES];
-  bit     sum_live    [NUM_PHASES];
-  int     sum_count   [NUM_PHASES];
-  longint sum_value   [NUM_PHASES];
-  int     sum_target  [NUM_PHASES];
-  longint sum_recip   [NUM_PHASES];
+  int     sum_id        [NUM_PHASES];
+  bit     sum_live      [NUM_PHASES];
+  int     sum_count     [NUM_PHASES];
+  longint sum_value     [NUM_PHASES];
+  int     sum_target    [NUM_PHASES];
+  longint sum_recip     [NUM_PHASES];
+  longint held          [NUM_PHASES];  // current of the previous sample
+
+  // Sum voided by leaving the mask, followed on to see if parked samples would finish it
+  bit     shadow_live   [NUM_PHASES];
+  int     shadow_id     [NUM_PHASES];
+  int     shadow_count  [NUM_PHASES];
+  int     shadow_target [NUM_PHASES];
 
   // Finished cycle on its way to the average
-  longint finish_clock[NUM_PHASES];
-  longint finish_mean [NUM_PHASES];
-  int     cycles_done [NUM_PHASES];
+  longint finish_clock  [NUM_PHASES];
+  longint finish_mean   [NUM_PHASES];
+  int     cycles_done   [NUM_PHASES];
+  int     starts_seen   [NUM_PHASES];
+
+  // Averages of parked phases
+  longint leave_clock   [NUM_PHASES];
+  longint parked_average[NUM_PHASES];
+  int     parked_checks;
 
   mask_t m_mask, m_shed, m_plan, m_plan_shed, m_event;
   int m_count;
-  int m_offset        [NUM_PHASES];
-  int m_trim          [NUM_PHASES];
+  int m_offset[NUM_PHASES];
+  int m_trim[NUM_PHASES];
   bit m_sat;
-  int shed_run        [NUM_PHASES];
+  int shed_run[NUM_PHASES];
   bit add_all_pending;
   int add_dwell, drop_dwell;
 
@@ -292,6 +311,9 @@ module tb_phase_env
   int     sat_seen;
   int     evals_done;
   int     shed_drop_frames;
+  int     drops_used;
+  int     parked_voids;
+  int     parked_finishes;
   mask_t  shed_events_seen;
 
   function automatic int popcount(input mask_t m);
@@ -316,7 +338,10 @@ module tb_phase_env
       start_last[p] = -1;
       sum_id[p] = 0;
       sum_live[p] = 1'b0;
+      held[p] = 0;
+      shadow_live[p] = 1'b0;
       finish_clock[p] = -1;
+      leave_clock[p] = -1;
     end
     m_mask = BUILT;
     m_plan = BUILT;
@@ -444,6 +469,23 @@ module tb_phase_env
         report_error(
             $sformatf(
             "avg[%0d] %0d expected %0d", p, $signed(stat.avg[p]), floor_div(avg_seen[p], 256)));
+      if (dut.average[p] !== AVG_W'(avg_seen[p]))
+        report_error($sformatf("average[%0d] %0d expected %0d", p, dut.average[p], avg_seen[p]));
+    end
+
+    // A parked phase keeps the average it had once its last active cycle is through
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (m_mask[p] || leave_clock[p] < 0) continue;
+      if (model_clock == leave_clock[p] + PHASE_AVG_LAT) begin
+        parked_average[p] = longint'(dut.average[p]);
+      end else if (model_clock > leave_clock[p] + PHASE_AVG_LAT) begin
+        parked_checks++;
+        if (dut.average[p] !== AVG_W'(parked_average[p]))
+          report_error(
+              $sformatf(
+              "parked phase %0d average moved from %0d to %0d", p, parked_average[p], dut.average[p]
+              ));
+      end
     end
   endtask
 
@@ -470,6 +512,19 @@ module tb_phase_env
         start_known[p][id] = 1'b1;
         start_target[p][id] = int'(cfg.active.period) / 4;
         start_recip[p][id] = longint'(cfg.period_recip);
+        starts_seen[p]++;
+      end
+    end
+
+    // A phase out of the mask keeps no sum
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!m_mask[p] && sum_live[p]) begin
+        parked_voids++;
+        shadow_live[p]   = 1'b1;
+        shadow_id[p]     = sum_id[p];
+        shadow_count[p]  = sum_count[p];
+        shadow_target[p] = sum_target[p];
+        sum_live[p]      = 1'b0;
       end
     end
 
@@ -477,21 +532,31 @@ module tb_phase_env
     for (int l = 0; l < NUM_LANES; l++) begin
       if (lane.valid[l] || lane.drop[l]) begin
         int p, id;
+        longint value;
         p  = int'(lane.phase[l]);
         id = int'(lane.tag[l].cyc);
+        if (lane.valid[l]) held[p] = longint'($signed(lane.current[l]));
+        value = held[p];
         if (id != sum_id[p]) begin
           sum_id[p]     = id;
-          sum_live[p]   = start_known[p][id];
+          sum_live[p]   = start_known[p][id] && m_mask[p];
           sum_count[p]  = 0;
           sum_value[p]  = 0;
           sum_target[p] = start_target[p][id];
           sum_recip[p]  = start_recip[p][id];
         end
-        if (lane.drop[l]) begin
-          sum_live[p] = 1'b0;
-        end else if (sum_live[p]) begin
+        if (shadow_live[p]) begin
+          if (id != shadow_id[p]) begin
+            shadow_live[p] = 1'b0;
+          end else if (++shadow_count[p] == shadow_target[p]) begin
+            shadow_live[p] = 1'b0;
+            parked_finishes++;
+          end
+        end
+        if (sum_live[p]) begin
+          if (lane.drop[l]) drops_used++;
           sum_count[p]++;
-          sum_value[p] += longint'($signed(lane.current[l]));
+          sum_value[p] += value;
           if (sum_count[p] == sum_target[p]) begin
             sum_live[p]     = 1'b0;
             finish_clock[p] = model_clock;
@@ -553,7 +618,9 @@ module tb_phase_env
     if (apply) begin
       int rank;
       rank = 0;
-      m_mask = m_plan;
+      for (int p = 0; p < NUM_PHASES; p++)
+      if (m_mask[p] && !m_plan[p]) leave_clock[p] = model_clock;
+      m_mask  = m_plan;
       m_count = popcount(m_plan);
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (m_plan[p]) begin
@@ -1142,6 +1209,94 @@ module tb_phase_env
     end
   endtask
 
+  // One percent of the samples dropped over cycles of 375 samples
+  task automatic t_avg_drops();
+    cfg_t c;
+    int   cycles_before[NUM_PHASES];
+    int   starts_before[NUM_PHASES];
+    int   drops_before;
+    budget = 110000;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.avg_shift = 3'd1;
+    do_commit(c);
+    noise = 20;
+    ripple = CUR_HI / 8;
+    drop_permille = 10;
+    set_run(1'b1);
+    frames(2);
+
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      cycles_before[p] = cycles_done[p];
+      starts_before[p] = starts_seen[p];
+    end
+    drops_before = drops_used;
+
+    // Levels well away from zero, so a marker read as zero current would show
+    for (int round = 0; round < 3; round++) begin
+      for (int p = 0; p < NUM_PHASES; p++) level[p] = CUR_HI / 2 + int'($urandom_range(CUR_HI / 4));
+      frames(10);
+    end
+
+    // Every start but the last one or two has finished its average
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int averaged, started;
+      averaged = cycles_done[p] - cycles_before[p];
+      started  = starts_seen[p] - starts_before[p];
+      expect_true(started >= 25 && averaged >= started - 2, $sformatf(
+                  "phase %0d averaged %0d of %0d cycles", p, averaged, started));
+    end
+    expect_true(drops_used - drops_before > 30 * NUM_PHASES, $sformatf(
+                "only %0d drop markers inside sums", drops_used - drops_before));
+    $display("avg_drops: %0d drop markers inside averaged sums", drops_used - drops_before);
+  endtask
+
+  // Phases dropped one by one while their samples go to noise, then added back
+  task automatic t_avg_parked();
+    cfg_t c;
+    int   cycles_before[NUM_PHASES];
+    budget = 100000;
+    if (NUM_PHASES < 2) return;
+    c = cfg.active;
+    c.period = 11'd400;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd1;
+    c.min_phases = 4'd1;
+    c.drop_th = 14'd200;
+    c.add_th = 14'd800;
+    c.avg_shift = 3'd1;
+    do_commit(c);
+    park_current = 1'b1;
+    noise = 4;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 500;
+    set_run(1'b1);
+    frames(4);
+
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
+    frames(NUM_PHASES + 3);
+    expect_true(m_count == 1, $sformatf("low load left %0d phases", m_count));
+
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      cycles_before[p] = cycles_done[p];
+      level[p] = 900;
+    end
+
+    // A returning phase brings its parked average, so the next add waits for it to recover
+    frames(6 * NUM_PHASES);
+    expect_true(m_count == NUM_PHASES, $sformatf("high load gave %0d phases", m_count));
+    for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(cycles_done[p] > cycles_before[p], $sformatf(
+                  "phase %0d gave no average after it returned", p));
+
+    // Without the void, the parked samples would have finished these sums
+    expect_true(parked_voids >= NUM_PHASES - 1 && parked_finishes > 0, $sformatf(
+                "%0d sums voided by parking, %0d would have finished", parked_voids, parked_finishes
+                ));
+    expect_true(parked_checks > 0, "no parked average was checked");
+    $display("avg_parked: %0d sums voided, %0d of them finished by parked samples", parked_voids,
+             parked_finishes);
+  endtask
+
   // Starts from whatever the flops hold; every output must be known after reset
   task automatic t_rand_init();
     budget = 100000;
@@ -1185,11 +1340,16 @@ module tb_phase_env
       level[p] = 0;
       trunc_mode[p] = 0;
       cycles_done[p] = 0;
+      starts_seen[p] = 0;
       report_timer[p] = int'($urandom_range(report_every));
     end
     sat_seen = 0;
     evals_done = 0;
     shed_drop_frames = 0;
+    drops_used = 0;
+    parked_voids = 0;
+    parked_finishes = 0;
+    parked_checks = 0;
     shed_events_seen = '0;
     do_reset(4);
     clocks(10);
@@ -1210,6 +1370,8 @@ module tb_phase_env
       "reset":      t_reset();
       "random":     t_random();
       "rand_init":  t_rand_init();
+      "avg_drops":  t_avg_drops();
+      "avg_parked": t_avg_parked();
       default:      report_error($sformatf("unknown test %s", test_name));
     endcase
     clocks(20);
