@@ -233,6 +233,7 @@ module fg_dpwm_formal
     input  logic  [         NUM_PHASES-1:0] req,
     input  logic  [   NUM_PHASES*CYC_W-1:0] req_cycs,
     input  logic                            run,
+    input  logic                            ready,
     input  kill_e                           kill,
     output logic  [         NUM_PHASES-1:0] hs_on,
     output logic  [         NUM_PHASES-1:0] ls_on
@@ -248,6 +249,7 @@ module fg_dpwm_formal
 
   assign cfg_bus.active = active;
   assign loop_bus.duty = duty;
+  assign loop_bus.ready = ready;
   assign phase_bus.mask = mask;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;

@@ -1,7 +1,8 @@
 // Interleaved counter PWM: one master counter and a sequencer per phase.
 // Phase p starts when the master counter meets its interleave offset while it
-// is in the active mask, the sequencer runs and no kill is asserted. Each
-// sequencer then owns its gate enables for one switching cycle.
+// is in the active mask, the sequencer runs, the loop has its first command out
+// and no kill is asserted. Each sequencer then owns its gate enables for one
+// switching cycle.
 module fg_dpwm
   import fg_pkg::*;
 #(
@@ -49,7 +50,7 @@ module fg_dpwm
         .clk         (clk),
         .rst_n       (rst_n),
         .hit         (master == phases.offset[p]),
-        .enable      (phases.mask[p] && seq.run),
+        .enable      (phases.mask[p] && seq.run && loop.ready),
         .in_mask     (phases.mask[p]),
         .kill        (seq.kill),
         .duty        (loop.duty),

@@ -2,7 +2,7 @@
 interface fg_loop_if;
   import fg_pkg::*;
 
-  logic [DUTY_W-1:0]        duty;
+  logic        [DUTY_W-1:0] duty;
   // Marks a new command for the checkers and testbenches
   /* verilator lint_off UNUSEDSIGNAL */
   logic                     duty_update;
@@ -11,6 +11,7 @@ interface fg_loop_if;
   logic signed [VERR_W-1:0] err;
   logic                     nl_active;
   logic                     add_all;
+  logic                     ready;
 
   modport source(
       output duty,
@@ -18,7 +19,8 @@ interface fg_loop_if;
       output err_valid,
       output err,
       output nl_active,
-      output add_all
+      output add_all,
+      output ready
   );
 
   modport sink(
@@ -27,6 +29,7 @@ interface fg_loop_if;
       input err_valid,
       input err,
       input nl_active,
-      input add_all
+      input add_all,
+      input ready
   );
 endinterface

@@ -5,7 +5,8 @@
 // schedule works out the shortfall, moves the whole history down by it and sums both sets'
 // history terms for the next sample. Soft start begins from a preload: a serial divider works
 // out the duty that holds the reference at the present Vin, and the loop takes its first sample
-// once the history sums of that duty are in place.
+// once the history sums of that duty are in place. The PWM starts no phase until that sample's
+// command is out.
 module fg_vloop
   import fg_pkg::*;
 #(
@@ -303,14 +304,15 @@ module fg_vloop
   end
 
   // Restoring divider, floor(65536 R / VIN) for R < VIN, one quotient bit per clock. The
-  // first step divides R straight from the product register.
+  // first step divides R straight from the product register. When VIN is not above R (a zero
+  // VIN or R included) we do not trust the telemetry and preload zero.
   logic [REF_W-1:0] reference;
   logic [REM_W-1:0] dividend;
   logic [REM_W+1:0] trial;
   logic quotient_bit;
   logic [REM_W-1:0] remainder;
   logic [QUOTIENT_W-1:0] quotient;
-  logic saturate;
+  logic out_of_range;
   logic [DUTY_W-1:0] preload_duty;
 
   assign reference = REF_W'(ref_product >> SCALE_FRAC);
@@ -324,12 +326,12 @@ module fg_vloop
       quotient  <= {quotient[QUOTIENT_W-2:0], quotient_bit};
     end
     if (preloading && pre_step == PRE_STEP_W'(1)) begin
-      saturate <= reference >= REF_W'(divisor);
+      out_of_range <= reference >= REF_W'(divisor);
     end
     if (preloading && pre_step == PRE_CLAMP) begin
-      if (!vin_known) begin
+      if (!vin_known || out_of_range) begin
         preload_duty <= '0;
-      end else if (saturate || quotient > preload_max) begin
+      end else if (quotient > preload_max) begin
         preload_duty <= preload_max;
       end else begin
         preload_duty <= quotient;
@@ -406,9 +408,11 @@ module fg_vloop
     end
   end
 
+  // An engaged sample drops P, because part of its command was the nonlinear term, which the
+  // history never held
   always_ff @(posedge clk) begin
     if (start) begin
-      shortfall_used <= shortfall_next;
+      shortfall_used <= engage ? '0 : shortfall_next;
     end
   end
 
@@ -632,6 +636,17 @@ module fg_vloop
     end
   end
 
+  // Ready from the first command after the preload until the loop stops
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running) begin
+      ready_q <= 1'b0;
+    end else if (prod_tag.kind == PROD_NL) begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // Outputs
   logic [DUTY_W-1:0] duty_q;
   logic duty_update_q;
@@ -666,6 +681,7 @@ module fg_vloop
   assign loop.err         = err_q;
   assign loop.nl_active   = nl_active_q;
   assign loop.add_all     = add_all_q;
+  assign loop.ready       = ready_q && running;
   assign stat.verr_early  = verr_early_q;
 
 endmodule

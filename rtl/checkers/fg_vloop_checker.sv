@@ -8,6 +8,7 @@ module fg_vloop_checker
     input logic [DUTY_W-1:0] duty_max_now,
     input logic [DUTY_W-1:0] duty,
     input logic              duty_update,
+    input logic              ready,
     input logic              err_valid,
     input logic              verr_early,
     input logic              accept,
@@ -37,6 +38,23 @@ module fg_vloop_checker
   duty_zero_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) !running |=> duty == '0)
   else $error("duty not zero while the loop is stopped");
+
+  // Ready
+  ready_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |-> !ready)
+  else $error("loop ready while the loop is stopped");
+
+  ready_rises_with_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      ready
+  ) && ready |-> duty_update)
+  else $error("loop ready without a new command");
+
+  ready_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) ready && running |=> ready || !running)
+  else $error("loop ready fell while the loop runs");
 
   samples_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) err_valid |=> !err_valid [* (GAP - 1)])
@@ -69,6 +87,9 @@ module fg_vloop_checker
   c_duty_floor :
   cover property (@(posedge clk) disable iff (!rst_n) running && duty_update && duty == '0);
 
+  c_ready_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) !$past(ready) && ready);
+
   c_verr_early :
   cover property (@(posedge clk) disable iff (!rst_n) verr_early);
 
@@ -88,6 +109,7 @@ bind fg_vloop fg_vloop_checker u_vloop_checker (
     .duty_max_now(cfg.active.duty_max),
     .duty(duty_q),
     .duty_update(duty_update_q),
+    .ready(ready_q && running),
     .err_valid(err_valid_q),
     .verr_early(verr_early_q),
     .accept(accept),

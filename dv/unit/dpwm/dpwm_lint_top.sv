@@ -14,6 +14,7 @@ module dpwm_lint_top
     input  logic        [                    NUM_PHASES-1:0] req,
     input  logic        [              NUM_PHASES*CYC_W-1:0] req_cycs,
     input  logic                                             run,
+    input  logic                                             ready,
     input  kill_e                                            kill,
     output logic        [                    NUM_PHASES-1:0] hs_on,
     output logic        [                    NUM_PHASES-1:0] ls_on,
@@ -38,10 +39,11 @@ module dpwm_lint_top
   fg_stat_if #(.NUM_PHASES(NUM_PHASES)) stat_bus ();
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the PWM fields of the settings and the loop's duty reach fg_dpwm
+  // Only the PWM fields of the settings and the loop's duty and ready reach fg_dpwm
   assign cfg_bus.active = active;
   /* verilator lint_on UNUSEDSIGNAL */
   assign loop_bus.duty = duty;
+  assign loop_bus.ready = ready;
   assign phase_bus.mask = mask;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;

@@ -44,6 +44,7 @@ package dpwm_ref_pkg;
     int in_req_cyc[];
     int in_duty;
     bit in_run;
+    bit in_ready;
     kill_e in_kill;
     timing_t in_timing;
 
@@ -92,6 +93,7 @@ package dpwm_ref_pkg;
     int n_kill_cut;
     int n_park;
     int n_early_cut;
+    int n_defer_held;
 
     function new(int phases);
       n = phases;
@@ -254,7 +256,7 @@ package dpwm_ref_pkg;
         bit was_ready;
         bit trunc_hit;
         hit = master == in_offset[p];
-        enable = in_mask[p] && in_run;
+        enable = in_mask[p] && in_run && in_ready;
         killed = in_kill != KILL_NONE;
         was_ready = ready(p);
         trunc_hit = in_req[p] && in_req_cyc[p] == cyc[p];
@@ -286,6 +288,7 @@ package dpwm_ref_pkg;
         if (killed) begin
           pend[p] = 0;
         end else if (was_ready && (hit || pend[p])) begin
+          if (pend[p] && in_mask[p] && in_run && !in_ready) n_defer_held++;
           pend[p] = 0;
           if (enable) begin
             start_now[p] = 1;

@@ -49,10 +49,12 @@ module tb_dpwm;
   logic [NUM_PHASES-1:0] req;
   logic [CYC_W-1:0] req_cyc[NUM_PHASES];
   logic run;
+  logic ready;
   kill_e kill;
 
   assign cfg_bus.active = active;
   assign loop_bus.duty = duty;
+  assign loop_bus.ready = ready;
   assign phase_bus.mask = mask;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
@@ -84,6 +86,10 @@ module tb_dpwm;
   int ton_log[$];
   int start_count[NUM_PHASES];
   int kill_count[3];
+
+  // First start of each phase after ready rises
+  bit resume_watch;
+  longint resume_seen[NUM_PHASES];
 
   // Messages are formatted only on a mismatch, which keeps the long tests fast
   `define DPWM_CHECK(ok, what) if (!(ok)) mismatch(what)
@@ -163,6 +169,7 @@ module tb_dpwm;
   function automatic void load_inputs();
     model.in_duty = int'(duty);
     model.in_run = run;
+    model.in_ready = ready;
     model.in_kill = kill;
     model.in_timing.period = int'(active.period);
     model.in_timing.dt_lh = int'(active.dt_lh);
@@ -200,6 +207,9 @@ module tb_dpwm;
       for (int p = 0; p < NUM_PHASES; p++) begin
         `DPWM_CHECK(pwm_bus.start[p] === model.start_now[p], $sformatf(
                     "phase %0d start %b, expected %b", p, pwm_bus.start[p], model.start_now[p]));
+        `DPWM_CHECK(!(pwm_bus.start[p] && !ready), $sformatf(
+                    "phase %0d started while the loop was not ready", p));
+        if (pwm_bus.start[p] && resume_watch && resume_seen[p] < 0) resume_seen[p] = clocks;
         if (pwm_bus.start[p]) begin
           start_count[p]++;
           if (check_start_position) begin
@@ -309,10 +319,11 @@ module tb_dpwm;
   endtask
 
   task automatic quiet_inputs();
-    req  = '0;
-    kill = KILL_NONE;
-    run  = 1'b0;
-    duty = '0;
+    req   = '0;
+    kill  = KILL_NONE;
+    run   = 1'b0;
+    ready = 1'b1;
+    duty  = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       trim[p] = '0;
       req_cyc[p] = '0;
@@ -579,6 +590,7 @@ module tb_dpwm;
           clocks_wait($urandom_range(1, 200));
           duty = random_duty();
           if ($urandom_range(0, 9) == 0) run = ($urandom_range(0, 7) != 0);
+          if ($urandom_range(0, 19) == 0) ready = ($urandom_range(0, 3) != 0);
         end
       end
       begin : frames
@@ -593,7 +605,8 @@ module tb_dpwm;
     join_none
     kill_driver(300);
     disable fork;
-    run = 1'b1;
+    run   = 1'b1;
+    ready = 1'b1;
     if (kill_count[KILL_LS_OFF] < 50 || kill_count[KILL_LS_TIME] < 50 || model.n_kill_cut < 30)
     begin
       fail($sformatf(
@@ -767,6 +780,95 @@ module tb_dpwm;
     if (start_count[0] < 100) fail("phase 0 hardly started after the random start");
   endtask
 
+  // Raise ready in a random clock of the frame. Every masked phase is idle, so each must start
+  // at its next offset match and not before.
+  task automatic resume_check(input string stage);
+    int period;
+    int at;
+    longint rise;
+    longint due[NUM_PHASES];
+    period = int'(active.period);
+    clocks_wait($urandom_range(1, period));
+    foreach (resume_seen[p]) resume_seen[p] = -1;
+    resume_watch = 1'b1;
+    ready = 1'b1;
+    rise = clocks + 1;
+    at = int'(pwm_bus.master);
+    for (int p = 0; p < NUM_PHASES; p++) due[p] = rise + (int'(offset[p]) - at + period) % period;
+    clocks_wait(2 * period + 4);
+    resume_watch = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (mask[p] && resume_seen[p] != due[p]) begin
+        fail($sformatf(
+             "%s: phase %0d first started %0d clocks after ready rose, expected %0d",
+             stage,
+             p,
+             resume_seen[p] - rise,
+             due[p] - rise
+             ));
+      end
+    end
+  endtask
+
+  task automatic gates_quiet(input string stage, input int count);
+    repeat (count) begin
+      @(negedge clk);
+      if (hs_on != '0 || ls_on != '0) begin
+        fail($sformatf("%s: gate enables active while the loop is not ready", stage));
+      end
+    end
+  endtask
+
+  task automatic test_ready_gate();
+    int parks;
+    int held;
+    int waited;
+    budget = 60_000;
+    set_now(make_cfg(300, 8, 8, 4, 8, 300), '1);
+    duty  = 16'h6000;
+    ready = 1'b0;
+    run   = 1'b1;
+
+    // Sequencer running, loop without its first command
+    gates_quiet("before the first command", 5 * 300);
+    if (model.n_starts != 0) fail("a phase started before the loop was ready");
+    resume_check("first command");
+    frames_wait(3);
+
+    // Ready falls mid-cycle: every phase finishes its cycle and parks
+    clocks_wait($urandom_range(1, 299));
+    ready = 1'b0;
+    parks = model.n_park;
+    frames_wait(3);
+    gates_quiet("after ready fell", 300);
+    if (model.n_park - parks < NUM_PHASES) fail("not every phase parked when ready fell");
+    resume_check("after ready fell");
+
+    // Long pulses, then a short period, so the new offsets come while phases are busy
+    duty = '1;
+    stage_frame(make_cfg(1500, 8, 8, 4, 8, 1500), '1);
+    wait_frame_applied();
+    frames_wait(2);
+    stage_frame(make_cfg(112, 8, 8, 4, 8, 112), '1);
+    wait_frame_applied();
+    waited = 0;
+    while (stat_bus.defer == '0 && waited < 3000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (stat_bus.defer == '0) begin
+      fail("no deferred start after the period change");
+    end else begin
+      // The start is pending now and must not go ahead once the phase is free
+      ready = 1'b0;
+      held  = model.n_defer_held;
+      clocks_wait(1800);
+      gates_quiet("with a deferred start held", 112);
+      if (model.n_defer_held == held) fail("no deferred start met a low ready");
+      resume_check("after deferred starts");
+    end
+  endtask
+
   // Failures of the bound checkers
   function automatic int unsigned checker_failures();
     int unsigned total;
@@ -795,10 +897,11 @@ module tb_dpwm;
     repeat (hold) begin
       @(negedge clk);
       if (test_name == "random_init") begin
-        req  = NUM_PHASES'($urandom);
-        kill = kill_e'($urandom_range(0, 2));
-        run  = 1'($urandom);
-        duty = DUTY_W'($urandom);
+        req   = NUM_PHASES'($urandom);
+        kill  = kill_e'($urandom_range(0, 2));
+        run   = 1'($urandom);
+        ready = 1'($urandom);
+        duty  = DUTY_W'($urandom);
       end
     end
     @(negedge clk);
@@ -816,6 +919,7 @@ module tb_dpwm;
       "reset_mid": test_reset_mid();
       "random_init": test_random_init();
       "early_end": test_early_end();
+      "ready_gate": test_ready_gate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
@@ -825,10 +929,10 @@ module tb_dpwm;
     if (checker_failures() != 0)
       fail($sformatf("%0d checker assertion failures", checker_failures()));
     $display(
-        "%s: %0d clocks, %0d starts, %0d free, %0d skip, %0d low, %0d high, %0d trunc, %0d cancel, %0d late, %0d stale, %0d defer, %0d drop, %0d kill cuts, %0d parks",
+        "%s: %0d clocks, %0d starts, %0d free, %0d skip, %0d low, %0d high, %0d trunc, %0d cancel, %0d late, %0d stale, %0d defer, %0d drop, %0d kill cuts, %0d parks, %0d deferred starts held",
         test_name, clocks, model.n_starts, model.n_free, model.n_skip, model.n_clamp_low,
         model.n_clamp_high, model.n_trunc, model.n_cancel, model.n_late, model.n_stale,
-        model.n_defer, model.n_drop, model.n_kill_cut, model.n_park);
+        model.n_defer, model.n_drop, model.n_kill_cut, model.n_park, model.n_defer_held);
     if (fail_reason == "") begin
       $display("PASS %s", test_name);
       $finish;

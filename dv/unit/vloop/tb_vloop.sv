@@ -61,6 +61,9 @@ module tb_vloop;
   int soft_max;
   int reset_per_10k;
   bit hold_check;
+  int edge_pct;
+  bit nl_mix;
+  int lost_max;
   string dump_name;
   int dump_file;
 
@@ -81,9 +84,12 @@ module tb_vloop;
 
   // Preload outcomes, by how D0 came about
   localparam int HOLD_NO_VIN = 0;
-  localparam int HOLD_SATURATED = 1;
-  localparam int HOLD_LIMITED = 2;
-  localparam int HOLD_DIVIDED = 3;
+  localparam int HOLD_ZERO_REF = 1;
+  localparam int HOLD_ZERO_VIN = 2;
+  localparam int HOLD_NOT_ABOVE = 3;
+  localparam int HOLD_LIMITED = 4;
+  localparam int HOLD_DIVIDED = 5;
+  localparam int HOLD_KINDS = 6;
 
   // One truncation in the type III run: the sample it lands on, and the clocks it lost
   localparam int KICK_ERROR = 100;
@@ -123,9 +129,19 @@ module tb_vloop;
   bit vin_valid_last;
   longint first_duty_max;
   bit hold_vin_at;
-  int hold_checked[4];
+  bit hold_equal;
+  int hold_checked[HOLD_KINDS];
+  int hold_equal_checked;
   int hold_vin_edges[2];
   int resets;
+  bit entering_soft_start;
+
+  // Ready as seen on the port
+  bit ready_last;
+  longint soft_start_clock;
+  longint ready_delay_min;
+  longint ready_delay_max;
+  int ready_rises_seen;
 
   function automatic int pick(int lo, int hi);
     return lo + int'($urandom_range(hi - lo));
@@ -240,6 +256,13 @@ module tb_vloop;
       active.nl_thresh = 8'($urandom_range(chance(2000) ? 255 : 120));
       active.nl_gain = chance(2000) ? 16'hFFFF : NL_GAIN_W'($urandom_range(4000));
     end
+    if (nl_mix) begin
+      // Small gains keep the engaged commands off the clamps, so the history shows in them
+      active.nl_en = chance(9000);
+      active.nl_use_b = chance(5000);
+      active.nl_thresh = 8'($urandom_range(20));
+      active.nl_gain = NL_GAIN_W'($urandom_range(40));
+    end
     period = pick(PERIOD_LO, PERIOD_HI);
     phase_bus.count = 4'($urandom_range(8));
     phase_bus.mask = NUM_PHASES'($urandom);
@@ -288,6 +311,7 @@ module tb_vloop;
     // Sequencer, in its own order: a stop, soft start, then run. A restart comes with the first
     // clock of pre-bias.
     seq_bus.restart = 1'b0;
+    entering_soft_start = 1'b0;
     if (stop_left == 0 && soft_left == 0) begin
       if (chance(stop_per_10k)) begin
         stop_left = pick(1, 40);
@@ -311,7 +335,10 @@ module tb_vloop;
       seq_bus.restart = restart_pending;
       restart_pending = 1'b0;
       stop_left--;
-      if (stop_left == 0) soft_left = pick(1, soft_max);
+      if (stop_left == 0) begin
+        soft_left = pick(1, soft_max);
+        entering_soft_start = 1'b1;
+      end
     end else if (soft_left > 0) begin
       seq_bus.state = SEQ_SOFT_START;
       soft_left--;
@@ -325,6 +352,7 @@ module tb_vloop;
     vin_valid = 1'b0;
     if (vin_quiet > 0) vin_quiet--;
     else vin_valid = $urandom_range(99) < vin_pct;
+    if (entering_soft_start && vin_quiet == 0 && $urandom_range(99) < edge_pct) edge_case();
 
     // Pulse reports
     in.shortfall = 0;
@@ -335,6 +363,11 @@ module tb_vloop;
       pwm_bus.report[p].ton_cmd = TON_W'(pick(0, PERIOD_HI));
       pwm_bus.report[p].ton_dlv = chance(500) ? TON_W'(pick(0, PERIOD_HI)) :
           TON_W'(pick(0, int'(pwm_bus.report[p].ton_cmd)));
+      if (lost_max > 0) begin
+        pwm_bus.report[p].ton_dlv = TON_W'(pick(0, lost_max));
+        pwm_bus.report[p].ton_dlv = (pwm_bus.report[p].ton_dlv > pwm_bus.report[p].ton_cmd) ?
+            '0 : pwm_bus.report[p].ton_cmd - pwm_bus.report[p].ton_dlv;
+      end
       if (pwm_bus.report_valid[p] && phase_bus.mask[p]
           && pwm_bus.report[p].ton_cmd > pwm_bus.report[p].ton_dlv) begin
         in.shortfall += longint'(pwm_bus.report[p].ton_cmd) - longint'(pwm_bus.report[p].ton_dlv);
@@ -385,18 +418,44 @@ module tb_vloop;
     return in;
   endfunction
 
+  // In the clock before soft start, a reference of zero, a Vin of zero, or a Vin equal to or
+  // just above the reference
+  function automatic void edge_case();
+    longint r;
+    r = (longint'(seq_bus.vref) * longint'(active.vref_scale)) >> 10;
+    vin_valid = 1'b1;
+    case ($urandom_range(
+        3
+    ))
+      0: seq_bus.vref = '0;
+      1: vin_code = '0;
+      default: begin
+        if (r + 1 >= (1 << VIN_W)) vin_code = '0;
+        else vin_code = VIN_W'(r + longint'($urandom_range(1)));
+      end
+    endcase
+  endfunction
+
   // D0 worked out here from the inputs of the first soft-start clock
   function automatic void hold_begin(ref_in_t in);
     longint r;
     r = (longint'(in.vref) * longint'(in.vref_scale)) >> 10;
     hold_vin_before = vin_valid_last;
     hold_vin_at = vin_valid;
+    hold_equal = tb_vin_seen && r != 0 && tb_vin == r;
+    soft_start_clock = cycles;
     if (!tb_vin_seen) begin
       hold_kind = HOLD_NO_VIN;
       hold_expected = 0;
-    end else if (r >= tb_vin) begin
-      hold_kind = HOLD_SATURATED;
-      hold_expected = in.duty_max;
+    end else if (r == 0) begin
+      hold_kind = HOLD_ZERO_REF;
+      hold_expected = 0;
+    end else if (tb_vin == 0) begin
+      hold_kind = HOLD_ZERO_VIN;
+      hold_expected = 0;
+    end else if (tb_vin <= r) begin
+      hold_kind = HOLD_NOT_ABOVE;
+      hold_expected = 0;
     end else if ((r << 16) / tb_vin > in.duty_max) begin
       hold_kind = HOLD_LIMITED;
       hold_expected = in.duty_max;
@@ -445,9 +504,28 @@ module tb_vloop;
                  ));
       end
       hold_checked[hold_kind]++;
+      if (hold_equal) hold_equal_checked++;
       if (hold_vin_before) hold_vin_edges[0]++;
       if (hold_vin_at) hold_vin_edges[1]++;
     end
+  endfunction
+
+  // The port is ready from the first command after a preload, and never while the loop is
+  // stopped. Called once the inputs of the clock have settled.
+  function automatic void check_ready(bit running);
+    if (loop_bus.ready !== (expected.ready && running)) begin
+      mismatch("ready", loop_bus.ready, expected.ready && running);
+    end
+    if (!running && loop_bus.ready !== 1'b0) mismatch("ready while stopped", loop_bus.ready, 0);
+    if (loop_bus.ready === 1'b1 && !ready_last) begin
+      if (!(expected.from_sample && expected.sample_first && loop_bus.duty_update)) begin
+        mismatch("ready rose without the first command of a preload", 1, 0);
+      end
+      ready_rises_seen++;
+      if (cycles - soft_start_clock < ready_delay_min) ready_delay_min = cycles - soft_start_clock;
+      if (cycles - soft_start_clock > ready_delay_max) ready_delay_max = cycles - soft_start_clock;
+    end
+    ready_last = loop_bus.ready === 1'b1;
   endfunction
 
   function automatic void set_knobs();
@@ -470,6 +548,9 @@ module tb_vloop;
     soft_max = 50;
     reset_per_10k = 0;
     hold_check = 0;
+    edge_pct = 0;
+    nl_mix = 0;
+    lost_max = 0;
     case (test_name)
       "smoke": begin
         budget = 50_000;
@@ -505,6 +586,17 @@ module tb_vloop;
         vref_change_pct = 10;
         report_pct = 2;
         hold_check = 1;
+        edge_pct = 40;
+      end
+      "nl_shortfall": begin
+        budget = 400_000;
+        want_samples = 3000;
+        gap_max = 60;
+        report_pct = 3;
+        lost_max = 12;
+        cfg_change_per_10k = 30;
+        vin_pct = 2;
+        nl_mix = 1;
       end
       "nl_path": begin
         want_samples = 4000;
@@ -614,20 +706,36 @@ module tb_vloop;
         if (model.history_limited == 0) return "lowered history never limited";
         if (model.shortfall_same_clock == 0) return "no report in a sample clock";
       end
+      "nl_shortfall": begin
+        if (model.sf_dropped < 100 || model.sf_after_drop < 50 || model.sf_used < 100) begin
+          return $sformatf(
+              "shortfall dropped %0d times, used %0d times, %0d right after a drop",
+              model.sf_dropped,
+              model.sf_used,
+              model.sf_after_drop
+          );
+        end
+      end
       "early_valid": if (model.early == 0) return "no early valid";
       "preload": begin
         if (resets < 5) return "too few resets";
         if (model.samples_before_preload < 100) return "too few samples during a preload";
-        if (hold_checked[HOLD_NO_VIN] < 5 || hold_checked[HOLD_SATURATED] < 20
-            || hold_checked[HOLD_LIMITED] < 5 || hold_checked[HOLD_DIVIDED] < 20) begin
+        if (hold_checked[HOLD_NO_VIN] < 5 || hold_checked[HOLD_ZERO_REF] < 5
+            || hold_checked[HOLD_ZERO_VIN] < 5 || hold_checked[HOLD_NOT_ABOVE] < 20
+            || hold_checked[HOLD_LIMITED] < 5 || hold_checked[HOLD_DIVIDED] < 20
+            || hold_equal_checked < 3) begin
           return $sformatf(
-              "first commands checked: %0d without Vin, %0d saturated, %0d limited, %0d divided",
+              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d limited, %0d divided",
               hold_checked[HOLD_NO_VIN],
-              hold_checked[HOLD_SATURATED],
+              hold_checked[HOLD_ZERO_REF],
+              hold_checked[HOLD_ZERO_VIN],
+              hold_checked[HOLD_NOT_ABOVE],
+              hold_equal_checked,
               hold_checked[HOLD_LIMITED],
               hold_checked[HOLD_DIVIDED]
           );
         end
+        if (ready_rises_seen < 50) return $sformatf("ready rose only %0d times", ready_rises_seen);
         if (hold_vin_edges[0] < 5 || hold_vin_edges[1] < 5) return "no Vin valid next to the start";
       end
       "state_gate": begin
@@ -670,6 +778,7 @@ module tb_vloop;
     twin.reset();
     expected = model.out;
     tb_vin_seen = 1'b0;
+    ready_last = 1'b0;
     state_last = SEQ_PREBIAS;
     stop_left = 0;
     soft_left = pick(1, soft_max);
@@ -701,6 +810,11 @@ module tb_vloop;
     tb_vin_seen = 1'b0;
     tb_vin = 0;
     resets = 0;
+    ready_last = 1'b0;
+    ready_rises_seen = 0;
+    ready_delay_min = 1 << 30;
+    ready_delay_max = 0;
+    soft_start_clock = 0;
     gap_left = 1;
     errors = 0;
     cycles = 0;
@@ -734,6 +848,8 @@ module tb_vloop;
       ref_out_t twin_out;
       compare();
       in = drive();
+      #1;
+      check_ready(in.running);
       expected = model.step(in);
       twin_out = twin.step(in);
       if (twin_out.from_sample) twin_commands.push_back(twin_out.duty);
@@ -749,11 +865,18 @@ module tb_vloop;
         test_name, cycles, model.samples, model.commands, model.engaged, model.set_b_used,
         model.early, model.sf_used, model.sf_limited, model.clamp_high, model.clamp_low,
         model.aborted);
+    $display("%s: ready rose %0d times, %0d to %0d clocks after soft start began", test_name,
+             ready_rises_seen, ready_delay_min, ready_delay_max);
+    if (test_name == "nl_shortfall" || test_name == "random") begin
+      $display("%s: shortfall dropped by %0d engaged samples, used by %0d samples right after",
+               test_name, model.sf_dropped, model.sf_after_drop);
+    end
     if (hold_check) begin
       $display(
-          "%s: %0d preloads, %0d samples during a preload, first commands checked: %0d without Vin, %0d saturated, %0d limited, %0d divided, %0d with Vin one clock before, %0d with Vin in the start clock, %0d resets",
+          "%s: %0d preloads, %0d samples during a preload, first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d limited, %0d divided, %0d with Vin one clock before, %0d with Vin in the start clock, %0d resets",
           test_name, model.preloads, model.samples_before_preload, hold_checked[HOLD_NO_VIN],
-          hold_checked[HOLD_SATURATED], hold_checked[HOLD_LIMITED], hold_checked[HOLD_DIVIDED],
+          hold_checked[HOLD_ZERO_REF], hold_checked[HOLD_ZERO_VIN], hold_checked[HOLD_NOT_ABOVE],
+          hold_equal_checked, hold_checked[HOLD_LIMITED], hold_checked[HOLD_DIVIDED],
           hold_vin_edges[0], hold_vin_edges[1], resets);
     end
     reason = missing();

@@ -45,6 +45,7 @@ package vloop_ref_pkg;
     int     sample_err;
     longint sample_u;
     bit     sample_first;
+    bit     ready;
   } ref_out_t;
 
   typedef struct {
@@ -87,13 +88,13 @@ package vloop_ref_pkg;
   endfunction
 
   // D0 = min(DUTY_MAX, floor(65536 R / VIN)), R = floor(VREF * VREF_SCALE / 1024); zero
-  // before any Vin valid, and DUTY_MAX when R >= VIN
+  // before any Vin valid, for R = 0 and whenever VIN is not above R
   function automatic longint hold_duty(bit vin_seen, longint vin, longint vref, longint vref_scale,
                                        longint duty_max);
     longint r;
     if (!vin_seen) return 0;
     r = (vref * vref_scale) / 1024;
-    if (r >= vin) return duty_max;
+    if (r == 0 || vin <= r) return 0;
     return clamp((65536 * r) / vin, 0, duty_max);
   endfunction
 
@@ -129,6 +130,10 @@ package vloop_ref_pkg;
     int        early;
     int        sf_used;
     int        sf_limited;
+    int        sf_dropped;
+    int        sf_after_drop;
+    bit        dropped_last;
+    int        ready_rises;
     int        history_limited;
     int        shortfall_same_clock;
     int        gated_clocks;
@@ -158,6 +163,7 @@ package vloop_ref_pkg;
 
     function void clear_history();
       loaded = 0;
+      dropped_last = 0;
       first_due = 0;
       preload_due = -1;
       shortfall = 0;
@@ -192,6 +198,7 @@ package vloop_ref_pkg;
         next.duty_update = out.duty != 0;
         next.duty = 0;
         next.nl_active = 0;
+        next.ready = 0;
       end else begin
         if (in.state == SEQ_SOFT_START && !soft_start_last) begin_preload(in);
         if (preload_due == now) apply_preload();
@@ -204,6 +211,8 @@ package vloop_ref_pkg;
           next.sample_err = pending[0].err;
           next.sample_u = pending[0].u;
           next.sample_first = pending[0].first;
+          if (!out.ready) ready_rises++;
+          next.ready = 1;
           commands++;
           void'(pending.pop_front());
         end
@@ -309,6 +318,16 @@ package vloop_ref_pkg;
       if (sf > SF_LIMIT) begin
         sf = SF_LIMIT;
         sf_limited++;
+      end
+
+      // An engaged sample throws P away instead of lowering the history with it
+      if (engage) begin
+        if (sf != 0) sf_dropped++;
+        dropped_last = sf != 0;
+        sf = 0;
+      end else begin
+        if (sf != 0 && dropped_last) sf_after_drop++;
+        dropped_last = 0;
       end
       if (sf != 0) sf_used++;
       v = u_clamped - sf;
