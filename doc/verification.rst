@@ -239,6 +239,7 @@ cover point                                   written in                        
 ``fg_vloop_checker.c_verr_early``             rtl/checkers/fg_vloop_checker.sv  an error sample counted as early
 ``fg_vloop_checker.c_sample_before_preload``  rtl/checkers/fg_vloop_checker.sv  an error sample accepted while the preload is still loading
 ``fg_vloop_checker.c_preload_at_max``         rtl/checkers/fg_vloop_checker.sv  a preload duty clamped at DUTY_MAX
+``fg_vloop_checker.c_ready_rise``             rtl/checkers/fg_vloop_checker.sv  the loop becoming ready with its first command after a preload
 ``fg_phase_checker.c_phase_add``              rtl/checkers/fg_phase_checker.sv  the active phase count rising in run
 ``fg_phase_checker.c_phase_drop``             rtl/checkers/fg_phase_checker.sv  the active phase count falling in run
 ``fg_phase_checker.c_one_phase_running``      rtl/checkers/fg_phase_checker.sv  a single active phase in run
