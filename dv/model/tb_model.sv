@@ -166,6 +166,7 @@ module tb_model;
     reset_model(2);
     m.ctrl_en = 1;
     m.seq = SEQ_RUN;
+    m.loop_ready = 1;
     m.duty = 16'h4000;
     sum = 0;
     count = 0;
@@ -280,11 +281,13 @@ module tb_model;
 
   // Soft start from the reference 40, ramped at four clocks a code, with
   // VREF_SCALE 1.25 and a unit integrator. Returns the first SOFT_START clock.
-  function automatic longint start_soft(int vin_code, int vin_late_code);
+  // With at_zero set, a sample of zero error ends PREBIAS while the reference
+  // is still zero.
+  function automatic longint start_soft(int vin_code, int vin_late_code, bit at_zero = 0);
     longint soft_first;
     reset_model(2);
     m.act.vref_target = 40;
-    m.act.ss_interval = 4;
+    m.act.ss_interval = at_zero ? 64 : 4;
     m.act.vref_scale = 1280;
     m.act.coef[0][0] = 1 << 20;
     m.act.coef[0][1] = 1 << 20;
@@ -297,9 +300,13 @@ module tb_model;
         s.vin_valid = 1;
         s.vin_code  = 12'(vin_code);
       end
-      if (i == 20) begin
+      if (i == 20 && !at_zero) begin
         s.verr_valid = 1;
         s.verr_code  = -9'sd3;
+      end
+      if (i == 12 && at_zero) begin
+        s.verr_valid = 1;
+        s.verr_code  = 0;
       end
       if (m.seq == SEQ_SOFT_START) begin
         soft_first = clock;
@@ -394,11 +401,21 @@ module tb_model;
     run_soft(soft_first, '{lat}, '{10}, lat + VLOOP_LAT + 1, duty_seen);
     check(duty_seen[lat+VLOOP_LAT] == 2560, "first command from a zero preload");
 
-    // A low Vin stops D0 at DUTY_MAX
-    soft_first = start_soft(40, -1);
+    // A low Vin stops D0 at DUTY_MAX, while Vin at or below R, a zero Vin code
+    // or a zero reference give no preload
+    soft_first = start_soft(57, -1);
     check(m.preload_duty == m.act.duty_max, "preload stops at DUTY_MAX");
+    soft_first = start_soft(58, -1);
+    check(m.preload_duty == 56496, $sformatf("preload just below DUTY_MAX, got %0d", m.preload_duty));
+    soft_first = start_soft(50, -1);
+    check(m.preload_duty == 0, "Vin equal to R gives a zero preload");
+    soft_first = start_soft(40, -1);
+    check(m.preload_duty == 0, "Vin below R gives a zero preload");
     soft_first = start_soft(0, -1);
-    check(m.preload_duty == m.act.duty_max, "a zero Vin code gives DUTY_MAX");
+    check(m.preload_duty == 0, "a zero Vin code gives a zero preload");
+    soft_first = start_soft(2000, -1, 1);
+    check(m.vref == 0 && m.preload_duty == 0, $sformatf(
+          "a zero reference gives a zero preload, vref %0d preload %0d", m.vref, m.preload_duty));
 
     // The preloaded history is summed with the feedback set of clock S, even
     // when a gated sample comes after a coefficient change
@@ -495,6 +512,7 @@ module tb_model;
     for (int i = 0; i < 10; i++) tick();
     m.ctrl_en = 1;
     m.seq = SEQ_RUN;
+    m.loop_ready = 1;
     m.duty = 16'h8000;
     while (phase0_truncs() < 2) plant_tick(4);
 
@@ -527,6 +545,7 @@ module tb_model;
     reset_model(2);
     m.ctrl_en = 1;
     m.seq = SEQ_RUN;
+    m.loop_ready = 1;
     m.duty = 16'h0800;
     m.act.blank = 0;
     m.knee[0] = 100;
@@ -700,35 +719,215 @@ module tb_model;
     check(m.pend.max_on == 1400, "MAX_ON above PERIOD is not clamped");
   endfunction
 
-  // Whole-cycle average: N = PERIOD/4 samples of one cycle id
-  function automatic void test_average();
+  // Lane item of phase 1 for the averaging cases
+  function automatic void average_one(int cyc, longint x, bit drop = 0);
     fg_lane_item it;
-    reset_model(2);
-    m.act.avg_shift = 0;
-    for (int k = 0; k < 112; k++) begin
-      it = new();
-      it.phase = 1;
-      it.cyc = 0;
-      it.x = 40 + (k % 2);
-      it.lane_clock = clock;
-      m.average_item(it);
-    end
-    check(m.avg_y_q.size() == 1, "one cycle average after N samples");
-    check(m.avg_y_q[0] == (longint'(56 * 81) * ((longint'(1) << 32) / 450)) >>> 22, $sformatf(
-          "cycle average Y, got %0d", m.avg_y_q[0]));
     it = new();
     it.phase = 1;
-    it.cyc = 1;
-    it.drop = 1;
+    it.cyc = cyc;
+    it.x = x;
+    it.drop = drop;
+    it.lane_clock = clock;
     m.average_item(it);
-    for (int k = 0; k < 120; k++) begin
-      it = new();
-      it.phase = 1;
-      it.cyc = 1;
-      it.x = 50;
-      m.average_item(it);
+  endfunction
+
+  function automatic longint cycle_y(longint sum, int period);
+    return (sum * ((longint'(1) << 32) / period)) >>> 22;
+  endfunction
+
+  // Whole-cycle average: N = PERIOD/4 samples of one cycle id
+  function automatic void test_average();
+    longint sum;
+    reset_model(2);
+    m.act.avg_shift = 0;
+
+    // Samples before the first start belong to no cycle
+    for (int k = 0; k < 120; k++) average_one(0, 40);
+    check(m.avg_y_q.size() == 0, "no average before the phase's first start");
+
+    // Cycles 1 and 2 are the two newest starts, cycle 2 with PERIOD 300
+    m.newest_count[1] = 2;
+    m.newest_id[1] = '{2, 1};
+    m.newest_period[1] = '{300, 450};
+    for (int k = 0; k < 130; k++) average_one(1, 40 + (k % 2));
+    check(m.avg_y_q.size() == 1, "one cycle average after N samples");
+    check(m.avg_y_q[$] == cycle_y(56 * 81, 450), $sformatf("cycle average Y, got %0d", m.avg_y_q[$]));
+
+    // A drop marker repeats the previous sample on the lane, also after another drop
+    sum = 0;
+    for (int k = 0; k < 75; k++) begin
+      if (k == 20 || k == 21) average_one(2, 0, 1);
+      else average_one(2, k == 19 ? 90 : 30);
+      sum += (k >= 19 && k <= 21) ? 90 : 30;
     end
-    check(m.avg_y_q.size() == 1, "a drop marker before the N-th sample gives no average");
+    check(m.avg_y_q.size() == 2, "a cycle with two drop markers still gives an average");
+    check(m.avg_y_q[$] == cycle_y(sum, 300), $sformatf(
+          "drop markers count as the previous sample with N and RECIP of PERIOD 300: %0d vs %0d",
+          m.avg_y_q[$], cycle_y(sum, 300)));
+
+    // A sample of neither newest start voids the running sum for good
+    m.newest_id[1] = '{3, 2};
+    m.newest_period[1] = '{450, 300};
+    for (int k = 0; k < 50; k++) average_one(3, 60);
+    average_one(7, 60);
+    for (int k = 0; k < 80; k++) average_one(3, 60);
+    check(m.avg_y_q.size() == 2, "a sample of a foreign cycle voids the running sum");
+
+    // The N-th sample gives no update while the phase is out of the mask
+    m.newest_id[1] = '{4, 3};
+    m.newest_period[1] = '{450, 450};
+    for (int k = 0; k < 111; k++) average_one(4, 60);
+    m.mask = 6'b111101;
+    average_one(4, 60);
+    check(m.avg_y_q.size() == 2, "no average for a phase out of the mask");
+
+    // Out of the mask no new sum begins, even for a newest start
+    for (int k = 0; k < 30; k++) average_one(3, 60);
+    m.mask = 6'b111111;
+    for (int k = 0; k < 100; k++) average_one(3, 60);
+    check(m.avg_y_q.size() == 2, "a sum begun out of the mask is never completed");
+
+    // Leaving the mask voids the running sum
+    m.mask = 6'b111111;
+    m.newest_id[1] = '{5, 4};
+    for (int k = 0; k < 100; k++) average_one(5, 60);
+    m.set_mask(6'b111101);
+    m.set_mask(6'b111111);
+    for (int k = 0; k < 20; k++) average_one(5, 60);
+    check(m.avg_y_q.size() == 2, "a phase that leaves the mask completes no average");
+  endfunction
+
+  // A sample on which the nonlinear path is engaged clears P and lowers nothing
+  function automatic void test_nl_shortfall();
+    fg_model plain, cut;
+    fg_model twin[2];
+    int codes[3] = '{10, 120, 10};
+    plain = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    cut   = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
+    twin[0] = plain;
+    twin[1] = cut;
+    foreach (twin[i]) begin
+      twin[i].ctrl_en = 1;
+      twin[i].seq = SEQ_RUN;
+      twin[i].act.coef[0][0] = 1 << 20;
+      twin[i].act.coef[0][3] = 1 << 22;
+      twin[i].act.nl_en = 1;
+      twin[i].act.nl_thresh = 64;
+      twin[i].act.nl_gain = 100;
+    end
+    foreach (codes[n]) begin
+      if (n == 1) cut.shortfall_p = 300;
+      for (int i = 0; i < 20; i++) begin
+        clear_snap();
+        s.cycle = clock;
+        if (i == 0) begin
+          s.verr_valid = 1;
+          s.verr_code  = 9'(codes[n]);
+        end
+        plain.step(s);
+        cut.step(s);
+        clock++;
+      end
+      if (n == 1) begin
+        check(cut.shortfall_p == 0, "an engaged sample clears P");
+        check(cut.v_hist == plain.v_hist, "an engaged sample lowers no history value");
+        check(cut.duty == plain.duty && cut.duty > plain.v_hist[0] >>> 16,
+              "the engaged command carries the nonlinear term");
+      end
+    end
+    check(cut.duty == plain.duty, "the shortfall before an engaged sample is forgotten");
+
+    // The same shortfall on a linear sample lowers the history
+    cut.shortfall_p = 300;
+    clear_snap();
+    s.cycle = clock;
+    s.verr_valid = 1;
+    s.verr_code = 10;
+    plain.step(s);
+    cut.step(s);
+    clock++;
+    check(cut.v_hist[0] < plain.v_hist[0], "a linear sample uses the shortfall");
+  endfunction
+
+  // No phase starts before the loop's first command is on the duty output
+  function automatic void test_loop_ready();
+    longint soft_first, command_at, first_start, expect_start;
+    fg_cycle c;
+    int lat;
+    lat = m.preload_lat;
+    soft_first = start_soft(2000, -1);
+    command_at = -1;
+    first_start = -1;
+    expect_start = -1;
+    while (clock <= soft_first + lat + VLOOP_LAT + 2 * 450) begin
+      clear_snap();
+      if (clock == soft_first + lat + 80) begin
+        s.verr_valid = 1;
+        s.verr_code  = 5;
+      end
+      if (command_at < 0 && clock == soft_first + lat + 80 + VLOOP_LAT) command_at = clock;
+      if (command_at >= 0 && expect_start < 0)
+        for (int p = 0; p < NUM_PHASES; p++) if (m.master == m.offset[p]) expect_start = clock;
+      tick();
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        c = m.cur[p];
+        if (c != null && first_start < 0) first_start = c.start;
+      end
+    end
+    check(command_at > 0 && m.duty == 1638 + 1280, $sformatf(
+          "first command D0 + 5 * 256, got %0d", m.duty));
+    check(first_start == expect_start, $sformatf(
+          "first start %0d, expected at the first offset match from clock %0d, %0d",
+          first_start, command_at, expect_start));
+
+    // Stopping the loop makes it wait for a new first command
+    m.ctrl_en = 0;
+    tick();
+    tick();
+    check(!m.loop_ready, "the loop is not ready after it stopped");
+  endfunction
+
+  // Correction step rounded to nearest, and which cycles teach it
+  function automatic void test_learning();
+    fg_cycle c;
+    int step[5] = '{5, 4, -4, -5, 3};
+    int expect_corr[5] = '{1, 2, 2, 1, 1};
+    reset_model(2);
+    m.act.base_shift = 3;
+    foreach (step[i]) begin
+      c = new();
+      c.armed = 1;
+      c.first_count = 4;
+      c.curv3_failed = 1;
+      c.expected = 100;
+      c.early_slope = 100 + m.corr[0] + step[i];
+      m.learn_correction(0, c);
+      check(m.corr[0] == expect_corr[i], $sformatf(
+            "step %0d of F - E - C rounds to a correction of %0d, got %0d", step[i],
+            expect_corr[i], m.corr[0]));
+    end
+
+    c.early_slope = 100 + m.corr[0] + 80;
+    c.curv3_failed = 0;
+    m.learn_correction(0, c);
+    check(m.corr[0] == 1, "a cycle whose curvature test passed at n = 3 teaches nothing");
+    c.curv3_failed = 1;
+    c.knee_in_first4 = 1;
+    m.learn_correction(0, c);
+    check(m.corr[0] == 1, "a cycle at the knee in its first four samples teaches nothing");
+    c.knee_in_first4 = 0;
+    c.raised = 1;
+    m.learn_correction(0, c);
+    check(m.corr[0] == 1, "a truncated cycle teaches nothing");
+    c.raised = 0;
+    m.learn_correction(0, c);
+    check(m.corr[0] == 11, $sformatf("a steep clean cycle teaches, got %0d", m.corr[0]));
+
+    m.act.base_shift = 0;
+    m.act.base_bound = 'hFFFF;
+    c.early_slope = 100 + 40000;
+    m.learn_correction(0, c);
+    check(m.corr[0] == 32767, "BASE_BOUND above 32767 acts as 32767");
   endfunction
 
   initial begin
@@ -746,6 +945,9 @@ module tb_model;
     test_strobes();
     test_registers();
     test_average();
+    test_nl_shortfall();
+    test_loop_ready();
+    test_learning();
     test_loopback();
     if (failures == 0) $display("PASS model_selftest");
     else begin

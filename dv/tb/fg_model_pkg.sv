@@ -671,6 +671,7 @@ package fg_model_pkg;
     int duty_val_q[$];
     longint shortfall_p;
     bit nl_request;
+    bit loop_ready;
 
     // Soft-start preload
     int seq_last;
@@ -689,6 +690,10 @@ package fg_model_pkg;
     int acc_n[8];
     longint acc_recip[8];
     bit acc_broken[8];
+    int newest_id[8][2];
+    int newest_period[8][2];
+    int newest_count[8];
+    longint last_lane_x[8];
     longint avg_at_q[$];
     int avg_phase_q[$];
     longint avg_y_q[$];
@@ -784,6 +789,8 @@ package fg_model_pkg;
         acc_broken[p] = 0;
         acc_sum[p] = 0;
         acc_count[p] = 0;
+        newest_count[p] = 0;
+        last_lane_x[p] = 0;
         count_trunc[p] = 0;
         count_drop[p] = 0;
         cur[p] = null;
@@ -860,6 +867,7 @@ package fg_model_pkg;
       duty_val_q.delete();
       shortfall_p = 0;
       preload_pending = 0;
+      loop_ready = 0;
     endfunction
 
     function void clear_pm_runs();
@@ -1033,6 +1041,11 @@ package fg_model_pkg;
           end
           PH_COUNT: begin
             value = (count_drop[p] << 16) | count_trunc[p];
+            return 1;
+          end
+          PH_AVG_TRIM: begin
+            value[13:0]  = 14'(avg[p] >>> 8);
+            value[27:16] = 12'(trim[p]);
             return 1;
           end
           default: return 0;
@@ -1291,34 +1304,53 @@ package fg_model_pkg;
       detect(it);
     endfunction
 
-    // Whole-cycle average: the first N samples tagged with one cycle id
+    // Whole-cycle average: the first N samples tagged with one cycle id. A drop
+    // marker stands in as a repeat of the phase's previous real sample.
     function void average_item(fg_lane_item it);
-      int p, period;
-      fg_cycle c;
+      int p, which;
+      longint x;
       p = it.phase;
+      x = it.drop ? last_lane_x[p] : it.x;
+      last_lane_x[p] = x;
+
+      // A phase out of the mask keeps no sum
+      if (!mask[p]) begin
+        acc_broken[p] = 1;
+        return;
+      end
+
       if (!acc_open[p] || acc_cyc[p] != it.cyc) begin
-        c = by_id[p][it.cyc];
-        period = (c != null && c.cyc == it.cyc) ? c.period : 450;
+        which = -1;
+        for (int k = 0; k < newest_count[p]; k++) if (newest_id[p][k] == it.cyc) which = k;
+        if (which < 0) begin
+          if (acc_open[p] && !acc_broken[p])
+            note($sformatf("phase %0d average of cycle %0d voided by a sample of cycle %0d", p,
+                           acc_cyc[p], it.cyc));
+          acc_broken[p] = 1;
+          return;
+        end
         acc_open[p] = 1;
         acc_cyc[p] = it.cyc;
         acc_sum[p] = 0;
         acc_count[p] = 0;
         acc_broken[p] = 0;
-        acc_n[p] = period / 4;
-        acc_recip[p] = (longint'(1) << 32) / period;
+        acc_n[p] = newest_period[p][which] / 4;
+        acc_recip[p] = (longint'(1) << 32) / newest_period[p][which];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
-      if (it.drop) begin
-        acc_broken[p] = 1;
-        return;
-      end
-      acc_sum[p] += it.x;
+
+      acc_sum[p] += x;
       acc_count[p]++;
       if (acc_count[p] == acc_n[p]) begin
         avg_at_q.push_back(it.lane_clock + phase_avg_lat);
         avg_phase_q.push_back(p);
         avg_y_q.push_back((acc_sum[p] * acc_recip[p]) >>> 22);
       end
+    endfunction
+
+    // A phase that leaves the mask voids its running sum
+    function void void_averages(int old_mask, int new_mask);
+      for (int p = 0; p < num_phases; p++) if (old_mask[p] && !new_mask[p]) acc_broken[p] = 1;
     endfunction
 
     // The average takes its new value in clock lane + PHASE_AVG_LAT
@@ -1568,7 +1600,7 @@ package fg_model_pkg;
       for (int p = 0; p < num_phases; p++) begin
         bit match, go;
         match = mask[p] && master == offset[p];
-        go = running() && !kill_on();
+        go = running() && loop_ready && !kill_on();
 
         // A deferred start is cleared by a kill and needs the phase still active
         if (defer_pending[p] && kill_on()) defer_pending[p] = 0;
@@ -1705,6 +1737,11 @@ package fg_model_pkg;
       cur[p] = c;
       by_id[p][c.cyc] = c;
       cyc_id[p] = c.cyc;
+      newest_id[p][1] = newest_id[p][0];
+      newest_period[p][1] = newest_period[p][0];
+      newest_id[p][0] = c.cyc;
+      newest_period[p][0] = c.period;
+      if (newest_count[p] < 2) newest_count[p]++;
       if (keep_cycles) done_cycles.push_back(c);
     endfunction
 
@@ -1806,6 +1843,10 @@ package fg_model_pkg;
         cr = count_recip_int(popcount8(mask));
         sf = (shortfall_p * recip * cr) >>> 16;
         if (sf > (longint'(1) << 32)) sf = longint'(1) << 32;
+
+        // The nonlinear term lies outside the history, so a pulse cut back
+        // towards the linear command is no shortfall of the loop
+        if (engaged) sf = 0;
         note($sformatf(
              "loop sample e %0d u %0d g %0d duty %0d shortfall clocks %0d sf %0d",
              e,
@@ -1831,8 +1872,8 @@ package fg_model_pkg;
     endfunction
 
     // The duty that holds the reference, from the state of the first soft-start
-    // clock. Vin valids of that clock itself are too late for it, and a zero Vin
-    // code gives DUTY_MAX whatever the reference.
+    // clock. Vin valids of that clock itself are too late for it. A reference
+    // that the input cannot hold, or no Vin at all, gives a zero preload.
     function void preload_take();
       longint vin, r, d0;
       if (seq == SEQ_SOFT_START && seq_last != SEQ_SOFT_START) begin
@@ -1844,8 +1885,7 @@ package fg_model_pkg;
           end
         end
         r = (longint'(vref) * act.vref_scale) >>> 10;
-        if (vin < 0) d0 = 0;
-        else if (vin == 0) d0 = act.duty_max;
+        if (vin < 0 || r == 0 || vin <= r) d0 = 0;
         else d0 = clamp((65536 * r) / vin, 0, act.duty_max);
         preload_pending = 1;
         preload_at = now + preload_lat;
@@ -1874,6 +1914,8 @@ package fg_model_pkg;
       while (duty_at_q.size() > 0 && duty_at_q[0] <= now) begin
         void'(duty_at_q.pop_front());
         duty = duty_val_q.pop_front();
+        if (!loop_ready) note($sformatf("loop ready, first command %0d", duty));
+        loop_ready = 1;
       end
       while (trim_at_q.size() > 0 && trim_at_q[0] <= now) begin
         void'(trim_at_q.pop_front());
@@ -2176,6 +2218,7 @@ package fg_model_pkg;
     endfunction
 
     function void set_mask(int new_mask);
+      void_averages(mask, new_mask);
       mask = new_mask;
       compute_offsets();
     endfunction
@@ -2586,7 +2629,7 @@ package fg_model_pkg;
       $display(
           "  compared every clock: hs_on, ls_on, isense_strobe, vref_code, pgood, pready, pslverr, prdata");
       $display(
-          "  not compared: irq, and the reads of STATUS, FAULT_LOG, LOG_STATUS, KNEE, AVG_TRIM, STATE[29]");
+          "  not compared: irq, and the reads of STATUS, FAULT_LOG, LOG_STATUS, KNEE, STATE[29]");
       $display(
           "  not modelled: the fault log, and the timing of STATUS bits other than the counters' events");
       $display("  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
