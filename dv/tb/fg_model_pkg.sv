@@ -2146,7 +2146,8 @@ package fg_model_pkg;
           end
         end
         added = new_mask & ~base;
-        if (do_drop && added == 0) begin
+        // A nonlinear-path request cancels a drop even when it finds nothing to add
+        if (do_drop && added == 0 && !nl_request) begin
           for (int p = num_phases - 1; p >= 0; p--) begin
             if (new_mask[p]) begin
               if (popcount8(new_mask) - 1 >= act.min_phases) new_mask[p] = 0;
