@@ -281,7 +281,7 @@ Verilator checks neither ``or``, ``within`` nor ``[->N]`` in SVA, so any asserti
 Results
 -------
 
-The figures below were measured with ``make coverage``. 135 of the 144 listed tests passed under Verilator and were merged, both targets were met and all 37 cover points of the table above were hit. The run still ends with ``174 passed, 9 failed``, because of the nine top-level tests listed after the table.
+The figures below were measured with ``make coverage`` in the full ``make check`` of a clean checkout. 145 of the 153 listed tests passed under Verilator and were merged, both targets were met and all 38 cover points of the table above were hit. The eight tests that fail under Verilator are the ones listed in ``dv/known_issues.txt``, so they are reported and not counted.
 
 ==================  ============  =====  ===========  =====  =====================
 file                lines         %      branch arms  %      excluded
@@ -289,7 +289,7 @@ file                lines         %      branch arms  %      excluded
 fg_dpwm.sv          8/8           100.0  4/4          100.0
 fg_dpwm_phase.sv    154/154       100.0  42/42        100.0
 fg_phase.sv         153/153       100.0  44/44        100.0
-fg_phase_avg.sv     76/76         100.0  22/22        100.0
+fg_phase_avg.sv     80/80         100.0  28/28        100.0
 fg_regs.sv          332/332       100.0  39/39        100.0  5 branch arms
 fg_regs_commit.sv   116/116       100.0  36/36        100.0
 fg_regs_log.sv      41/41         100.0  20/20        100.0
@@ -300,25 +300,18 @@ fg_satdet_phase.sv  113/115       98.3   51/52        98.1
 fg_sense.sv         117/117       100.0  40/40        100.0
 fg_seq.sv           96/96         100.0  51/51        100.0  3 branch arms, 1 line
 fg_top.sv           no statement
-fg_vloop.sv         268/268       100.0  90/90        100.0
+fg_vloop.sv         273/273       100.0  94/94        100.0
 fg_vloop_mul.sv     16/16         100.0  no branch
-total               1769/1774     99.7   511/514      99.4   9 points
+total               1778/1783     99.7   521/524      99.4   9 points
 ==================  ============  =====  ===========  =====  =====================
 
 The missed points are all in the saturation detector and need tests that do not exist yet:
 
 - ``fg_satdet.sv`` line 135, the clamp of the expected slope at EXP_MAX. It needs a headroom (Vin code minus the reference) times INV_L of at least 2^27, for example a Vin code near 4095, a low reference and INV_L of 0x8000 or more.
-- ``fg_satdet_lane.sv`` lines 573 to 576, the saturation of the ratio and curvature thresholds in ``saturate``. It needs a threshold outside the signed ``CUR_W + 4`` bit range, for example RATIO 0xFF against the largest expected slope.
+- ``fg_satdet_lane.sv`` lines 572 to 575, the saturation of the ratio and curvature thresholds in ``saturate``. It needs a threshold outside the signed ``CUR_W + 4`` bit range, for example RATIO 0xFF against the largest expected slope.
 - ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
 
-Nine top-level tests failed under Verilator, so their data is not in the figures. Seven of them also fail in the simulator: ``freq_change``, ``freq_change_pending``, ``balance``, ``precharge_start``, ``hiccup_latch`` and ``detection_p2s8w4`` are listed in ``dv/known_issues.txt``, and ``detection_p1s10w5`` fails there with 71 % false truncations. The other two pass in the simulator, which draws a different random stream from the same seed:
-
-================  =========================================================================
-test              result under Verilator
-================  =========================================================================
-``sample_gaps``   13 scoreboard mismatches. Phase 2 is cut 3 clocks before the end of its 81-clock pulse in 6 of 136 cycles where the model predicts no truncation.
-``detection``     false truncations 0.214 %, limit 0.1 %
-================  =========================================================================
+Three tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``sample_gaps`` (13 scoreboard mismatches on phase 2, not yet explained), ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both.
 
 Not run
 -------
