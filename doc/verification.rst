@@ -46,6 +46,7 @@ inactive         a phase leaving the mask in mid-pulse parks, and a stop of the 
 reset_mid        40 resets at random points of full traffic
 random_init      normal operation after a reset from a random start state
 early_end        a truncation or either kill one or two clocks after the start gives one report in s + 3 with no delivered on-time
+ready_gate       no start while the loop is not ready, first starts at their offsets once it is, deferred starts held
 ===============  ===========================================================================
 
 fg_sense
@@ -84,6 +85,9 @@ vref_ramp        a moving reference and Vin, which move the expected slope
 persist4         PERSIST 4
 detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
 learn            knee learning and the load of learned knees
+learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
+learn_round_s5   the same at BASE_SHIFT 5
+learn_steep      cycles saturated from their first sample teach the correction, and BASE_BOUND holds it
 drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
 random_init      normal operation after a reset from a random start state
@@ -108,6 +112,7 @@ clamp            commands clamped at zero and at DUTY_MAX
 comp_random      step and noise response of a filter set, checked offline
 comp_const       integrator response to a constant error, checked offline
 sf_type3         one truncation shortfall with a type-3 set lowers the settled command by the shortfall
+nl_shortfall     a sample with the nonlinear path engaged discards the pending shortfall, and the next sample starts from zero
 preload          soft-start preload with Vin, DUTY_MAX and VREF_SCALE changing, stops, restarts and resets
 ===============  ===========================================================================
 
@@ -133,6 +138,12 @@ reset            resets in mid-traffic return the reset mask
 random           random settings, loads and truncations
 rand_init        known outputs after a reset from a random start state
 ripple           balance trims stay within the sampling bias when the phase currents carry ripple
+ripple_five      the same on a five-phase build
+ripple_eight     the same on an eight-phase build
+avg_drops        1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
+avg_drops_eight  the same on an eight-phase build
+avg_parked       a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
+avg_parked_two   the same on a two-phase build
 ===============  ===========================================================================
 
 fg_seq
