@@ -99,6 +99,7 @@ module fg_satdet_lane
   typedef struct packed {
     logic                    valid;
     logic                    drop;
+    logic                    drop_post;
     logic                    post;
     logic [SLOT_W-1:0]       slot;
     logic signed [CUR_W-1:0] x;
@@ -313,6 +314,7 @@ module fg_satdet_lane
     end else begin
       p1.valid <= take;
       p1.drop <= sample_drop && mine;
+      p1.drop_post <= sample_drop && mine && sample_tag.on && !sample_tag.blanked;
       p1.post <= post;
       p1.slot <= slot_d;
       p1.x <= sample_current;
@@ -345,6 +347,13 @@ module fg_satdet_lane
     if (p1.drop || (p1.valid && !p1.post)) begin
       win_next.open  = 1'b0;
       win_next.first = 1'b0;
+
+      // A lost post-blanking sample marks its cycle as seen, so the windows after the gap
+      // never teach the correction
+      if (p1.drop_post) begin
+        win_next.seen     = 1'b1;
+        win_next.seen_cyc = p1.cyc;
+      end
     end else if (p1.post && p1.cont) begin
       if (win_cur.n != '1) begin
         win_next.n = win_cur.n + 1'b1;

@@ -103,6 +103,7 @@ module tb_satdet_env
   int noise_amp;
   int vin_jitter;
   int steep_percent;
+  int first_drop_percent;
   int learn_from;
   string dump_name;
   int dump_fd;
@@ -151,6 +152,7 @@ module tb_satdet_env
     noise_amp = 2;
     vin_jitter = 1;
     steep_percent = 0;
+    first_drop_percent = 0;
     learn_from = NEVER;
   endfunction
 
@@ -392,6 +394,13 @@ module tb_satdet_env
     if (ev.drop) begin
       w_open[p]  = 0;
       w_first[p] = 0;
+
+      // A lost post-blanking sample is a restart before the first four arrived, so no later
+      // window of its cycle may teach
+      if (ev.tag.on && !ev.tag.blanked) begin
+        w_seen[p] = 1;
+        w_seen_cyc[p] = ev.tag.cyc;
+      end
       return;
     end
     x = ev.current;
@@ -710,6 +719,8 @@ module tb_satdet_env
   int ph_serial_of_cyc[NUM_PHASES][16];
   int ph_sweep[NUM_PHASES];
   bit ph_exact_placed[NUM_PHASES];
+  bit ph_first_drop[NUM_PHASES];
+  int first_drops;
   lane_event_t lane_q[NUM_LANES][int];
   lane_event_t lane_now[NUM_LANES];
   bit lane_now_valid[NUM_LANES];
@@ -803,7 +814,14 @@ module tb_satdet_env
     ph_knee_pos[p] = -1;
     ph_exact_placed[p] = 0;
     ph_s2[p] = ph_s1[p];
-    if (steep_percent != 0 && $urandom_range(0, 99) < steep_percent) begin
+    ph_first_drop[p] = first_drop_percent != 0 && $urandom_range(0, 99) < first_drop_percent;
+    if (ph_first_drop[p]) begin
+      // Steep from the start and missing its first post-blanking sample. Taught from the
+      // samples after the gap, it would pull the correction far up.
+      ph_knee_pos[p] = 0;
+      ph_knee_time[p] = pb_first - 4;
+      ph_s2[p] = ph_s1[p] * urand(knee_ratio_min, knee_ratio_max);
+    end else if (steep_percent != 0 && $urandom_range(0, 99) < steep_percent) begin
       // Steep from one sample before the first post-blanking sample
       ph_knee_pos[p] = 0;
       ph_knee_time[p] = pb_first - 4;
@@ -889,6 +907,10 @@ module tb_satdet_env
           noise = int'($urandom_range(0, 2 * noise_amp)) - noise_amp;
           sample.current = clip_current(current_at(p, t) + noise);
           sample.drop = $urandom_range(0, 999) < drop_per_mille;
+          if (ph_first_drop[p] && sample.pb_index == 0) begin
+            sample.drop = 1;
+            first_drops++;
+          end
           sample.valid = !sample.drop;
 
           // The first post-blanking sample that reaches the lane after the next start is
@@ -1175,7 +1197,9 @@ module tb_satdet_env
     set_defaults();
     errors = 0;
     older_exact_hits = 0;
+    first_drops = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
+      ph_first_drop[p] = 0;
       taught[p] = 0;
       taught_mismatch[p] = 0;
       taught_corr[p] = 0;
@@ -1454,6 +1478,20 @@ module tb_satdet_env
         run_clocks = 150_000;
         budget = 160_000;
       end
+      "first_drop": begin
+        // Steep cycles whose first post-blanking sample is lost must not teach
+        period = 300;
+        ton_min = 40;
+        ton_max = 140;
+        curv_min = 'h80;
+        sat_percent = 0;
+        first_drop_percent = 30;
+        knee_ratio_min = 2.0;
+        knee_ratio_max = 2.5;
+        slope_mismatch = 0.06;
+        run_clocks = 60_000;
+        budget = 70_000;
+      end
       "drops": begin
         period = 300;
         drop_per_mille = 60;
@@ -1661,6 +1699,16 @@ module tb_satdet_env
             reason = $sformatf("phase %0d correction beyond BASE_BOUND", p);
         end
         if (reason == "" && kept < 100) reason = "too few steep cycles";
+      end
+      "first_drop": begin
+        $display("%s: %0d cycles lost their first post-blanking sample", test_name, first_drops);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          $display("%s: phase %0d correction %0d, mismatch target %0d", test_name, p, m_corr[p],
+                   mismatch_target(p));
+          if (m_corr[p] - mismatch_target(p) > 16 || mismatch_target(p) - m_corr[p] > 16)
+            reason = "correction did not converge";
+        end
+        if (first_drops < 100) reason = "too few cycles lost their first sample";
       end
       "reset_mid": begin
         if (confirms == 0) reason = "no knee was confirmed";
