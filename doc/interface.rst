@@ -303,7 +303,7 @@ where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-A cycle teaches the correction when its slope tests were armed, it raised no truncation request, at least four post-blanking samples arrived before any restart, the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. The ratio test does not take part: excluding cycles that pass it would teach only from early slopes below RATIO times the baseline, which drags the correction down with noise until the baseline collapses. BASE_BOUND limits how far a cycle that is saturated from its first sample can move the correction. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
+A cycle teaches the correction when its slope tests were armed, it raised no truncation request, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. The ratio test does not take part: excluding cycles that pass it would teach only from early slopes below RATIO times the baseline, which drags the correction down with noise until the baseline collapses. BASE_BOUND limits how far a cycle that is saturated from its first sample can move the correction. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 

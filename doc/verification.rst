@@ -88,6 +88,7 @@ learn            knee learning and the load of learned knees
 learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5   the same at BASE_SHIFT 5
 learn_steep      cycles saturated from their first sample teach the correction, and BASE_BOUND holds it
+first_drop       a cycle that loses its first post-blanking sample does not teach the correction
 drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
 random_init      normal operation after a reset from a random start state
@@ -322,7 +323,7 @@ The missed points are all in the saturation detector and need tests that do not 
 - ``fg_satdet_lane.sv`` lines 572 to 575, the saturation of the ratio and curvature thresholds in ``saturate``. It needs a threshold outside the signed ``CUR_W + 4`` bit range, for example RATIO 0xFF against the largest expected slope.
 - ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
 
-Three tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``sample_gaps`` (13 scoreboard mismatches on phase 2, not yet explained), ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both.
+Two tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both. ``sample_gaps`` also failed under Verilator in this run with 13 scoreboard mismatches; they came from the detector teaching the baseline from a cycle whose first post-blanking sample was dropped, which is now fixed.
 
 Not run
 -------

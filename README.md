@@ -96,7 +96,6 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - Current balance is 16.6% from the mean against 5% (`top.balance`). The phase averages are right, but the test plant's phase currents wander by more than 1 A from cycle to cycle with an L/R of about 42 us, faster than a per-frame balance step can follow.
 - Detection at 8-bit samples and a window of 4 misses both figures (87.4% within 2 samples, 17.9% false) (`top.detection_p2s8w4`).
 - A false slope confirmation pulls the learned knee down, and cycles whose first samples then reach it no longer teach the baseline, so false confirmations can lock in on a phase. It shows under Verilator's random stream at p1 s10 w5 (14.6% false) and at the default build (0.214% false).
-- Under Verilator's random stream `top.sample_gaps` shows 13 scoreboard mismatches on phase 2 that are not yet explained.
 - A frequency change by commit from 300 kHz to 4 MHz under a 22.7 A load collapses the command and ends in UVP (`top.freq_change_pending`). The cause is not found. `top.freq_change` fails as written because its 64 A step is more than six knee-limited phases can carry.
 - A precharged start from 0.72 V overshoots to 0.805 V before RUN, 55 mV above the target (`top.precharge_start`).
 - From the design review (doc/design_review.rst, DR-28 to DR-31), not fixed: a truncation shortfall across a period commit is converted with the new period's reciprocal; the pending shortfall sums every report when error samples stop; the history can wind above the delivered duty when the on-time bound is below DUTY_MAX; and the cycle average divides by PERIOD/4 rather than by its sample count, 2.6% low at PERIOD 115.
