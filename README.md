@@ -72,18 +72,18 @@ Figures come from the make target named with them, on the default build unless a
 | PWM invariants (no overlap, dead times, on-time bound, settings stable in a cycle) at two phases | proved | k-induction passes at depth 8 | `make formal` |
 | line and branch coverage of the RTL | 90% | 99.7% of lines, 99.4% of branches, all 38 planned cover points hit | `make coverage` |
 | planted faults | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent and waived | `make mutants` |
-| synthesis at 450 MHz, ASAP7 slow corner | no negative slack | met with 43 ps to spare by the layout estimate, 77,249 cells, 14,377 registers, 11,057 um2 | `make synth` |
+| synthesis at 450 MHz, ASAP7 slow corner | no negative slack | met with 45 ps to spare by the layout estimate, 77,371 cells, 14,411 registers, 11,073 um2 | `make synth` |
 | the whole check on 8 cores | near 10 minutes | 396 s, 374 checks | `make check` |
 
 Cells and register-to-register margin per unit from `make synth` (margin against the 2,222 ps period by the layout estimate):
 
 | unit | cells | margin |
 | --- | --- | --- |
-| fg_satdet | 25,783 | 104 ps |
-| fg_regs | 15,931 | 82 ps |
-| fg_phase | 15,367 | 43 ps |
-| fg_vloop | 9,459 | 109 ps |
-| fg_dpwm | 6,139 | 102 ps |
+| fg_satdet | 25,921 | 96 ps |
+| fg_regs | 15,850 | 87 ps |
+| fg_phase | 15,406 | 45 ps |
+| fg_vloop | 9,484 | 132 ps |
+| fg_dpwm | 6,140 | 98 ps |
 | fg_sense | 3,735 | 135 ps |
 | fg_seq | 835 | 466 ps |
 
@@ -101,4 +101,4 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - From the design review (doc/design_review.rst, DR-28 to DR-31), not fixed: a truncation shortfall across a period commit is converted with the new period's reciprocal; the pending shortfall sums every report when error samples stop; the history can wind above the delivered duty when the on-time bound is below DUTY_MAX; and the cycle average divides by PERIOD/4 rather than by its sample count, 2.6% low at PERIOD 115.
 - A cycle that is saturated from its first post-blanking sample teaches the baseline correction; BASE_BOUND limits how far.
 - The rule that a sample with the nonlinear path engaged discards the shortfall is checked by the loop's own tests only; no top-level test tells it apart.
-- Synthesis meets 450 MHz by its layout estimate with 43 ps to spare; the worst path before repair is -133 ps. The layout flow has not been run.
+- Synthesis meets 450 MHz by its layout estimate with 45 ps to spare; the worst path before repair is -125 ps. The layout flow has not been run.
