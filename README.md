@@ -98,7 +98,7 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - A false slope confirmation pulls the learned knee down, and cycles whose first samples then reach it no longer teach the baseline, so false confirmations can lock in on a phase. It shows under Verilator's random stream at p1 s10 w5 (14.6% false) and at the default build (0.214% false).
 - A frequency change by commit from 300 kHz to 4 MHz under a 22.7 A load collapses the command and ends in UVP (`top.freq_change_pending`). The cause is not found. `top.freq_change` fails as written because its 64 A step is more than six knee-limited phases can carry.
 - A precharged start from 0.72 V overshoots to 0.805 V before RUN, 55 mV above the target (`top.precharge_start`).
-- From the design review (doc/design_review.rst, DR-28 to DR-31), not fixed: a truncation shortfall across a period commit is converted with the new period's reciprocal; the pending shortfall sums every report when error samples stop; the history can wind above the delivered duty when the on-time bound is below DUTY_MAX; and the cycle average divides by PERIOD/4 rather than by its sample count, 2.6% low at PERIOD 115.
+- From the design review (section "Review of the later changes", DR-28 to DR-31), not fixed: a truncation shortfall across a period commit is converted with the new period's reciprocal; the pending shortfall sums every report when error samples stop; the history can wind above the delivered duty when the on-time bound is below DUTY_MAX; and the cycle average divides by PERIOD/4 rather than by its sample count, 2.6% low at PERIOD 115.
 - A cycle that is saturated from its first post-blanking sample teaches the baseline correction; BASE_BOUND limits how far.
 - The rule that a sample with the nonlinear path engaged discards the shortfall is checked by the loop's own tests only; no top-level test tells it apart.
 - Synthesis meets 450 MHz by its layout estimate with 45 ps to spare; the worst path before repair is -125 ps. The layout flow has not been run.
