@@ -6,22 +6,20 @@ BUILD ?= build
 RTL_FILES := $(addprefix rtl/,$(shell cat rtl/fg_top.f))
 CHECKER_FILES := $(addprefix rtl/,$(shell cat rtl/fg_checkers.f 2>/dev/null))
 
-# Build corners: name and parameter overrides
-BUILDS := default p1 p4 p5 p8 s8 s12 w4 w8
+# Build corners: each parameter across its range with the others at their defaults,
+# and the two combined corners
+BUILDS := default p1 p2 p3 p4 p5 p7 p8 s8 s9 s11 s12 w4 w5 w7 w8 p2s8w4 p8s12w8
 params_default :=
-params_p1 := NUM_PHASES=1
-params_p4 := NUM_PHASES=4
-params_p5 := NUM_PHASES=5
-params_p8 := NUM_PHASES=8
-params_s8 := SAMPLE_WIDTH=8
-params_s12 := SAMPLE_WIDTH=12
-params_w4 := WINDOW=4
-params_w8 := WINDOW=8
+$(foreach n,1 2 3 4 5 7 8,$(eval params_p$(n) := NUM_PHASES=$(n)))
+$(foreach n,8 9 11 12,$(eval params_s$(n) := SAMPLE_WIDTH=$(n)))
+$(foreach n,4 5 7 8,$(eval params_w$(n) := WINDOW=$(n)))
+params_p2s8w4 := NUM_PHASES=2 SAMPLE_WIDTH=8 WINDOW=4
+params_p8s12w8 := NUM_PHASES=8 SAMPLE_WIDTH=12 WINDOW=8
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet-stats --top-module fg_top
 SLANG_LINT := slang --top fg_top --error-limit 50
 
-.PHONY: all check lint test elab synth formal coverage mutants clean
+.PHONY: all check lint test elab synth formal coverage mutants clean builds
 
 all: lint test elab
 
@@ -40,6 +38,9 @@ lint-%:
 	@! grep -q "warning:" $(BUILD)/slang-$*.log || { cat $(BUILD)/slang-$*.log; exit 1; }
 
 $(addprefix lint-,$(BUILDS)): | $(BUILD)
+
+builds:
+	@echo $(BUILDS)
 
 # Self-checking unit and top-level tests; TESTS selects by regular expression
 test: | $(BUILD)

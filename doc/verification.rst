@@ -3,7 +3,7 @@ Forging-VRC verification plan
 
 We check Forging-VRC at two levels. Every unit has its own testbench that drives the unit's interfaces directly and compares every output, clock by clock, with a reference written from the interface specification. The top testbench drives the ports of ``fg_top`` through models of the power stage, the three ADCs and an APB master, and a transaction-level model of the whole block checks what comes out. Bound checker modules (``rtl/checkers``) hold the concurrent assertions of each unit and stay on in every run.
 
-Every test lives in a ``tests.txt`` list beside its testbench, one line per test with its top module, seed and plusargs. ``make test`` runs all of them in the simulator, and ``make coverage`` runs the same lists again under Verilator to measure line, branch and cover-point coverage. A test passes when the simulator exits with zero and prints ``PASS <name>``. Each test sets a budget of simulated clocks, and a watchdog fails it when the budget runs out.
+Every test lives in a ``tests.txt`` list beside its testbench (the top testbench has one list per group of tests, ``tests_<group>.txt``, beside ``tests/fg_tests_<group>.svh``), one line per test with its top module, seed and plusargs. ``make test`` runs all of them in the simulator, and ``make coverage`` runs the same lists again under Verilator to measure line, branch and cover-point coverage. A test passes when the simulator exits with zero and prints ``PASS <name>``. Each test sets a budget of simulated clocks, and a watchdog fails it when the budget runs out.
 
 Reference models
 ----------------
@@ -278,7 +278,7 @@ cover point                                   written in                        
 Coverage measurement
 --------------------
 
-Line and branch coverage is measured with Verilator 5.052, because the simulator counts neither. ``dv/scripts/coverage.py`` reads the same ``tests.txt`` lists as ``make test``, builds each distinct file list, top and ``-G`` set once with ``--coverage-line --coverage-user --assert --timing``, and runs every test with its own seed (``+verilator+seed+N``). A random start state is requested with ``+verilator+rand+reset+2``. The data of the passing tests are merged with ``verilator_coverage``, and the script counts lines and branch arms per RTL file. Interfaces, packages and the checkers are not counted.
+Line and branch coverage is measured with Verilator 5.052, because the simulator counts neither. ``dv/scripts/coverage.py`` reads the same test lists as ``make test``, builds each distinct file list, top and ``-G`` set once with ``--coverage-line --coverage-user --assert --timing``, and runs every test with its own seed (``+verilator+seed+N``). A random start state is requested with ``+verilator+rand+reset+2``. The data of the passing tests are merged with ``verilator_coverage``, and the script counts lines and branch arms per RTL file. Interfaces, packages and the checkers are not counted.
 
 A line or branch arm counts as covered when any instance of its module took it in any test, at any build. Generate branches that no build elaborates have no coverage point and do not appear in the figures. Continuous assignments have no line point in Verilator, so they are left out too.
 

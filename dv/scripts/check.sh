@@ -39,7 +39,7 @@ counted() {
   fi
 }
 
-for corner in default p1 p4 p5 p8 s8 s12 w4 w8; do
+for corner in $(make --no-print-directory -s builds); do
   step "lint-$corner" make --no-print-directory "lint-$corner"
 done
 step elab make --no-print-directory elab

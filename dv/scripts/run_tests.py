@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every test listed in dv/**/tests.txt and print one summary line."""
+"""Run every test listed in dv/**/tests*.txt and print one summary line."""
 
 import argparse
 import concurrent.futures
@@ -28,7 +28,7 @@ def load_known_issues():
 
 def load_tests(selection):
     tests = []
-    for listing in sorted((ROOT / "dv").rglob("tests.txt")):
+    for listing in sorted((ROOT / "dv").rglob("tests*.txt")):
         folder = listing.parent
         group = folder.name if folder.parent.name == "unit" else "top"
         for number, line in enumerate(listing.read_text().splitlines(), 1):

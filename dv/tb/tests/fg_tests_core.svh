@@ -1,0 +1,1379 @@
+// Regulation, reset, commit, protection and fault tests, included in fg_tb_pkg
+
+  // Six-phase 12 V to 0.75 V rail at 1 MHz: soft start, regulation, load steps
+  class fg_test_regulate extends fg_test_base;
+    real vref = 0.75;
+    real step_amps = 18.0;
+
+    function new(string name = "regulate");
+      super.new(name);
+      budget_clocks = 320000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      real mean, vmin, vmax;
+
+      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+
+      wait_clocks(40000);
+      check_regulation(vref, 0.010, 20000, "steady state");
+      check(vif.pgood === 1'b1, "pgood low in regulation");
+      regs.read("STATE", raw);
+      check(raw[28] == 1'b1, "STATE.pgood low in regulation");
+
+      // Load step up and back down
+      env.plant.iload += step_amps;
+      measure_vout(40000, mean, vmin, vmax);
+      note($sformatf("step up: Vout min %.4f max %.4f", vmin, vmax));
+      check(vmin > vref - 0.12 && vmax < vref + 0.12, "step up left the protection band");
+      check_regulation(vref, 0.010, 10000, "after step up");
+
+      env.plant.iload -= step_amps;
+      measure_vout(40000, mean, vmin, vmax);
+      note($sformatf("step down: Vout min %.4f max %.4f", vmin, vmax));
+      check(vmin > vref - 0.12 && vmax < vref + 0.12, "step down left the protection band");
+      check_regulation(vref, 0.010, 10000, "after step down");
+      check(vif.pgood === 1'b1, "pgood low after the load steps");
+      check_no_faults("end of run");
+
+      // The inductors never saturate here, so no cycle may be cut
+      for (int p = 0; p < num_phases; p++) begin
+        bit [31:0] knee;
+        regs.read_phase(p, PH_COUNT, raw);
+        regs.read_phase(p, PH_KNEE, knee);
+        note($sformatf("phase %0d COUNT 0x%06h KNEE 0x%04h", p, raw[23:0], knee[13:0]));
+        check(raw[15:0] == 0, $sformatf("phase %0d: %0d cycles cut with no saturation", p, raw[15:0]
+              ));
+      end
+    endtask
+  endclass
+
+  // Start-up from a random flop state; the simulator supplies the state
+  class fg_test_random_init extends fg_test_base;
+    function new(string name = "random_init");
+      super.new(name);
+      budget_clocks = 150000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      env.plant.iload = 6.0;
+      reset_dut(30);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF && raw[31] == 0 && raw[30] == 0, $sformatf(
+            "STATE 0x%08h after reset", raw));
+      regs.read("COMMIT", raw);
+      check(raw == 0, "COMMIT busy after reset");
+      regs.read("STATUS", raw);
+      check(raw == 0, $sformatf("STATUS 0x%08h after reset", raw));
+      apply_settings();
+      start_up(0.75, 0.2, 100000, ok);
+      if (!ok) return;
+      wait_clocks(30000);
+      check_regulation(0.75, 0.010, 10000, "after start-up");
+      check(vif.pgood === 1'b1, "pgood low after start-up");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Resets in mid-traffic, with an APB access in the first clock after each
+  class fg_test_reset_mid_traffic extends fg_test_base;
+    function new(string name = "reset_mid_traffic");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    function bit [31:0] id_value();
+      return {ID_VERSION, 4'h0, 4'(window), 4'(sample_width), 4'(num_phases), ID_CODE};
+    endfunction
+
+    // Reset with random bus and input traffic, then one transfer whose access
+    // phase is the first clock with rst_n high
+    task reset_with_access(bit write, bit [11:0] addr, bit [31:0] wdata, int hold,
+                           output bit [31:0] rdata);
+      @(negedge vif.clk);
+      vif.rst_n = 0;
+      env.reset_noise = 1;
+      for (int k = 0; k < hold; k++) begin
+        vif.psel = $urandom_range(1, 0);
+        vif.penable = $urandom_range(1, 0);
+        vif.pwrite = $urandom_range(1, 0);
+        vif.paddr = 12'($urandom_range(63, 0) * 4);
+        vif.pwdata = $urandom;
+        vif.pstrb = $urandom_range(15, 0);
+        @(negedge vif.clk);
+      end
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = write;
+      vif.paddr = addr;
+      vif.pwdata = wdata;
+      vif.pstrb = 4'hF;
+      @(negedge vif.clk);
+      vif.rst_n = 1;
+      env.reset_noise = 0;
+      vif.penable = 1;
+      #100;
+      check(vif.pready === 1'b1, "pready low in the first clock after reset");
+      check(vif.pslverr === 1'b0, "pslverr in the first clock after reset");
+      rdata = vif.prdata;
+      @(negedge vif.clk);
+      apb.idle();
+    endtask
+
+    task check_clean(string when);
+      bit [31:0] raw;
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF && raw[31:28] == 0, $sformatf(
+            "%s: STATE 0x%08h, expected OFF with no Vin seen", when, raw));
+      regs.read("STATUS", raw);
+      check(raw == 0, $sformatf("%s: STATUS 0x%08h", when, raw));
+      regs.read("LOG_STATUS", raw);
+      check(raw == 0, $sformatf("%s: LOG_STATUS 0x%08h", when, raw));
+      regs.read("COMMIT", raw);
+      check(raw == 0, $sformatf("%s: COMMIT 0x%08h", when, raw));
+      regs.read("PERIOD", raw);
+      check(raw == 450, $sformatf("%s: PERIOD 0x%08h, expected the reset value", when, raw));
+      regs.read("CNT_VERR_EARLY", raw);
+      check(raw == 0, $sformatf("%s: CNT_VERR_EARLY %0d", when, raw));
+      regs.read("DUTY", raw);
+      check(raw == 0, $sformatf("%s: DUTY %0d", when, raw));
+    endtask
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.0, 80000, ok);
+      if (!ok) return;
+      wait_clocks(2000 + $urandom_range(449, 0));
+
+      // Reset while switching, ID read in the first clock after it
+      reset_with_access(0, ADDR_ID, 0, 40 + $urandom_range(20, 0), raw);
+      check(raw == id_value(), $sformatf(
+            "ID read 0x%08h in the first clock, expected 0x%08h", raw, id_value()));
+      check_clean("after the first reset");
+      regs.read("CNT_SAMPLE_ERR", raw);
+      check(raw == 0, $sformatf("CNT_SAMPLE_ERR %0d after reset", raw));
+
+      // Restart from whatever the output holds
+      apply_settings();
+      start_up(0.75, env.plant.vout, 80000, ok);
+      if (!ok) return;
+      wait_clocks(25000);
+      check_regulation(0.75, 0.010, 10000, "after the first restart");
+
+      // Reset again mid-cycle, IRQ_EN write in the first clock after it
+      wait_clocks($urandom_range(449, 0));
+      reset_with_access(1, ADDR_IRQ_EN, 32'h0000_8001, 35, raw);
+      regs.read("IRQ_EN", raw);
+      check(raw == 32'h0000_8001, $sformatf("IRQ_EN 0x%08h after a write in the first clock", raw));
+      regs.write("IRQ_EN", 0);
+      check_clean("after the second reset");
+
+      apply_settings();
+      start_up(0.75, env.plant.vout, 80000, ok);
+      if (!ok) return;
+      wait_clocks(25000);
+      check_regulation(0.75, 0.010, 10000, "after the second restart");
+      check(vif.pgood === 1'b1, "pgood low after the restart");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Commit of a period change at each clock position in the last 40 clocks
+  // before a wrap, checking every phase's starts around the activation
+  class fg_test_commit_every_pos extends fg_test_base;
+    int positions = 40;
+
+    function new(string name = "commit_every_pos");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      int current = 450;
+      int bad = 0;
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.max_on = 400;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.3, 80000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+      env.mon.keep_starts = 1;
+
+      for (int distance = 1; distance <= positions; distance++) begin
+        int next = (current == 450) ? 400 : 450;
+        longint phase0_start, wrap, access, activation;
+        int tries = 0;
+
+        cfg.period = next;
+        regs.write("PERIOD", next);
+
+        // Latest wrap from phase 0, whose offset is zero
+        for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+        while (env.mon.track[0].starts.size() == 0) wait_clocks(1);
+        phase0_start = env.mon.track[0].starts[$];
+        wrap = phase0_start - 1;
+        while (wrap - distance < env.clock + 4) wrap += current;
+        access = wrap - distance;
+        wait_until_clock(access - 2);
+        regs.write("COMMIT", 1);
+        if (apb.access_clock != access) begin
+          fail($sformatf("COMMIT landed in clock %0d, wanted %0d", apb.access_clock, access));
+          return;
+        end
+
+        // First wrap at least PREP_CLOCKS after the copy edge
+        activation = wrap;
+        while (activation - access < PREP_CLOCKS) activation += current;
+        for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+        wait_until_clock(activation + 2 * next + 8);
+
+        for (int p = 0; p < num_phases; p++) begin
+          longint expected[$];
+          longint seen[$];
+          expected.push_back(activation + 1 + offset_of(p, next, num_phases));
+          expected.push_back(activation + 1 + next + offset_of(p, next, num_phases));
+          if (activation - current + 1 + offset_of(p, current, num_phases) > access + 2)
+            expected.push_front(activation - current + 1 + offset_of(p, current, num_phases));
+          foreach (env.mon.track[p].starts[k]) begin
+            longint start = env.mon.track[p].starts[k];
+            if (start >= expected[0] - 2 && start <= activation + 2 * next) seen.push_back(start);
+          end
+          if (seen.size() != expected.size() || seen != expected) begin
+            string text = "";
+            bad++;
+            foreach (seen[k]) text = {text, $sformatf(" %0d", seen[k] - activation)};
+            if (bad <= 4)
+              fail($sformatf(
+                   "commit %0d clocks before wrap, period %0d to %0d: phase %0d starts at%s relative to the activation wrap, expected %0d then +%0d",
+                   distance,
+                   current,
+                   next,
+                   p,
+                   text,
+                   expected[expected.size()-2] - activation,
+                   next
+                   ));
+          end
+        end
+        current = next;
+      end
+      note($sformatf("%0d commit positions checked, %0d mismatches", positions, bad));
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Maximum duty with long dead times at 4 MHz: every start on its slot, no deferral
+  class fg_test_max_duty_4mhz extends fg_test_base;
+    function new(string name = "max_duty_4mhz");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task body();
+      bit ok;
+      int defer, drops;
+      int ton;
+      int bad = 0;
+      max_hold_rail(5.0, 0.40, 112, 112, 150e-9);
+      cfg.dt_lh = 48;
+      cfg.dt_hl = 48;
+      cfg.min_off = 8;
+      cfg.min_on = 4;
+      cfg.blank = 4;
+      cfg.adc_lat = 1;
+      ton = 112 - 48 - 48 - 8;
+      env.plant.gload = 2.0;
+      reset_dut();
+      apply_settings();
+      env.mon.dt_lh_min = 48;
+      env.mon.dt_hl_min = 48;
+      env.mon.min_off   = 8;
+      env.mon.max_width = ton;
+      start_up(0.40, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+
+      clear_counter("CNT_DEFER");
+      clear_counter("CNT_START_DROP");
+      env.mon.keep_starts = 1;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+      wait_clocks(20000);
+      read_counter("CNT_DEFER", defer);
+      read_counter("CNT_START_DROP", drops);
+      check(defer == 0, $sformatf("%0d deferred starts at maximum duty", defer));
+      check(drops == 0, $sformatf("%0d dropped starts at maximum duty", drops));
+
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].width != ton) begin
+          bad++;
+          if (bad <= 3)
+            fail($sformatf(
+                 "phase %0d on-time %0d, expected the bound %0d",
+                 env.mon.pulses[k].phase,
+                 env.mon.pulses[k].width,
+                 ton
+                 ));
+        end
+      for (int p = 0; p < num_phases; p++) begin
+        longint base = env.mon.track[0].starts[0];
+        int relative = offset_of(p, 112, num_phases);
+        for (int k = 1; k < env.mon.track[p].starts.size(); k++) begin
+          longint start = env.mon.track[p].starts[k];
+          if (start - env.mon.track[p].starts[k-1] != 112 || ((start - base - relative) % 112) != 0) begin
+            bad++;
+            if (bad <= 6)
+              fail($sformatf(
+                   "phase %0d start at %0d is off its slot (previous %0d, offset %0d)",
+                   p,
+                   start,
+                   env.mon.track[p].starts[k-1],
+                   relative
+                   ));
+          end
+        end
+        check(env.mon.track[p].starts.size() > 150, $sformatf(
+              "phase %0d only %0d starts", p, env.mon.track[p].starts.size()));
+      end
+      note($sformatf("%0d pulses at the %0d-clock bound checked", env.mon.pulses.size(), ton));
+    endtask
+  endclass
+
+  // Dropped and spurious current samples on a saturating rail
+  class fg_test_sample_gaps extends fg_test_base;
+    function new(string name = "sample_gaps");
+      super.new(name);
+      budget_clocks = 150000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int errors_seen;
+      int spurious_start;
+      int dropped_start[8];
+      real isat = 8.0;
+      real mean, vmin, vmax;
+      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      env.plant.gload   = real'(num_phases) * isat / 0.85;
+      env.adc.noise_lsb = 1;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+
+      // Knee at 60% of every phase's own ramp
+      wait_clocks(6000);
+      measure_vout(4000, mean, vmin, vmax);
+      for (int p = 0; p < num_phases; p++)
+        env.plant.isat_nominal[p] = env.il_min[p] + 0.6 * (env.il_max[p] - env.il_min[p]);
+      wait_clocks(4000);
+
+      // Counters cleared, then the faulty ADC switched on
+      clear_counter("CNT_SAMPLE_ERR");
+      for (int p = 0; p < num_phases; p++) begin
+        regs.write_phase(p, PH_COUNT, 0);
+        env.mon.expected_width[p] = 81;
+      end
+      regs.write("STATUS", 32'hFFFF);
+      spurious_start = env.adc.spurious;
+      for (int p = 0; p < 8; p++) dropped_start[p] = env.adc.dropped_phase[p];
+      env.mon.clear_counts();
+      env.adc.gap_permille = 20;
+      env.adc.spurious_permille = 2;
+      wait_clocks(30000);
+      env.adc.gap_permille = 0;
+      env.adc.spurious_permille = 0;
+      wait_clocks(40);
+
+      read_counter("CNT_SAMPLE_ERR", errors_seen);
+      check(
+          errors_seen >= env.adc.spurious - spurious_start - 1 &&
+                errors_seen <= env.adc.spurious - spurious_start + 1,
+          $sformatf(
+          "CNT_SAMPLE_ERR %0d, %0d spurious valids sent",
+          errors_seen,
+          env.adc.spurious - spurious_start
+          ));
+      for (int p = 0; p < num_phases; p++) begin
+        int sent = env.adc.dropped_phase[p] - dropped_start[p];
+        regs.read_phase(p, PH_COUNT, raw);
+        check(int'(raw[23:16]) >= sent - 1 && int'(raw[23:16]) <= sent + 1, $sformatf(
+              "phase %0d COUNT drops %0d, %0d samples dropped", p, raw[23:16], sent));
+        check(env.mon.n_measured[p] >= 4, $sformatf(
+              "phase %0d: only %0d truncations measured with gaps", p, env.mon.n_measured[p]));
+      end
+      read_status(raw);
+      check(raw[ST_SAMPLE_DROP] && raw[ST_SAMPLE_ERR], $sformatf(
+            "STATUS 0x%04h misses SAMPLE_DROP or SAMPLE_ERR", raw[15:0]));
+      check(env.mon.latency_violations == 0, env.mon.first_violation);
+      note($sformatf(
+           "%0d spurious, %0d dropped samples sent",
+           env.adc.spurious - spurious_start,
+           env.adc.dropped
+           ));
+    endtask
+  endclass
+
+  // OVP raised at random points of the cycle, under the dead-time monitor
+  class fg_test_ovp_random extends fg_test_base;
+    int faults = 3;
+
+    function new(string name = "ovp_random");
+      super.new(name);
+      budget_clocks = 450000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int seen[$];
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.vdeb = 2;
+      cfg.retry_max = 15;
+      cfg.hiccup_time = 4;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.3, 80000, ok);
+      if (!ok) return;
+
+      for (int n = 0; n < faults; n++) begin
+        bit reached;
+        longint forced_at;
+        wait_clocks(3000 + $urandom_range(449, 0));
+        regs.write("STATUS", 32'hFFFF);
+
+        // VDEB samples far below -OVP_TH
+        env.eadc.force_code  = -200;
+        env.eadc.force_count = cfg.vdeb + 1;
+        while (env.eadc.force_count > 0) wait_clocks(1);
+        forced_at = env.clock;
+        wait_clocks(24);
+        check(vif.hs_on === '0, $sformatf("OVP %0d: high side still on 24 clocks after the fault", n
+              ));
+        regs.read("STATE", raw);
+        check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf(
+              "OVP %0d: STATE %0d, expected FAULT_WAIT", n, raw[2:0]));
+        read_status(raw);
+        check(raw[ST_OVP], $sformatf("OVP %0d: STATUS.OVP not set", n));
+        regs.read("FAULT_LOG", raw);
+        check(raw[31:28] == CAUSE_OVP && raw[27:24] == 4'hF, $sformatf(
+              "OVP %0d: log entry 0x%08h", n, raw));
+        do regs.read("FAULT_LOG", raw); while (raw != 0);
+
+        // No high side at all until the retry
+        while (env.clock < forced_at + 1024 - 64) begin
+          check(vif.hs_on === '0, $sformatf("OVP %0d: high side on during FAULT_WAIT", n));
+          wait_clocks(1);
+        end
+        seen.delete();
+        wait_state(SEQ_RUN, 100000, seen, reached);
+        check(reached, $sformatf("OVP %0d: no restart, states %s", n, state_list(seen)));
+        if (!reached) return;
+      end
+      regs.read("STATE", raw);
+      check(raw[27:24] == faults, $sformatf("STATE retries %0d after %0d faults", raw[27:24], faults
+            ));
+    endtask
+  endclass
+
+  // Two phases saturating together: the sheds would empty the set, so the
+  // sequencer takes a saturation fault and latches
+  class fg_test_sat_fault_2ph extends fg_test_base;
+    function new(string name = "sat_fault_2ph");
+      super.new(name);
+      budget_clocks = 150000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      bit faulted = 0;
+      int knee_code;
+      real isat = 8.0;
+      longint stop;
+      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      cfg.phase_en = 'h3;
+      cfg.peak_backstop = 1;
+      cfg.retry_max = 0;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < 2; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.plant.gload = 17.0;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+
+      // Shedding armed once both phases cut every cycle
+      wait_clocks(5000);
+      cfg.shed_count = 4;
+      regs.write("PHASE_TIMING", cfg.word("PHASE_TIMING"));
+      regs.commit();
+      stop = env.clock + 40000;
+      while (env.clock < stop && !faulted) begin
+        regs.read("STATE", raw);
+        if (raw[2:0] == SEQ_RUN || raw[2:0] == SEQ_SOFT_START)
+          check(raw[15:8] != 0, "active mask empty while running");
+        if (raw[2:0] == SEQ_LATCHED) faulted = 1;
+        wait_clocks(20);
+      end
+      check(faulted, "no saturation fault");
+      if (!faulted) return;
+      read_status(raw);
+      check(raw[ST_SAT_FAULT], $sformatf("STATUS 0x%04h without SAT_FAULT", raw[15:0]));
+      ok = 0;
+      for (int k = 0; k < 8; k++) begin
+        regs.read("FAULT_LOG", raw);
+        if (raw[31:28] == CAUSE_SAT_FAULT) ok = 1;
+      end
+      check(ok, "no saturation fault in the log");
+
+      // Kill holds both sides low
+      repeat (2000) begin
+        wait_clocks(1);
+        if (vif.hs_on !== '0 || vif.ls_on !== '0) begin
+          fail("gates active after the saturation fault");
+          break;
+        end
+      end
+      regs.write("CTRL", 0);
+      wait_clocks(50);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF, $sformatf("STATE %0d after EN cleared", raw[2:0]));
+    endtask
+  endclass
+
+  // Phase drop by AUTO_PHASE while the dropped phase is truncating every cycle
+  class fg_test_drop_while_trunc extends fg_test_base;
+    function new(string name = "drop_while_trunc");
+      super.new(name);
+      budget_clocks = 150000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int last = num_phases - 1;
+      int knee_code;
+      longint stopped;
+      real isat = 3.0;
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      cfg.peak_backstop = 1;
+      knee_code = current_code(isat, sample_width);
+      cfg.knee_init[last] = knee_code;
+      env.plant.isat_nominal[last] = isat;
+      env.plant.gload = real'(num_phases) * 7.0 / 0.85;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+      for (int p = 0; p < num_phases; p++) env.mon.expected_width[p] = 81;
+      wait_clocks(5000);
+      check(env.mon.n_truncated[last] > 5, $sformatf("phase %0d is not truncating", last));
+
+      // Drop armed: the mean is always below DROP_TH, one drop allowed
+      cfg.auto_phase = 1;
+      cfg.min_phases = num_phases - 1;
+      cfg.drop_th = cur_max(sample_width);
+      cfg.dwell = 2;
+      env.mon.keep_starts = 1;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+      apply_settings();
+      wait_clocks(20 * 450);
+
+      regs.read("STATE", raw);
+      check(raw[15:8] == ((1 << last) - 1), $sformatf("active mask 0x%02h after the drop", raw[15:8]
+            ));
+      // The dropped phase ended with a whole cycle and has stayed off since
+      stopped = -1;
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == last) stopped = env.mon.pulses[k].fall;
+      check(stopped > 0, "dropped phase never switched after the drop was armed");
+      check(env.mon.track[last].last_hs_high < env.clock - 3 * 450,
+            "dropped phase still switching");
+      check(vif.ls_on[last] === 1'b0 && vif.hs_on[last] === 1'b0, "dropped phase holds a gate on");
+      for (int p = 1; p < last; p++) begin
+        longint base = env.mon.track[0].starts[$];
+        longint start = env.mon.track[p].starts[$];
+        int relative = offset_of(p, 450, last);
+        check((start - base - relative) % 450 == 0, $sformatf(
+              "phase %0d start %0d not at the %0d-phase offset %0d", p, start - base, last, relative
+              ));
+      end
+    endtask
+  endclass
+
+  // A shed and a drop meeting in one frame evaluation. Phase 2 is cut every
+  // cycle and sheds after SHED_COUNT reports while the mean sits below DROP_TH,
+  // so the highest phase is due for a drop. A sweep of DWELL moves the drop
+  // across the shed frame. With MIN_PHASES one below the build, a drop in the
+  // same frame as the shed, or after it, must be cancelled.
+  class fg_test_shed_drop_same_frame extends fg_test_base;
+
+    function new(string name = "shed_drop_same_frame");
+      super.new(name);
+      budget_clocks = 260000;
+    endfunction
+
+    // Frame of a clock, counted in phase 0 starts up to it
+    function int frame_of(longint clock);
+      int frame = 0;
+      foreach (env.mon.track[0].starts[k]) if (env.mon.track[0].starts[k] <= clock) frame++;
+      return frame;
+    endfunction
+
+    task trial(int dwell);
+      bit ok;
+      bit [31:0] raw;
+      int shed_phase = 2;
+      int last = num_phases - 1;
+      int knee_code = current_code(3.0, sample_width);
+      bit [7:0] all = 8'((1 << num_phases) - 1);
+      longint last_start_shed, last_start_drop;
+      bit drop_stopped;
+
+      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      cfg.peak_backstop = 1;
+      cfg.knee_init[shed_phase] = knee_code;
+      env.plant.isat_nominal[shed_phase] = 3.0;
+      env.plant.gload = real'(num_phases) * 6.0 / 0.85;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(3000);
+
+      cfg.auto_phase = 1;
+      cfg.min_phases = num_phases - 1;
+      cfg.drop_th = cur_max(sample_width);
+      cfg.dwell = dwell;
+      cfg.shed_count = 4;
+      env.mon.keep_starts = 1;
+      for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+      apply_settings();
+      wait_clocks(24 * 450);
+
+      regs.read("STATE", raw);
+      last_start_shed = env.mon.track[shed_phase].starts[$];
+      last_start_drop = env.mon.track[last].starts[$];
+      drop_stopped = env.mon.track[last].last_hs_high < env.clock - 2 * 450;
+      check(env.mon.track[shed_phase].last_hs_high < env.clock - 2 * 450, $sformatf(
+            "DWELL %0d: phase %0d not shed", dwell, shed_phase));
+      if (!drop_stopped) begin
+        check(raw[15:8] == (all & ~(8'(1) << shed_phase)), $sformatf(
+              "DWELL %0d: active mask 0x%02h with the drop cancelled", dwell, raw[15:8]));
+      end else begin
+        int shed_frame = frame_of(last_start_shed);
+        int drop_frame = frame_of(last_start_drop);
+        check(drop_frame < shed_frame, $sformatf(
+              "DWELL %0d: drop took effect in frame %0d, shed in frame %0d, below MIN_PHASES",
+              dwell,
+              drop_frame,
+              shed_frame
+              ));
+        check(raw[15:8] == (all & ~(8'(1) << shed_phase) & ~(8'(1) << last)), $sformatf(
+              "DWELL %0d: active mask 0x%02h after a drop and a shed", dwell, raw[15:8]));
+      end
+      check(raw[16+shed_phase] == 1'b1, $sformatf(
+            "DWELL %0d: shed bit of phase %0d not in STATE", dwell, shed_phase));
+      note($sformatf(
+           "DWELL %0d: STATE 0x%08h, phase %0d %s",
+           dwell,
+           raw,
+           last,
+           drop_stopped ? "dropped before the shed" : "kept"
+           ));
+      cfg = new();
+    endtask
+
+    task body();
+      if (num_phases < 3) begin
+        note("needs three phases or more");
+        return;
+      end
+      for (int dwell = 2; dwell <= 6; dwell++) trial(dwell);
+    endtask
+  endclass
+
+  // UVP and OCP faults at random points of the switching cycle. Every kill
+  // takes both gates of every phase low, and each fault retries after a short
+  // hiccup.
+  class fg_test_uvp_ocp_random extends fg_test_base;
+    int faults = 4;
+
+    function new(string name = "uvp_ocp_random");
+      super.new(name);
+      budget_clocks = 500000;
+    endfunction
+
+    task expect_kill(string label, longint from);
+      longint stop = from + 200;
+      wait_until_clock(from + 8);
+      check(vif.hs_on === '0 && vif.ls_on === '0, $sformatf(
+            "%s: gates hs %b ls %b 8 clocks after the fault sample", label, vif.hs_on, vif.ls_on));
+      while (env.clock < stop) begin
+        if (vif.hs_on !== '0 || vif.ls_on !== '0) begin
+          fail($sformatf("%s: a gate came back at clock %0d during the kill", label, env.clock));
+          break;
+        end
+        wait_clocks(1);
+      end
+    endtask
+
+    task check_logged(string label, int status_bit, logic [3:0] cause, logic [3:0] phase);
+      bit [31:0] raw;
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf(
+            "%s: STATE %0d, expected FAULT_WAIT", label, raw[2:0]));
+      read_status(raw);
+      check(raw[status_bit], $sformatf("%s: STATUS 0x%04h", label, raw[15:0]));
+      regs.read("FAULT_LOG", raw);
+      check(raw[31:28] == cause && raw[27:24] == phase, $sformatf(
+            "%s: log entry 0x%08h, expected cause %0d phase 0x%h", label, raw, cause, phase));
+      do regs.read("FAULT_LOG", raw); while (raw != 0);
+      regs.write("STATUS", 32'hFFFF);
+    endtask
+
+    task uvp_fault(int n);
+      string label = $sformatf("UVP %0d", n);
+      env.eadc.force_code  = 200;
+      env.eadc.force_count = cfg.vdeb;
+      while (env.eadc.force_count > 0) wait_clocks(1);
+      expect_kill(label, env.clock);
+      check_logged(label, ST_UVP, CAUSE_UVP, 4'hF);
+    endtask
+
+    task ocp_fault(int n);
+      int p = $urandom_range(num_phases - 1, 0);
+      string label = $sformatf("OCP %0d on phase %0d", n, p);
+      longint stop = env.clock + 3000;
+      env.adc.forced_post_blank = 0;
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from = env.clock;
+      env.adc.force_until = stop;
+      env.adc.force_phase = p;
+      while (env.adc.forced_post_blank < cfg.ocp_deb && env.clock < stop) wait_clocks(1);
+      env.adc.force_phase = -1;
+      check(env.adc.forced_post_blank >= cfg.ocp_deb, {label, ": too few post-blanking samples"});
+      expect_kill(label, env.adc.forced_last);
+      check_logged(label, ST_OCP, CAUSE_OCP, 4'(p));
+    endtask
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int seen[$];
+      int limit;
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.vdeb = 2;
+      cfg.ocp_deb = 2;
+      limit = current_code(20.0, sample_width);
+      if (limit > ((1 << sample_width) - 1 - isense_zero_code(sample_width)) / 2)
+        limit = ((1 << sample_width) - 1 - isense_zero_code(sample_width)) / 2;
+      cfg.ocp_limit   = limit;
+      cfg.retry_max   = 15;
+      cfg.hiccup_time = 4;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.7, 80000, ok);
+      if (!ok) return;
+      wait_clocks(8000);
+      check_no_faults("before the faults");
+
+      for (int n = 0; n < faults; n++) begin
+        bit reached;
+        wait_clocks(3000 + $urandom_range(449, 0));
+        if (n % 2 == 0) uvp_fault(n);
+        else ocp_fault(n);
+        seen.delete();
+        wait_state(SEQ_RUN, 100000, seen, reached);
+        check(reached, $sformatf("fault %0d: no restart, states %s", n, state_list(seen)));
+        if (!reached) return;
+        wait_clocks(6000);
+      end
+      regs.read("STATE", raw);
+      check(raw[27:24] == faults, $sformatf("STATE retries %0d after %0d faults", raw[27:24], faults
+            ));
+    endtask
+  endclass
+
+  // Faults during soft start: OVP acts there, UVP is masked, and PREBIAS masks both.
+  // The forced error codes also reach the compensator, and with the low sides held
+  // off in soft start a large forced UVP code overshoots the rail into a real OVP.
+  // The UVP check therefore runs at a low UVP_TH with a small forced code, and the
+  // threshold returns to its default before the OVP check.
+  class fg_test_fault_soft_start extends fg_test_base;
+    function new(string name = "fault_soft_start");
+      super.new(name);
+      budget_clocks = 260000;
+    endfunction
+
+    task force_error(int code, int count);
+      env.eadc.force_code  = code;
+      env.eadc.force_count = count;
+      while (env.eadc.force_count > 0) wait_clocks(1);
+      wait_clocks(8);
+    endtask
+
+    task body();
+      bit reached;
+      bit [31:0] raw;
+      int seen[$];
+      longint forced_at;
+      longint wait_length;
+      real mean, vmin, vmax;
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.vdeb = 2;
+      cfg.hiccup_time = 8;
+      cfg.uvp_th = 8;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      env.plant.precharge(0.4);
+      enable_rail();
+
+      // OVP in PREBIAS is masked
+      wait_clocks(2000);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_PREBIAS, $sformatf("STATE %0d, expected PREBIAS", raw[2:0]));
+      force_error(-200, cfg.vdeb + 2);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_PREBIAS, $sformatf("OVP in PREBIAS: STATE %0d", raw[2:0]));
+      check_no_faults("OVP in PREBIAS");
+
+      // UVP in soft start is masked
+      wait_state(SEQ_SOFT_START, 60000, seen, reached);
+      check(reached, {"no soft start, states ", state_list(seen)});
+      if (!reached) return;
+      wait_clocks(2000 + $urandom_range(449, 0));
+      force_error(cfg.uvp_th, cfg.vdeb + 2);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_SOFT_START, $sformatf("UVP in soft start: STATE %0d", raw[2:0]));
+      measure_vout(1500, mean, vmin, vmax);
+      note($sformatf(
+           "after the forced UVP codes: Vout %.4f to %.4f V, reference %0d codes",
+           vmin,
+           vmax,
+           vif.vref_code
+           ));
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_SOFT_START, $sformatf(
+            "1500 clocks after the forced UVP codes: STATE %0d", raw[2:0]));
+      check_no_faults("UVP in soft start");
+      cfg.uvp_th = 64;
+      apply_settings();
+
+      // OVP in soft start faults and retries
+      wait_clocks(1000 + $urandom_range(449, 0));
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_SOFT_START, $sformatf("before the forced OVP: STATE %0d", raw[2:0]));
+      env.eadc.force_code  = -200;
+      env.eadc.force_count = cfg.vdeb;
+      while (env.eadc.force_count > 0) wait_clocks(1);
+      forced_at = env.clock;
+      wait_clocks(8);
+      check(vif.hs_on === '0, "OVP in soft start: high side on 8 clocks after the fault");
+      check(vif.vref_code === '0, "OVP in soft start: reference not zero");
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf("OVP in soft start: STATE %0d", raw[2:0]));
+      read_status(raw);
+      check(raw[ST_OVP] && !raw[ST_UVP], $sformatf("OVP in soft start: STATUS 0x%04h", raw[15:0]));
+      regs.read("FAULT_LOG", raw);
+      check(raw[31:28] == CAUSE_OVP, $sformatf("OVP in soft start: log entry 0x%08h", raw));
+      regs.read("LOG_STATUS", raw);
+      check(raw[3:0] == 0, $sformatf("OVP in soft start: %0d more log entries", raw[3:0]));
+
+      // The state changes two clocks after the last forced valid, FAULT_WAIT lasts
+      // HICCUP_TIME x 256 clocks, and the new ramp reaches code 1 one SS_INTERVAL
+      // into PREBIAS.
+      while (vif.hs_on === '0 && vif.vref_code === '0 &&
+             env.clock < forced_at + longint'(cfg.hiccup_time) * 256 + 400)
+        wait_clocks(1);
+      wait_length = env.clock - forced_at;
+      note($sformatf("reference left zero %0d clocks after the last forced OVP sample", wait_length
+           ));
+      check(vif.hs_on === '0, $sformatf(
+            "clock %0d after the fault: high side on in FAULT_WAIT", wait_length));
+      check(
+          wait_length >= longint'(cfg.hiccup_time) * 256 + cfg.ss_interval - 4 &&
+                wait_length <= longint'(cfg.hiccup_time) * 256 + cfg.ss_interval + 6,
+          $sformatf(
+          "reference left zero %0d clocks after the fault, expected %0d",
+          wait_length,
+          cfg.hiccup_time * 256 + 2 + cfg.ss_interval
+          ));
+      seen.delete();
+      wait_state(SEQ_RUN, 120000, seen, reached);
+      note({"states after the fault: ", state_list(seen)});
+      check(reached, {"no restart after the soft-start fault, states ", state_list(seen)});
+      if (!reached) return;
+      wait_clocks(20000);
+      check_regulation(0.75, 0.010, 10000, "after the restart");
+    endtask
+  endclass
+
+  // Faults next to a commit activation and next to a shed. A single error
+  // sample (VDEB 1) is placed a few clocks either side of the activation wrap,
+  // and a sweep of fault times crosses the frame where a saturating phase sheds.
+  class fg_test_fault_commit_shed extends fg_test_base;
+    function new(string name = "fault_commit_shed");
+      super.new(name);
+      budget_clocks = 950000;
+    endfunction
+
+    task restart(string label);
+      int seen[$];
+      bit reached;
+      wait_state(SEQ_RUN, 100000, seen, reached);
+      check(reached, $sformatf("%s: no restart, states %s", label, state_list(seen)));
+    endtask
+
+    task commit_trial(int position, ref int current);
+      bit [31:0] raw;
+      int next = (current == 450) ? 400 : 450;
+      longint wrap, access, activation, sample;
+      string label = $sformatf("fault at %0d from the activation", position);
+
+      cfg.period = next;
+      regs.write("PERIOD", next);
+      env.mon.keep_starts = 1;
+      env.mon.track[0].starts.delete();
+      while (env.mon.track[0].starts.size() == 0) wait_clocks(1);
+      wrap = env.mon.track[0].starts[$] - 1;
+      while (wrap - 40 < env.clock + 4) wrap += current;
+      access = wrap - 40;
+      wait_until_clock(access - 2);
+      regs.write("COMMIT", 1);
+      activation = wrap;
+      while (activation - access < PREP_CLOCKS) activation += current;
+
+      // The error sample lands exactly where asked
+      sample = activation + position;
+      env.eadc.next_valid = sample;
+      env.eadc.force_code = 200;
+      env.eadc.force_count = 1;
+      wait_until_clock(sample + 10);
+      check(vif.hs_on === '0 && vif.ls_on === '0, {label, ": gates on after the UVP"});
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf("%s: STATE %0d", label, raw[2:0]));
+      regs.read("COMMIT", raw);
+      check(raw[0] == 0, {label, ": commit still in flight"});
+      regs.read("PERIOD", raw);
+      check(raw == next, $sformatf("%s: PERIOD reads %0d", label, raw));
+      read_status(raw);
+      check(raw[ST_UVP], $sformatf("%s: STATUS 0x%04h", label, raw[15:0]));
+      do regs.read("FAULT_LOG", raw); while (raw != 0);
+      regs.write("STATUS", 32'hFFFF);
+      restart(label);
+
+      // The restarted phases run at the committed period
+      wait_clocks(4000);
+      env.mon.track[0].starts.delete();
+      wait_clocks(3 * next + 10);
+      if (env.mon.track[0].starts.size() >= 2)
+        check(env.mon.track[0].starts[$] - env.mon.track[0].starts[$-1] == next, $sformatf(
+              "%s: phase 0 starts %0d apart, period %0d",
+              label,
+              env.mon.track[0].starts[$] - env.mon.track[0].starts[$-1],
+              next
+              ));
+      else fail({label, ": phase 0 not switching after the restart"});
+      current = next;
+    endtask
+
+    task shed_trial(int delay);
+      bit ok;
+      bit [31:0] raw;
+      int shed_phase = 2;
+      longint armed;
+      bit shed_logged = 0, fault_logged = 0;
+      string label = $sformatf("fault %0d clocks after the shed arming", delay);
+
+      cfg = new();
+      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      cfg.peak_backstop = 1;
+      cfg.vdeb = 1;
+      cfg.hiccup_time = 4;
+      cfg.knee_init[shed_phase] = current_code(3.0, sample_width);
+      env.plant.isat_nominal[shed_phase] = 3.0;
+      env.plant.gload = real'(num_phases) * 6.0 / 0.85;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(3000);
+      cfg.shed_count = 4;
+      regs.write("PHASE_TIMING", cfg.word("PHASE_TIMING"));
+      regs.commit();
+      armed = env.clock;
+      env.eadc.next_valid = armed + delay;
+      env.eadc.force_code = 255;
+      env.eadc.force_count = 1;
+      wait_until_clock(armed + delay + 10);
+      check(vif.hs_on === '0, {label, ": high side on after the UVP"});
+
+      // SHED bits and the mask never overlap, and every event is logged
+      repeat (20) begin
+        regs.read("STATE", raw);
+        check((raw[15:8] & raw[23:16]) == 0, $sformatf(
+              "%s: STATE 0x%08h, shed phase in the mask", label, raw));
+        wait_clocks(40);
+      end
+      do begin
+        regs.read("FAULT_LOG", raw);
+        if (raw[31:28] == CAUSE_UVP) fault_logged = 1;
+        if (raw[31:28] == CAUSE_SHED && raw[27:24] == shed_phase) shed_logged = 1;
+      end while (raw != 0);
+      regs.read("SHED", raw);
+      check(fault_logged, {label, ": no UVP entry in the log"});
+      check(raw[shed_phase] == shed_logged, $sformatf(
+            "%s: SHED 0x%02h but shed entry logged %0d", label, raw[7:0], shed_logged));
+      note($sformatf("%s: SHED 0x%02h", label, raw[7:0]));
+      restart(label);
+      regs.read("STATE", raw);
+      check((raw[15:8] & raw[23:16]) == 0, $sformatf(
+            "%s: STATE 0x%08h after the restart", label, raw));
+    endtask
+
+    task body();
+      bit ok;
+      int current = 450;
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.vdeb = 1;
+      cfg.hiccup_time = 4;
+      cfg.retry_max = 15;
+      cfg.max_on = 400;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.7, 80000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+      for (int position = -3; position <= 2; position++) commit_trial(position, current);
+
+      if (num_phases < 3) return;
+      for (int delay = 1200; delay <= 3000; delay += 300) shed_trial(delay);
+    endtask
+  endclass
+
+  // Hiccup and latch: RETRY_MAX 2 gives two timed FAULT_WAIT periods and then
+  // LATCHED, which holds until EN is cleared; RETRY_MAX 0 latches at once
+  class fg_test_hiccup_latch extends fg_test_base;
+    function new(string name = "hiccup_latch");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    task overvoltage();
+      env.eadc.force_code  = -200;
+      env.eadc.force_count = cfg.vdeb;
+      while (env.eadc.force_count > 0) wait_clocks(1);
+    endtask
+
+    // Clocks from the first FAULT_WAIT read to the first read of another state
+    task wait_plant_settled(int timeout_clocks);
+      longint stop = env.clock + timeout_clocks;
+      real largest;
+      do begin
+        wait_clocks(100);
+        largest = 0.0;
+        for (int p = 0; p < num_phases; p++) begin
+          if (env.plant.il[p] > largest) largest = env.plant.il[p];
+          if (-env.plant.il[p] > largest) largest = -env.plant.il[p];
+        end
+      end while (largest > 0.05 && env.clock < stop);
+      note($sformatf(
+           "restart after the latch: largest phase current %.3f A, Vout %.4f V",
+           largest,
+           env.plant.vout
+           ));
+    endtask
+
+    task time_fault_wait(output longint length, output int next_state);
+      int state;
+      bit [31:0] raw;
+      longint first = -1, stop = env.clock + 20000;
+      length = -1;
+      next_state = -1;
+      while (env.clock < stop) begin
+        read_state(state, raw);
+        if (first < 0 && state == SEQ_FAULT_WAIT) first = apb.access_clock;
+        else if (first >= 0 && state != SEQ_FAULT_WAIT) begin
+          length = apb.access_clock - first;
+          next_state = state;
+          return;
+        end
+      end
+    endtask
+
+    task body();
+      bit ok, reached;
+      bit [31:0] raw;
+      int seen[$];
+      longint length;
+      int next_state;
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.vdeb = 2;
+      cfg.hiccup_time = 8;
+      cfg.retry_max = 2;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.7, 80000, ok);
+      if (!ok) return;
+
+      for (int n = 1; n <= 2; n++) begin
+        wait_clocks(4000 + $urandom_range(449, 0));
+        overvoltage();
+        time_fault_wait(length, next_state);
+        note($sformatf(
+             "retry %0d: FAULT_WAIT seen for %0d clocks, then state %0d", n, length, next_state));
+        check(next_state == SEQ_PREBIAS, $sformatf(
+              "retry %0d: state %0d after FAULT_WAIT", n, next_state));
+        check(length >= 8 * 256 - 4 && length <= 8 * 256 + 4, $sformatf(
+              "retry %0d: FAULT_WAIT %0d clocks, expected %0d", n, length, 8 * 256));
+        regs.read("STATE", raw);
+        check(raw[27:24] == n, $sformatf("retry %0d: STATE retries %0d", n, raw[27:24]));
+        seen.delete();
+        wait_state(SEQ_RUN, 100000, seen, reached);
+        check(reached, $sformatf("retry %0d: no RUN, states %s", n, state_list(seen)));
+        if (!reached) return;
+      end
+
+      // Third fault latches and holds
+      wait_clocks(4000);
+      overvoltage();
+      wait_clocks(8);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_LATCHED, $sformatf("third fault: STATE %0d, expected LATCHED", raw[2:0]
+            ));
+      repeat (10) begin
+        wait_clocks(3 * 256);
+        regs.read("STATE", raw);
+        check(raw[2:0] == SEQ_LATCHED, $sformatf("LATCHED left for state %0d", raw[2:0]));
+        check(vif.hs_on === '0 && vif.vref_code === '0, "switching or reference while LATCHED");
+      end
+
+      // EN low clears the latch and the retries
+      regs.write("CTRL", 0);
+      wait_clocks(4);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF && raw[27:24] == 0, $sformatf("after EN cleared: STATE 0x%08h", raw
+            ));
+      regs.write("STATUS", 32'hFFFF);
+      do regs.read("FAULT_LOG", raw); while (raw != 0);
+
+      // The latched OVP held the low sides on, so the output filter still rings
+      // with several amps per phase. We let the body diodes end that current
+      // before the restart, because the stored energy alone overshoots a ramp
+      // that starts from zero.
+      wait_plant_settled(40000);
+
+      // RETRY_MAX 0 latches at the first fault
+      cfg.retry_max = 0;
+      regs.write("HICCUP", cfg.word("HICCUP"));
+      regs.commit();
+      start_up(0.75, env.plant.vout, 80000, ok);
+      if (!ok) return;
+      wait_clocks(4000);
+      overvoltage();
+      wait_clocks(8);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_LATCHED && raw[27:24] == 0, $sformatf(
+            "RETRY_MAX 0: STATE 0x%08h, expected LATCHED with no retry", raw));
+      regs.read("FAULT_LOG", raw);
+      check(raw[31:28] == CAUSE_OVP, $sformatf("RETRY_MAX 0: log entry 0x%08h", raw));
+    endtask
+  endclass
+
+  // Start positions of every active phase against the interleave offsets, for
+  // several periods and phase masks
+  class fg_test_start_offsets extends fg_test_base;
+    function new(string name = "start_offsets");
+      super.new(name);
+      budget_clocks = 250000;
+    endfunction
+
+    task check_starts(int period, int mask);
+      bit [31:0] raw;
+      int active[$];
+      longint base;
+      int bad = 0;
+      string label = $sformatf("PERIOD %0d, PHASE_EN 0x%02h", period, mask);
+
+      cfg.period   = period;
+      cfg.max_on   = period;
+      cfg.phase_en = mask;
+      apply_settings();
+      wait_clocks(4 * period + 2000);
+      regs.read("STATE", raw);
+      check(raw[15:8] == mask, $sformatf("%s: active mask 0x%02h", label, raw[15:8]));
+      env.mon.keep_starts = 1;
+      for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+      wait_clocks(4 * period + 10);
+      env.mon.keep_starts = 0;
+
+      for (int p = 0; p < num_phases; p++) if (mask[p]) active.push_back(p);
+      if (env.mon.track[active[0]].starts.size() < 3) begin
+        fail({label, ": rank 0 phase not switching"});
+        return;
+      end
+      base = env.mon.track[active[0]].starts[0];
+      for (int p = 0; p < num_phases; p++) begin
+        longint starts[$] = env.mon.track[p].starts;
+        if (!mask[p]) begin
+          check(starts.size() == 0, $sformatf(
+                "%s: inactive phase %0d started %0d times", label, p, starts.size()));
+          continue;
+        end
+        foreach (active[k]) begin
+          if (active[k] != p) continue;
+          check(starts.size() >= 3, $sformatf(
+                "%s: phase %0d started %0d times", label, p, starts.size()));
+          foreach (starts[j]) begin
+            longint relative = (starts[j] - base) % period;
+            if (relative < 0) relative += period;
+            if (relative != offset_of(k, period, active.size())) begin
+              bad++;
+              if (bad <= 3)
+                fail($sformatf(
+                     "%s: phase %0d (rank %0d of %0d) starts %0d after the rank 0 phase, expected %0d",
+                     label,
+                     p,
+                     k,
+                     active.size(),
+                     relative,
+                     offset_of(
+                         k, period, active.size()
+                     )
+                     ));
+            end
+            if (j > 0 && starts[j] - starts[j-1] != period) begin
+              bad++;
+              if (bad <= 3)
+                fail($sformatf("%s: phase %0d starts %0d apart", label, p, starts[j] - starts[j-1]
+                     ));
+            end
+          end
+        end
+      end
+      note($sformatf("%s: %0d active phases checked, %0d errors", label, active.size(), bad));
+    endtask
+
+    task body();
+      bit ok;
+      int all = (1 << num_phases) - 1;
+      int periods[3] = '{450, 997, 240};
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      env.plant.iload = 4.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.5, 80000, ok);
+      if (!ok) return;
+      foreach (periods[k]) begin
+        int mask = $urandom_range(all, 1);
+        check_starts(periods[k], all);
+        check_starts(periods[k], mask);
+      end
+      check_starts(450, 1 << (num_phases - 1));
+      check_starts(450, all);
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  function automatic fg_test_base create_core_test(string name);
+    case (name)
+      "regulate": begin
+        fg_test_regulate t = new();
+        return t;
+      end
+      "random_init": begin
+        fg_test_random_init t = new();
+        return t;
+      end
+      "reset_mid_traffic": begin
+        fg_test_reset_mid_traffic t = new();
+        return t;
+      end
+      "commit_every_pos": begin
+        fg_test_commit_every_pos t = new();
+        return t;
+      end
+      "max_duty_4mhz": begin
+        fg_test_max_duty_4mhz t = new();
+        return t;
+      end
+      "sample_gaps": begin
+        fg_test_sample_gaps t = new();
+        return t;
+      end
+      "ovp_random": begin
+        fg_test_ovp_random t = new();
+        return t;
+      end
+      "sat_fault_2ph": begin
+        fg_test_sat_fault_2ph t = new();
+        return t;
+      end
+      "drop_while_trunc": begin
+        fg_test_drop_while_trunc t = new();
+        return t;
+      end
+      "shed_drop_same_frame": begin
+        fg_test_shed_drop_same_frame t = new();
+        return t;
+      end
+      "uvp_ocp_random": begin
+        fg_test_uvp_ocp_random t = new();
+        return t;
+      end
+      "fault_soft_start": begin
+        fg_test_fault_soft_start t = new();
+        return t;
+      end
+      "fault_commit_shed": begin
+        fg_test_fault_commit_shed t = new();
+        return t;
+      end
+      "hiccup_latch": begin
+        fg_test_hiccup_latch t = new();
+        return t;
+      end
+      "start_offsets": begin
+        fg_test_start_offsets t = new();
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction

@@ -1,0 +1,574 @@
+// Truncation latency and saturation detection tests, included in fg_tb_pkg
+
+  // Truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz. The loop is
+  // pinned at DUTY_MAX so MAX_ON sets every on-time, and a shorter pulse is a
+  // truncation.
+  class fg_test_latency extends fg_test_base;
+    real vin = 5.0;
+    int min_measured = 5;
+
+    function new(string name = "latency");
+      super.new(name);
+      budget_clocks = 1200000;
+    endfunction
+
+    function void place_knee(int p, bit peak_mode, real amps);
+      if (peak_mode) cfg.knee_init[p] = current_code(amps, sample_width);
+      else env.plant.isat_nominal[p] = amps;
+    endfunction
+
+    // Each phase gets its own knee inside its own current ramp, so every phase
+    // cuts part of its pulses whatever the current sharing is
+    task run_leg(string label, int period, int max_on, int blank, int adc_lat, bit peak_mode,
+                 int settle_clocks, int measure_clocks);
+      bit [31:0] raw;
+      int counted[8];
+      real mean, vmin, vmax;
+      real valley[8], span[8], fraction[8];
+
+      cfg.period  = period;
+      cfg.max_on  = max_on;
+      cfg.blank   = blank;
+      cfg.adc_lat = adc_lat;
+      for (int p = 0; p < num_phases; p++) begin
+        env.mon.expected_width[p] = 0;
+        env.plant.isat_nominal[p] = 100.0;
+        cfg.knee_init[p] = cur_max(sample_width);
+      end
+      if (peak_mode) begin
+        // A zero baseline keeps the pre-check quiet, so the on-time samples do the cutting
+        cfg.base_bound = 0;
+        for (int p = 0; p < num_phases; p++) cfg.inv_l[p] = 0;
+      end
+      apply_settings();
+      wait_clocks(settle_clocks / 2);
+      measure_vout(settle_clocks / 2, mean, vmin, vmax);
+      for (int p = 0; p < num_phases; p++) begin
+        valley[p] = env.il_min[p];
+        span[p] = env.il_max[p] - env.il_min[p];
+        fraction[p] = peak_mode ? 0.55 : 0.7;
+        place_knee(p, peak_mode, valley[p] + fraction[p] * span[p]);
+        note($sformatf(
+             "%s phase %0d: %.2f to %.2f A, knee %.2f A",
+             label,
+             p,
+             valley[p],
+             env.il_max[p],
+             valley[p] + fraction[p] * span[p]
+             ));
+      end
+      if (peak_mode) begin
+        apply_settings();
+        for (int p = 0; p < num_phases; p++) begin
+          real lsb = isense_lsb(sample_width);
+          env.mon.peak_hi[p] = (real'(cfg.knee_init[p]) - 0.5 + 0.01) * lsb;
+          env.mon.peak_lo[p] = (real'(cfg.knee_init[p]) - 0.5 - 0.01) * lsb;
+        end
+      end
+      wait_clocks(settle_clocks / 4);
+
+      // Nudge each knee until the phase cuts a fair share of its pulses
+      for (int round = 0; round < 10; round++) begin
+        bit settled = 1;
+        // The phase currents drift with the L/R time constant, so a phase that
+        // stopped cutting gets a knee placed in its present, uncut ramp
+        for (int p = 0; p < num_phases; p++) env.mon.expected_width[p] = max_on;
+        env.mon.clear_counts();
+        measure_vout(12 * period, mean, vmin, vmax);
+        for (int p = 0; p < num_phases; p++) begin
+          real share = real'(env.mon.n_truncated[p]) / real'(env.mon.n_pulses[p] + 1);
+          if (share < 0.2) begin
+            settled = 0;
+            valley[p] = env.il_min[p];
+            span[p] = env.il_max[p] - env.il_min[p];
+            fraction[p] = (fraction[p] > 0.3) ? fraction[p] - 0.1 : 0.3;
+            place_knee(p, peak_mode, valley[p] + fraction[p] * span[p]);
+          end else if (share > 0.95 && fraction[p] < 0.9) begin
+            settled = 0;
+            fraction[p] += 0.08;
+            place_knee(p, peak_mode, valley[p] + fraction[p] * span[p]);
+          end
+        end
+        if (settled) break;
+        if (peak_mode) begin
+          apply_settings();
+          for (int p = 0; p < num_phases; p++) begin
+            real lsb = isense_lsb(sample_width);
+            env.mon.peak_hi[p] = (real'(cfg.knee_init[p]) - 0.5 + 0.01) * lsb;
+            env.mon.peak_lo[p] = (real'(cfg.knee_init[p]) - 0.5 - 0.01) * lsb;
+          end
+        end
+      end
+      note($sformatf("%s: Vout %.3f V, load %.1f A", label, env.plant.vout, env.plant.load_current()
+           ));
+
+      for (int p = 0; p < num_phases; p++) begin
+        regs.write_phase(p, PH_COUNT, 0);
+        env.mon.expected_width[p] = max_on;
+      end
+      env.mon.clear_counts();
+
+      // A write clears COUNT; an event in the clearing clock may leave one
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_COUNT, raw);
+        check(raw[15:0] <= 2, $sformatf(
+              "%s phase %0d: COUNT %0d after the clearing write", label, p, raw[15:0]));
+      end
+      wait_clocks(measure_clocks);
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_COUNT, raw);
+        counted[p] = int'(raw[15:0]);
+      end
+
+      for (int p = 0; p < num_phases; p++) begin
+        int seen = env.mon.n_truncated[p] + env.mon.n_cancelled[p];
+        note($sformatf(
+             "%s phase %0d: %0d pulses, %0d truncated (%0d measured, worst %0d clocks, %0d other), %0d cancelled, %0d ties, COUNT %0d",
+             label,
+             p,
+             env.mon.n_pulses[p],
+             env.mon.n_truncated[p],
+             env.mon.n_measured[p],
+             env.mon.worst_latency[p],
+             env.mon.n_other_cut[p],
+             env.mon.n_cancelled[p],
+             env.mon.n_tie[p],
+             counted[p]
+             ));
+        check(env.mon.n_measured[p] >= min_measured, $sformatf(
+              "%s phase %0d: only %0d truncations measured", label, p, env.mon.n_measured[p]));
+        // Without a detection model the slope mode ties cannot be told apart, so
+        // there COUNT may only exceed the pulses seen cut
+        if (peak_mode)
+          check(counted[p] >= seen - 1 && counted[p] <= seen + env.mon.n_tie[p] + 1, $sformatf(
+                "%s phase %0d: COUNT %0d, %0d truncated pulses seen (%0d ties)",
+                label,
+                p,
+                counted[p],
+                seen,
+                env.mon.n_tie[p]
+                ));
+        else
+          check(counted[p] >= seen - 1, $sformatf(
+                "%s phase %0d: COUNT %0d, %0d truncated pulses seen", label, p, counted[p], seen));
+      end
+      check(env.mon.latency_violations == 0, $sformatf(
+            "%s: %0d truncations slower than %0d clocks, first: %s",
+            label,
+            env.mon.latency_violations,
+            LATENCY_LIMIT,
+            env.mon.first_violation
+            ));
+      env.mon.latency_violations = 0;
+    endtask
+
+    task body();
+      bit ok;
+      max_hold_rail(vin, 1.0, 1500, 270, 220e-9);
+      env.plant.gload = 40.0;
+      reset_dut();
+      apply_settings();
+      start_up(1.0, 0.0, 80000, ok);
+      if (!ok) return;
+
+      run_leg("300 kHz", 1500, 270, 12, 4, 0, 60000, 90000);
+      run_leg("1 MHz", 450, 81, 12, 4, 0, 40000, 40000);
+      run_leg("4 MHz", 112, 20, 4, 1, 1, 20000, 30000);
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Knee inside the blanking window: the peak backstop cuts at the first
+  // post-blanking sample. The ratio is set out of reach so only the peak test acts.
+  class fg_test_blank_knee extends fg_test_base;
+    function new(string name = "blank_knee");
+      super.new(name);
+      budget_clocks = 160000;
+    endfunction
+
+    task body();
+      bit ok;
+      int must_cut, cut;
+      int  knee_code;
+      int  in_blank = 0;
+      int  bad = 0;
+      real isat = 8.0;
+      // A knee inside blanking cuts the pulse near BLANK + 9 clocks, which
+      // holds Vout near 0.6 V. The resistive load is sized so that this
+      // operating point puts the valley current inside the blanking ramp.
+      max_hold_rail(5.0, 0.95, 450, 81, 220e-9);
+      cfg.blank = 43;
+      cfg.ratio = 'hFF;
+      cfg.peak_backstop = 1;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.plant.gload = real'(num_phases) * (isat + 0.3) / 0.6;
+      set_peak_bands(knee_code);
+      reset_dut();
+      apply_settings();
+      start_up(0.95, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+
+      for (int p = 0; p < num_phases; p++) env.mon.expected_width[p] = 81;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+
+      // Sweep the load so the valley current passes through the knee
+      for (int k = 0; k < 40; k++) begin
+        env.plant.iload = real'(num_phases) * isat * 0.1 * urand();
+        wait_clocks(1500);
+      end
+      check_peak_rule(cfg.adc_lat, "blank knee", must_cut, cut);
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        if (pulse.knee_index != 0 || pulse.rise_current >= isat) continue;
+        in_blank++;
+        if (!pulse.truncated || pulse.confirm_index != 0) begin
+          bad++;
+          if (bad <= 3)
+            fail($sformatf(
+                 "phase %0d knee in blanking, pulse %0d to %0d not cut at sample 0",
+                 pulse.phase,
+                 pulse.rise,
+                 pulse.fall
+                 ));
+        end
+      end
+      note($sformatf("%0d pulses had the knee inside blanking", in_blank));
+      check(in_blank >= 20, $sformatf("only %0d pulses had the knee inside blanking", in_blank));
+      check(env.mon.latency_violations == 0, env.mon.first_violation);
+    endtask
+  endclass
+
+  // Saturation with the on-time at MIN_ON: truncation overrides MIN_ON
+  class fg_test_sat_min_on extends fg_test_base;
+    function new(string name = "sat_min_on");
+      super.new(name);
+      budget_clocks = 150000;
+    endfunction
+
+    task body();
+      bit ok;
+      int must_cut, cut;
+      int  knee_code;
+      int  short_pulses = 0;
+      real isat = 6.0;
+      max_hold_rail(12.0, 0.9, 450, 24, 150e-9);
+      cfg.min_on = 24;
+      cfg.blank = 4;
+      cfg.adc_lat = 1;
+      cfg.base_bound = 0;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        cfg.inv_l[p] = 0;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.plant.gload = real'(num_phases) * isat / 0.6;
+      set_peak_bands(knee_code);
+      reset_dut();
+      apply_settings();
+      start_up(0.9, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+
+      for (int p = 0; p < num_phases; p++) env.mon.expected_width[p] = 24;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      wait_clocks(40000);
+      check_peak_rule(cfg.adc_lat, "min on-time", must_cut, cut);
+      foreach (env.mon.pulses[k]) if (env.mon.pulses[k].width < 24) short_pulses++;
+      note($sformatf(
+           "%0d pulses shorter than MIN_ON, %0d cancelled",
+           short_pulses,
+           env.mon.total(
+               env.mon.n_cancelled
+           )
+           ));
+      check(short_pulses + env.mon.total(env.mon.n_cancelled) >= 20,
+            "saturation never cut a MIN_ON pulse");
+    endtask
+  endclass
+
+  // 4 MHz at 12 V with ADC latency 1 and 31: peak mode and CNT_LATE
+  class fg_test_adc_lat_4mhz extends fg_test_base;
+    function new(string name = "adc_lat_4mhz");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task leg(int adc_lat);
+      int late, expected = 0, ambiguous = 0, must_cut, cut;
+      cfg.adc_lat = adc_lat;
+      apply_settings();
+      wait_clocks(5000);
+      clear_counter("CNT_LATE");
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      wait_clocks(20000);
+      read_counter("CNT_LATE", late);
+      env.mon.keep_pulses = 0;
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        if (pulse.ambiguous) ambiguous++;
+        else if (pulse.first_hit >= 0 && !pulse.truncated) expected++;
+      end
+      check_peak_rule(adc_lat, $sformatf("ADC_LAT %0d", adc_lat), must_cut, cut);
+      note($sformatf(
+           "ADC_LAT %0d: CNT_LATE %0d, %0d late hits expected, %0d ambiguous",
+           adc_lat,
+           late,
+           expected,
+           ambiguous
+           ));
+      check(late >= expected - 2 && late <= expected + ambiguous + 2, $sformatf(
+            "ADC_LAT %0d: CNT_LATE %0d, expected %0d (+%0d ambiguous)",
+            adc_lat,
+            late,
+            expected,
+            ambiguous
+            ));
+      check(expected > 20, $sformatf("ADC_LAT %0d: only %0d late hits", adc_lat, expected));
+    endtask
+
+    task body();
+      bit  ok;
+      int  knee_code;
+      real isat = 5.0;
+      max_hold_rail(12.0, 0.75, 112, 7, 150e-9);
+      cfg.blank = 0;
+      cfg.base_bound = 0;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        cfg.inv_l[p] = 0;
+        env.plant.isat_nominal[p] = isat;
+        env.mon.expected_width[p] = 7;
+      end
+      env.plant.gload = real'(num_phases) * isat / 0.65;
+      set_peak_bands(knee_code);
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.0, 60000, ok);
+      if (!ok) return;
+      leg(1);
+      leg(31);
+    endtask
+  endclass
+
+  // Detection rate and false truncations with +-2 LSB sense noise. Saturating
+  // segments place a random knee in every phase; clean segments keep the knee
+  // out of reach and give the cycles for the false-truncation bound. A
+  // saturating cycle counts when its knee sample has at least two post-blanking
+  // samples before it and two useful samples after it, and it is detected when
+  // the confirming sample is the knee sample or one of the two after it.
+  // Detector settings and segment counts come per build from the test list.
+  class fg_test_detection extends fg_test_base;
+    int segments = 8;
+    int clean_segments = 10;
+    int segment_clocks = 50000;
+    int eligible;
+    int detected;
+    int clean;
+    int false_cuts;
+    int false_prechecks;
+    int late_or_missed;
+
+    function new(string name = "detection");
+      super.new(name);
+      void'($value$plusargs("SEGMENTS=%d", segments));
+      void'($value$plusargs("CLEAN_SEGMENTS=%d", clean_segments));
+      budget_clocks = 120000 + longint'(segments + clean_segments) * segment_clocks;
+    endfunction
+
+    function void score();
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        bit before_knee = pulse.truncated &&
+            (pulse.knee_index < 0 || (pulse.confirm_in_pulse && pulse.confirm_index < pulse.knee_index));
+        if (pulse.knee_index < 0 || before_knee) begin
+          clean++;
+          if (pulse.truncated) begin
+            false_cuts++;
+            if (pulse.cut == CUT_PRECHECK) false_prechecks++;
+            if (false_cuts <= 5)
+              note($sformatf(
+                   "cut without a knee: %s request, phase %0d rise %0d fall %0d width %0d, knee sample %0d, confirm %0d, %0d post-blanking samples, peak %.2f A",
+                   pulse.cut.name(),
+                   pulse.phase,
+                   pulse.rise,
+                   pulse.fall,
+                   pulse.width,
+                   pulse.knee_index,
+                   pulse.confirm_index,
+                   pulse.post_blank,
+                   pulse.peak
+                   ));
+          end
+          continue;
+        end
+        if (pulse.knee_index < 2 || pulse.knee_index + 2 >= pulse.useful) continue;
+        eligible++;
+        if (pulse.truncated && pulse.confirm_in_pulse && pulse.confirm_index <= pulse.knee_index + 2)
+          detected++;
+        else late_or_missed++;
+      end
+      env.mon.pulses.delete();
+    endfunction
+
+    task run_segment(bit saturating);
+      real mean, vmin, vmax;
+
+      // New load, then a knee inside the measured ripple or none at all
+      for (int p = 0; p < num_phases; p++) begin
+        env.plant.isat_nominal[p] = 100.0;
+        env.mon.expected_width[p] = 0;
+      end
+      env.mon.keep_pulses = 0;
+      env.plant.gload = real'(num_phases) * (2.0 + 3.0 * urand()) / 0.9;
+      wait_clocks(4000);
+      measure_vout(4000, mean, vmin, vmax);
+      for (int p = 0; p < num_phases; p++) begin
+        if (saturating) begin
+          env.plant.isat_nominal[p] = env.il_min[p] + (0.3 + 0.5 * urand()) *
+              (env.il_max[p] - env.il_min[p]);
+          env.plant.sat_ratio[p] = 1.6 + 0.9 * urand();
+        end
+        env.mon.expected_width[p] = cfg.max_on;
+      end
+      env.mon.pulses.delete();
+      env.mon.keep_pulses = 1;
+      wait_clocks(segment_clocks - 8000);
+      score();
+    endtask
+
+    task body();
+      bit  ok;
+      real vin;
+      real rate, false_rate;
+      int least_saturating, least_clean;
+
+      vin = 7.0 + 5.0 * urand();
+      max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
+      cfg.blank = 8;
+      cfg.ratio = 'h13;
+      cfg.curv_min = 'h04;
+      cfg.persist = 1;
+      void'($value$plusargs("RATIO=%h", cfg.ratio));
+      void'($value$plusargs("CURV_MIN=%h", cfg.curv_min));
+      void'($value$plusargs("PERSIST=%d", cfg.persist));
+      void'($value$plusargs("BASE_SHIFT=%d", cfg.base_shift));
+      void'($value$plusargs("BASE_BOUND=%h", cfg.base_bound));
+      env.adc.noise_lsb = 2;
+      env.plant.gload = real'(num_phases) * 5.0 / 0.9;
+      env.plant.vin_drift_amp = 0.2;
+      note($sformatf(
+           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h, %0d saturating and %0d clean segments",
+           vin,
+           cfg.max_on,
+           cfg.ratio,
+           cfg.curv_min,
+           cfg.persist,
+           cfg.base_shift,
+           cfg.base_bound,
+           segments,
+           clean_segments
+           ));
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 80000, ok);
+      if (!ok) return;
+      env.mon.clear_counts();
+
+      // Clean and saturating segments interleaved, so both see the same Vin drift
+      for (int segment = 0; segment < segments + clean_segments; segment++)
+        run_segment((segment * segments) % (segments + clean_segments) < segments);
+
+      rate = (eligible > 0) ? real'(detected) / real'(eligible) : 0.0;
+      false_rate = (clean > 0) ? real'(false_cuts) / real'(clean) : 1.0;
+      note($sformatf(
+           "%0d saturating cycles, %0d detected within 2 samples (%.2f%%), %0d late or missed",
+           eligible,
+           detected,
+           100.0 * rate,
+           late_or_missed
+           ));
+      note($sformatf(
+           "%0d unsaturated cycles, %0d cut (%.3f%%), %0d of them by a pre-check",
+           clean,
+           false_cuts,
+           100.0 * false_rate,
+           false_prechecks
+           ));
+      note($sformatf(
+           "requests: %0d slope and %0d peak cuts (worst latency %0d and %0d clocks), %0d pre-check cuts, %0d pre-check and %0d other cancellations, %0d pulses shortened by the loop alone",
+           env.mon.total(
+               env.mon.n_slope
+           ),
+           env.mon.total(
+               env.mon.n_peak
+           ),
+           env.mon.worst_slope_latency,
+           env.mon.worst_peak_latency,
+           env.mon.total(
+               env.mon.n_precheck_cut
+           ),
+           env.mon.total(
+               env.mon.n_precheck_cancel
+           ),
+           env.mon.total(
+               env.mon.n_request_cancel
+           ),
+           env.mon.total(
+               env.mon.n_other_cut
+           )
+           ));
+      check(env.mon.total_latency_measured() > 0, "no truncation latency measured");
+      check(env.mon.latency_violations == 0, $sformatf(
+            "%0d truncations slower than %0d clocks, first: %s",
+            env.mon.latency_violations,
+            LATENCY_LIMIT,
+            env.mon.first_violation
+            ));
+      check(env.mon.total(env.mon.n_unmatched) == 0, $sformatf(
+            "%0d truncation records matched no pulse", env.mon.total(env.mon.n_unmatched)));
+      least_saturating = (num_phases >= 4) ? 500 : 100 * num_phases;
+      least_clean = 1000 * num_phases < 3000 ? 1000 * num_phases : 3000;
+      check(eligible >= least_saturating, $sformatf("only %0d saturating cycles", eligible));
+      check(rate >= 0.98, $sformatf("detection within 2 samples %.2f%%, target 98%%", 100.0 * rate
+            ));
+      check(clean >= least_clean, $sformatf("only %0d unsaturated cycles", clean));
+      check(false_rate <= 0.001, $sformatf(
+            "false truncations %.3f%%, limit 0.1%%", 100.0 * false_rate));
+    endtask
+  endclass
+
+  function automatic fg_test_base create_detect_test(string name);
+    case (name)
+      "latency": begin
+        fg_test_latency t = new();
+        return t;
+      end
+      "blank_knee": begin
+        fg_test_blank_knee t = new();
+        return t;
+      end
+      "sat_min_on": begin
+        fg_test_sat_min_on t = new();
+        return t;
+      end
+      "adc_lat_4mhz": begin
+        fg_test_adc_lat_4mhz t = new();
+        return t;
+      end
+      "detection": begin
+        fg_test_detection t = new();
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
