@@ -44,11 +44,11 @@ builds:
 
 # Self-checking unit and top-level tests; TESTS selects by regular expression
 test: | $(BUILD)
-	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(TESTS)
+	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(if $(JOBS),--jobs $(JOBS)) $(TESTS)
 
 # Line, branch and cover-point coverage over the test lists, selected by TESTS as for make test
 coverage: | $(BUILD)
-	python3 dv/scripts/coverage.py --build $(BUILD)/coverage $(TESTS)
+	python3 dv/scripts/coverage.py --build $(BUILD)/coverage $(if $(JOBS),--jobs $(JOBS)) $(TESTS)
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab: | $(BUILD)

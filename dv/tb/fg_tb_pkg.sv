@@ -1735,6 +1735,7 @@ package fg_tb_pkg;
   `include "fg_tests_detect.svh"
   `include "fg_tests_loop.svh"
   `include "fg_tests_phase.svh"
+  `include "fg_tests_char.svh"
 
   function automatic fg_test_base create_test(string name);
     fg_test_base test;
@@ -1745,6 +1746,8 @@ package fg_tb_pkg;
     test = create_loop_test(name);
     if (test != null) return test;
     test = create_phase_test(name);
+    if (test != null) return test;
+    test = create_char_test(name);
     if (test != null) return test;
     return null;
   endfunction
