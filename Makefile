@@ -60,10 +60,12 @@ elab: | $(BUILD)
 synth: | $(BUILD)
 	$(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
 
-# Formal proofs of the PWM invariants at two phases
+# Formal proofs at two phases: the PWM with free settings, then the register
+# block driving the PWM
 formal: | $(BUILD)
 	mkdir -p $(BUILD)/formal
 	cd formal && sby -f --prefix ../$(BUILD)/formal/fg_dpwm fg_dpwm.sby
+	cd formal && sby -f --prefix ../$(BUILD)/formal/fg_shadow fg_shadow.sby
 
 # Planted faults: see dv/mutants
 mutants: | $(BUILD)
