@@ -19,6 +19,8 @@ module fg_regs_checker
     input logic                         commit_write,
     input logic                         activate,
     input logic                         wrap,
+    input cfg_t                         copy,
+    input phase_cfg_t                   prog_phase  [NUM_PHASES],
     input cfg_t                         active,
     input phase_cfg_t                   active_phase[NUM_PHASES],
     input logic signed [OFS_TERM_W-1:0] ofs_term    [NUM_PHASES],
@@ -55,6 +57,57 @@ module fg_regs_checker
   ap_activation_on_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) activate |-> commit_armed && wrap);
 
+  ap_armed_by_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_write |=> commit_armed);
+
+  ap_idle_until_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_armed && !commit_write |=> !commit_armed);
+
+  // Clocks since the copy edge, held at its top value
+  localparam int AGE_W = $clog2(PREP_CLOCKS + 1) + 1;
+
+  logic [AGE_W-1:0] commit_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_age <= '0;
+    else if (commit_write) commit_age <= AGE_W'(1);
+    else if (commit_age != '1) commit_age <= commit_age + 1'b1;
+  end
+
+  ap_activation_after_prep :
+  assert property (@(posedge clk) disable iff (!rst_n) activate |-> commit_age >= AGE_W'(PREP_CLOCKS));
+
+  ap_activation_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_armed && wrap && commit_age >= AGE_W'(PREP_CLOCKS) |-> activate);
+
+  // The active set is the one copied at the commit, whatever was written since
+  cfg_t copy_q;
+
+  always_ff @(posedge clk) begin
+    if (commit_write) copy_q <= copy;
+  end
+
+  ap_active_from_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) activate |=> active == copy_q);
+
+  // Every active set is one that the commit clamps allow
+  function automatic logic legal(input cfg_t c);
+    logic [MAX_PHASES-1:0] built;
+    built = MAX_PHASES'((1 << NUM_PHASES) - 1);
+    return c.period >= PERIOD_W'(PERIOD_MIN) && c.period <= PERIOD_W'(PERIOD_MAX) &&
+        c.dt_lh >= DT_W'(DT_MIN) && c.dt_hl >= DT_W'(DT_MIN) &&
+        c.min_on != '0 && c.min_off != '0 && c.adc_lat != '0 &&
+        c.max_on >= TON_W'(c.min_on) &&
+        32'(c.dt_lh) + 32'(c.dt_hl) + 32'(c.min_on) + 32'(c.min_off) <= 32'(c.period) &&
+        c.phase_en != '0 && (c.phase_en & ~built) == '0 &&
+        c.min_phases != '0 && 32'(c.min_phases) <= NUM_PHASES &&
+        c.persist != '0 && c.persist <= PERSIST_W'(4);
+  endfunction
+
+  ap_active_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) legal(active));
+
   // Shadow values move only on an activation edge
   ap_active_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !activate |=> $stable(
@@ -76,15 +129,21 @@ module fg_regs_checker
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     phase_cfg_t                   phase_q;
     logic signed [OFS_TERM_W-1:0] ofs_q;
+    phase_cfg_t                   phase_copy_q;
 
     always_ff @(posedge clk) begin
       phase_q <= active_phase[p];
       ofs_q   <= ofs_term[p];
+      if (commit_write) phase_copy_q <= prog_phase[p];
     end
 
     ap_phase_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_q && !activate_q |-> active_phase[p] == phase_q && ofs_term[p] == ofs_q);
+
+    ap_phase_from_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_q && activate_q |-> active_phase[p] == phase_copy_q);
   end
 
   // Fault log and interrupt
@@ -141,6 +200,8 @@ bind fg_regs fg_regs_checker #(
     .commit_write(commit_write),
     .activate(activate),
     .wrap(pwm.wrap),
+    .copy(u_commit.copy),
+    .prog_phase(prog_phase_q),
     .active(active),
     .active_phase(active_phase),
     .ofs_term(ofs_term),
