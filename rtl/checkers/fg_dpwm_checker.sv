@@ -12,8 +12,11 @@ module fg_dpwm_checker
     input kill_e kill,
 
     input logic [ PERIOD_W-1:0] period,
+    input logic [     DT_W-1:0] dt_lh,
+    input logic [     DT_W-1:0] dt_hl,
     input logic [ MIN_ON_W-1:0] min_on,
     input logic [MIN_OFF_W-1:0] min_off,
+    input logic [    TON_W-1:0] max_on,
 
     input logic             trunc_req,
     input logic [CYC_W-1:0] trunc_cyc,
@@ -158,6 +161,31 @@ module fg_dpwm_checker
   ))
   else failed("a_shadow_load");
 
+  // Dead times raised to DT_MIN, and the on-time bound of the settings at the start
+  function automatic logic [DT_W-1:0] dead(input logic [DT_W-1:0] setting);
+    return (setting < DT_W'(DT_MIN)) ? DT_W'(DT_MIN) : setting;
+  endfunction
+
+  function automatic logic [TON_W-1:0] on_bound(
+      input logic [PERIOD_W-1:0] p, input logic [DT_W-1:0] lh, input logic [DT_W-1:0] hl,
+      input logic [MIN_OFF_W-1:0] off, input logic [TON_W-1:0] on_max);
+    int room;
+    room = int'(p) - int'(dead(lh)) - int'(dead(hl)) - int'(off);
+    if (room <= 0) return '0;
+    if (int'(on_max) < room) return on_max;
+    return TON_W'(room);
+  endfunction
+
+  a_shadow_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> dt_lh_l == dead(
+      $past(dt_lh)
+  ) && dt_hl_l == dead(
+      $past(dt_hl)
+  ) && ub_l == on_bound(
+      $past(period), $past(dt_lh), $past(dt_hl), $past(min_off), $past(max_on)
+  ))
+  else failed("a_shadow_timing");
+
   a_bound_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ub_l == '0 || 32'(ub_l) + 32'(dt_lh_l) + 32'(dt_hl_l) + 32'(min_off_l) <= 32'(period_l))
@@ -246,8 +274,11 @@ bind fg_dpwm_phase fg_dpwm_checker u_checker (
     .in_mask     (in_mask),
     .kill        (kill),
     .period      (period),
+    .dt_lh       (dt_lh),
+    .dt_hl       (dt_hl),
     .min_on      (min_on),
     .min_off     (min_off),
+    .max_on      (max_on),
     .trunc_req   (trunc_req),
     .trunc_cyc   (trunc_cyc),
     .hs_on       (hs_on),
