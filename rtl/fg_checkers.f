@@ -1,4 +1,5 @@
 checkers/fg_dpwm_checker.sv
+checkers/fg_frame_checker.sv
 checkers/fg_phase_checker.sv
 checkers/fg_regs_checker.sv
 checkers/fg_satdet_checker.sv
