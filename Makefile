@@ -42,13 +42,16 @@ $(addprefix lint-,$(BUILDS)): | $(BUILD)
 builds:
 	@echo $(BUILDS)
 
-# Self-checking unit and top-level tests; TESTS selects by regular expression
+# Self-checking unit and top-level tests; TESTS selects by regular expression.
+# Each pattern reaches the runner quoted and unexpanded, so '|' and '$' keep their meaning.
+TEST_PATTERNS = $(foreach pattern,$(value TESTS),'$(pattern)')
+
 test: | $(BUILD)
-	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(if $(JOBS),--jobs $(JOBS)) $(TESTS)
+	python3 dv/scripts/run_tests.py --build $(BUILD)/test $(if $(JOBS),--jobs $(JOBS)) $(TEST_PATTERNS)
 
 # Line, branch and cover-point coverage over the test lists, selected by TESTS as for make test
 coverage: | $(BUILD)
-	python3 dv/scripts/coverage.py --build $(BUILD)/coverage $(if $(JOBS),--jobs $(JOBS)) $(TESTS)
+	python3 dv/scripts/coverage.py --build $(BUILD)/coverage $(if $(JOBS),--jobs $(JOBS)) $(TEST_PATTERNS)
 
 # Synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 elab: | $(BUILD)
