@@ -275,6 +275,103 @@ cover point                                   written in                        
 ``fg_regs_checker.c_irq``                     rtl/checkers/fg_regs_checker.sv   ``irq`` rising
 ============================================  ================================  ==================================================================
 
+Invariants
+----------
+
+The requirements name four invariants. The first, second and fourth are proved by SymbiYosys at two phases and also run as concurrent assertions in the bound checkers, so every unit and top-level test checks them too. The third is a bound assertion only.
+
+=====================================================  ==================  =========================================================================================
+invariant                                              proof               assertions in the checkers
+=====================================================  ==================  =========================================================================================
+high and low side never on together, dead time kept    fg_dpwm, fg_shadow  ``a_no_overlap``, ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+no on-time past max duty or the truncation bound       fg_dpwm, fg_shadow  ``a_on_bound``, ``a_trunc_cut``, ``a_kill_high``, ``a_kill_low``
+a shed phase stays off until software re-enables it    none                ``a_shed_out`` in ``fg_phase_checker``
+shadow values never change mid-cycle                   fg_dpwm, fg_shadow  ``a_shadow_hold``, ``a_shadow_load``, ``a_shadow_timing``, the ``ap_`` assertions of ``fg_regs_checker`` below, ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=====================================================  ==================  =========================================================================================
+
+For the fourth invariant we read "mid-cycle" at two levels. The register block may change the active set only on the wrap edge that activates a commit, so a frame of the master counter always runs with one set. Each PWM phase latches its settings at its own start and holds them until its next start, so a phase whose cycle straddles the activating wrap finishes that cycle on the old set. The interleave offsets, trims and mask come from fg_phase and are outside these proofs.
+
+Formal proofs
+-------------
+
+``make formal`` runs two SymbiYosys jobs from ``formal/``, both at NUM_PHASES = 2. Both prove their properties by k-induction at depth 8, so the proofs are unbounded. The base case checks every trace of 8 clocks from reset, and the induction step shows that 8 clocks in which every assertion holds are followed by a ninth in which they hold too. The only assumption in either job is that reset is asserted in the first clock. Reset may be asserted again at any later clock.
+
+=========  ==========================================  ==================  ============================  ====================================
+job        units                                       engine              task and depth                inputs
+=========  ==========================================  ==================  ============================  ====================================
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        prove, k-induction depth 8    every input free, settings included
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        cover, bounded depth 30       every input free
+fg_shadow  fg_regs (with commit, log and reciprocal)   smtbmc bitwuzla     prove, k-induction depth 8    APB and the other units' outputs free
+           and fg_dpwm, joined as in fg_top
+=========  ==========================================  ==================  ============================  ====================================
+
+The fg_dpwm job takes its settings as free inputs that may change in any clock, so its properties hold whatever the register block does. The fg_shadow job connects the two units exactly as the top level does (the active set from fg_regs to fg_dpwm, and the PWM wrap back to the commit logic), so nothing is assumed at the active-set interface. The settings then come only from APB writes through the commit clamps.
+
+Yosys reads the RTL through read_slang, which takes immediate assertions and a clocked ``assert property`` of one expression. The formal property files (``fg_dpwm_props.sv``, ``fg_regs_props.sv`` and the harness ``fg_shadow_formal.sv``) are therefore written with immediate assertions in clocked blocks, comparing against our own copy of the previous clock where a property spans two clocks. Each of these properties is also written as concurrent SVA in a bound checker.
+
+=================================================================  =========  ==============================================================================
+property                                                           proved in  concurrent assertions
+=================================================================  =========  ==============================================================================
+hs_on and ls_on never high together                                both       ``a_no_overlap``
+DT_LH and DT_HL before each rise, both at least DT_MIN             both       ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+on-time below the latched bound                                    both       ``a_on_bound``
+a matching truncation or any kill ends hs_on on the next edge      both       ``a_trunc_cut``, ``a_kill_high``
+a kill other than the timed kind keeps ls_on low                   both       ``a_kill_low``
+latched settings held from start to start                          both       ``a_shadow_hold``
+latched settings taken from the start clock, dead times clamped    both       ``a_shadow_load``, ``a_shadow_timing``
+active set changes only on the edge that ends an activation clock  fg_shadow  ``ap_active_stable``, ``ap_phase_stable``
+activation only in a wrap clock with a commit in flight            fg_shadow  ``ap_activation_on_wrap``
+activation at least PREP_CLOCKS after the copy edge                fg_shadow  ``ap_activation_after_prep``
+the first wrap after that activates                                fg_shadow  ``ap_activation_first``
+COMMIT reads one from the clock after the copy to the activation   fg_shadow  ``ap_armed_by_commit``, ``ap_armed_until_activation``, ``ap_activation_clears_armed``
+a commit is taken only when none is in flight                      fg_shadow  ``ap_idle_until_commit``, ``ap_commit_only_when_idle``
+the activated set is the one copied at the commit                  fg_shadow  ``ap_active_from_commit``, ``ap_phase_from_commit``
+the active set always passes the commit clamps                     fg_shadow  ``ap_active_legal``
+every frame is exactly PERIOD clocks                               fg_shadow  ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=================================================================  =========  ==============================================================================
+
+The active set here means the settings, the per-phase settings, the sense offset terms and the period reciprocal. The activated set is compared with the copy for the settings and the per-phase settings. The offset terms and the reciprocal are computed during preparation, and the regs unit tests check their values against the model. Because every frame is exactly PERIOD clocks and the set changes only on a wrap edge, a new set is first used with the master counter at zero. The on-time bound of a start is the smaller of MAX_ON and PERIOD - DT_LH - DT_HL - MIN_OFF, or zero when that room is not positive, with both dead times raised to DT_MIN first.
+
+The ``a_`` assertions sit in ``fg_dpwm_checker`` and the ``ap_`` assertions of the commit in ``fg_regs_checker``. The two frame assertions need both units, so they sit in ``fg_frame_checker``, which is bound to ``fg_top`` and runs only in the top-level tests. The dpwm testbench may change its settings in mid-frame on purpose, where the frame assertions would not hold.
+
+Both jobs also hold helper assertions that make the induction go through. They tie internal state to our own trackers: the PWM state encoding, the timers against the run lengths of the gate enables, the preparation count against the clocks since the copy, and the pending set, which must be legal and equal to the copy while a commit is in flight. They say nothing at the ports, so they have no concurrent counterpart.
+
+The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. fg_shadow has no cover task, because the first activation cannot come before the first wrap at master count 449 of the reset PERIOD, which is far beyond a practical bounded depth. Activation is reached in simulation (``c_activate`` and ``c_wrap_before_ready``), and the only assumption of the job is the first reset, so no assumption can hide a trace.
+
+We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
+
+=======================================================  =========================  ======================================================  ==================
+planted fault                                            make formal                assertion that fired                                    test
+=======================================================  =========================  ======================================================  ==================
+activation one clock before PREP_CLOCKS                  fg_shadow induction        ``ap_activation_after_prep``                            top commit_every_pos
+preparation count stops at 31                            fg_shadow induction        ``ap_activation_first``                                 top commit_every_pos
+activation also in the clock after a wrap                fg_shadow induction        ``ap_activation_on_wrap``                               top commit_every_pos
+active set also loaded on the copy edge                  fg_shadow base case        ``ap_active_stable``                                    top commit_every_pos
+pending set reloaded while a commit is in flight         fg_shadow base case        ``ap_active_from_commit``, ``ap_phase_from_commit``     regs random, random_2
+a second commit taken while one is in flight             fg_shadow base case        ``ap_commit_only_when_idle``                            regs commit_timing
+a commit that does not arm                               fg_shadow base case        ``ap_armed_by_commit``                                  top commit_every_pos
+a KNEE_INIT write that arms                              fg_shadow base case        ``ap_idle_until_commit``                                regs knee_load
+disarmed 20 clocks after the copy                        fg_shadow induction        ``ap_armed_until_activation``                           top commit_every_pos
+still armed after the activation                         fg_shadow induction        ``ap_activation_clears_armed``                          top commit_every_pos
+PERIOD clamp lowered to 12                               fg_shadow base case        none, the regs testbench stops on the pending PERIOD    regs clamps
+DT_LH of the active set forced to 2 at activation        fg_shadow induction        ``ap_active_legal``                                     top commit_every_pos
+wrap one clock late                                      fg_shadow induction        ``ap_master_in_frame``, ``ap_wrap_at_frame_end``        top regulate
+on-time bound latched as MAX_ON                          both, base case            ``a_shadow_timing``, ``a_bound_room``                   top regulate
+phase shadow also loaded on an offset hit                both, base case            ``a_shadow_hold``                                       top regulate
+hs_on also high in the low-side state                    both, induction            ``a_no_overlap``                                        top regulate
+first dead time one clock short                          both, base case            ``a_dead_before_high``                                  top regulate
+second dead time one clock short                         both, induction            ``a_dead_before_low``                                   top regulate
+DT_HL latched as 3                                       both, base case            ``a_dead_min``, ``a_shadow_timing``                     top regulate
+high side one clock past the on-time                     both                       ``a_on_bound``                                          top max_duty_4mhz
+truncation ignored in the high state                     both, induction            ``a_trunc_cut``                                         top latency
+kills ignored in the high state                          both, induction            ``a_kill_high``                                         top uvp_ocp_random
+kills ignored in the low state                           both, induction            ``a_kill_low``                                          top uvp_ocp_random
+=======================================================  =========================  ======================================================  ==================
+
+``make formal`` uses about 80 s of processor time. It took 72 s on the 8-core machine under light load (fg_dpwm 41 s with its two tasks in parallel, then fg_shadow 30 s) and 161 s when held to two cores of the same machine under a load of about 30. Each job has a time-out of 600 s, and a job that times out, ends without an answer from its engine or fails its base case or induction step fails the target.
+
+The proofs run at two phases and at the default sample width and window, which change only the width of the current fields in the register block. The interleave offsets, masks and trims from fg_phase are free inputs, so nothing is proved about where a phase starts. The other units have no formal proof. The top-level tests never write the programmed set while a commit is in flight, so ``ap_active_from_commit`` and ``ap_phase_from_commit`` have only been seen to fire in the regs unit tests.
+
 Coverage measurement
 --------------------
 
