@@ -673,6 +673,11 @@ package fg_model_pkg;
     bit nl_request;
     bit loop_ready;
 
+    // Loop events counted for the tests
+    longint nl_samples;
+    longint nl_discards;
+    bit nl_keep_shortfall;
+
     // Soft-start preload
     int seq_last;
     bit preload_pending;
@@ -1846,7 +1851,11 @@ package fg_model_pkg;
 
         // The nonlinear term lies outside the history, so a pulse cut back
         // towards the linear command is no shortfall of the loop
-        if (engaged) sf = 0;
+        if (engaged) begin
+          nl_samples++;
+          if (shortfall_p > 0) nl_discards++;
+          if (!nl_keep_shortfall) sf = 0;
+        end
         note($sformatf(
              "loop sample e %0d u %0d g %0d duty %0d shortfall clocks %0d sf %0d",
              e,
@@ -2373,6 +2382,7 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
+      model.nl_keep_shortfall = $test$plusargs("FG_NL_KEEP_SHORTFALL");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
     endfunction
 

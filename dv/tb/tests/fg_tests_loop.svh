@@ -348,6 +348,492 @@
     endtask
   endclass
 
+
+  // Rail watch for the loop tests, sampled every clock in the background
+  class fg_loop_test extends fg_test_base;
+    bit watching;
+    real vmin;
+    real vmax;
+    real track_worst;
+    real il_low;
+    longint pgood_low;
+    longint watched;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    function void watch_clear();
+      vmin = 1.0e9;
+      vmax = -1.0e9;
+      track_worst = 0.0;
+      il_low = 1.0e9;
+      pgood_low = 0;
+      watched = 0;
+    endfunction
+
+    function void watch_sample();
+      real v = env.plant.vout;
+      real deviation = v - real'(vif.vref_code) * DAC_LSB;
+      if (deviation < 0.0) deviation = -deviation;
+      if (v < vmin) vmin = v;
+      if (v > vmax) vmax = v;
+      if (deviation > track_worst) track_worst = deviation;
+      for (int p = 0; p < num_phases; p++) if (env.plant.il[p] < il_low) il_low = env.plant.il[p];
+      if (vif.pgood !== 1'b1) pgood_low++;
+      watched++;
+    endfunction
+
+    task start_watch();
+      watch_clear();
+      fork
+        forever begin
+          @(negedge vif.clk);
+          #3;
+          if (watching) watch_sample();
+        end
+      join_none
+    endtask
+
+    // OVP and UVP thresholds around a reference, in volts
+    function bit inside_protection(real vref, real low, real high);
+      return low > vref - real'(cfg.uvp_th) * VERR_LSB && high < vref + real'(cfg.ovp_th) * VERR_LSB;
+    endfunction
+
+    // 4 MHz timing: short dead times, blanking and ADC latency
+    function void fast_timing();
+      cfg.period  = 112;
+      cfg.max_on  = 112;
+      cfg.dt_lh   = 4;
+      cfg.dt_hl   = 4;
+      cfg.blank   = 4;
+      cfg.adc_lat = 1;
+    endfunction
+
+    function void slow_timing(int period);
+      cfg.period  = period;
+      cfg.max_on  = period;
+      cfg.dt_lh   = 4;
+      cfg.dt_hl   = 4;
+      cfg.blank   = 12;
+      cfg.adc_lat = 4;
+    endfunction
+
+    function void clear_phase_counts();
+      for (int p = 0; p < num_phases; p++) env.mon.n_truncated[p] = 0;
+    endfunction
+
+    task zero_counts();
+      for (int p = 0; p < num_phases; p++) regs.write_phase(p, PH_COUNT, 32'h0000_00FF);
+    endtask
+
+    task read_truncations(output int total);
+      bit [31:0] raw;
+      total = 0;
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_COUNT, raw);
+        total += int'(raw[15:0]);
+      end
+    endtask
+
+    function longint last_activation();
+      return sb.model.act_from[$];
+    endfunction
+
+    // Truncated pulses the model reported in the given clocks
+    function int truncated_between(longint first, longint last);
+      int count = 0;
+      foreach (sb.cycles[k])
+      if (sb.cycles[k].truncated && sb.cycles[k].report_clock >= first &&
+          sb.cycles[k].report_clock <= last)
+        count++;
+      return count;
+    endfunction
+  endclass
+
+  // Frequency change by commit with a detection pending at the activation, at
+  // loads that every phase carries below its knee. From 300 kHz and 1 MHz the
+  // inductors saturate on the ripple peaks, so the slope test cuts pulses up to
+  // the commit. From 4 MHz one phase's samples are forced above the knee around
+  // the activation, so the pre-check cancels its last old-period pulses.
+  class fg_test_freq_change_commit extends fg_loop_test;
+    real vref = 0.75;
+
+    function new(string name = "freq_change_commit");
+      super.new(name);
+      budget_clocks = 420000;
+    endfunction
+
+    task settle(int clocks, string label);
+      watch_clear();
+      wait_clocks(clocks);
+      note($sformatf("%s: Vout %.4f to %.4f", label, vmin, vmax));
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f left the OVP/UVP thresholds", label, vmin, vmax));
+    endtask
+
+    // Commit and wait for the activation; the rail is watched throughout
+    task commit_watch(string label, output longint activation);
+      bit [31:0] value;
+      int waited = 0;
+      watch_clear();
+      regs.write("COMMIT", 1);
+      do begin
+        regs.read("COMMIT", value);
+        waited += 3;
+      end while (value[0] && waited < 4000);
+      check(!value[0], {label, ": commit still in flight at its timeout"});
+      sync_models();
+      activation = last_activation();
+    endtask
+
+    // Force one phase's codes to full scale for the clocks around the next
+    // activation, so its pre-check cancels the pulses just before it
+    task commit_forced(string label, int old_period, output longint activation);
+      env.adc.force_phase = 0;
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = env.clock;
+      env.adc.force_until = env.clock + 32 + 2 * old_period;
+      commit_watch(label, activation);
+      wait_until_clock(activation + MODEL_CLOCK_OFFSET + 2);
+      env.adc.force_phase = -1;
+    endtask
+
+    task leg(int from_period, int to_period, real load, real isat, string label);
+      bit ok;
+      int truncations;
+      longint activation;
+      int pending;
+      string up = $sformatf("%s, %0d to %0d", label, from_period, to_period);
+      string down = $sformatf("%s, %0d to %0d", label, to_period, from_period);
+
+      rail_defaults(12.0, vref, from_period, 150e-9, "vin12");
+      slow_timing(from_period);
+      for (int p = 0; p < num_phases; p++) begin
+        env.plant.isat_nominal[p] = isat;
+        cfg.knee_init[p] = current_code(isat + 1.5, sample_width);
+      end
+      env.plant.iload = load;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      zero_counts();
+      settle(20000, {label, ", before the commit"});
+      read_truncations(truncations);
+      note($sformatf("%s: %0d truncations before the commit", up, truncations));
+      check(truncations > 0, {up, ": the slope test cut nothing"});
+
+      // Up to 4 MHz while the slope test cuts
+      fast_timing();
+      program_settings();
+      commit_watch(up, activation);
+      pending = truncated_between(activation - from_period, activation);
+      note($sformatf("%s: activation at %0d, %0d truncated reports in the last old period", up,
+                     activation, pending));
+      check(pending > 0, {up, ": no truncation pending at the activation"});
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f around the activation", up, vmin, vmax));
+      settle(20000, {up, ", after the activation"});
+      check_regulation(vref, 0.010, 8000, up);
+
+      // Back down, with the pre-check cutting phase 0 at the activation
+      slow_timing(from_period);
+      program_settings();
+      commit_forced(down, 112, activation);
+      pending = truncated_between(activation - 112, activation);
+      note($sformatf("%s: activation at %0d, %0d truncated reports in the last old period",
+                     down, activation, pending));
+      check(pending > 0, {down, ": no truncation pending at the activation"});
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f around the activation", down, vmin, vmax));
+      settle(20000, {down, ", after the activation"});
+      check_regulation(vref, 0.010, 8000, down);
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      start_watch();
+      watching = 1;
+      leg(1500, 112, 24.0, 7.0, "300 kHz");
+      leg(450, 112, 18.0, 4.0, "1 MHz");
+    endtask
+  endclass
+
+  // Nonlinear load-step path: from a light load on few phases, a step that
+  // engages the path and adds every enabled phase at the next frame, and the
+  // step back. Undershoot, overshoot and recovery are measured against the
+  // reference.
+  class fg_test_nl_step extends fg_loop_test;
+    real vref = 0.75;
+    real light = 2.4;
+    real heavy = 26.4;
+    int  step_period = 1500;
+    real recovery_band = 0.010;
+
+    function new(string name = "nl_step");
+      super.new(name);
+      budget_clocks = 260000;
+      void'($value$plusargs("STEP_PERIOD=%d", step_period));
+    endfunction
+
+    // Follow Vout for a number of clocks after a load change
+    task follow(real load, int clocks, output real under, output real over,
+                output real recovery_us);
+      longint last_out = -1;
+      real v;
+      env.plant.iload = load;
+      under = 0.0;
+      over  = 0.0;
+      for (int k = 0; k < clocks; k++) begin
+        @(negedge vif.clk);
+        #3;
+        v = env.plant.vout;
+        if (vref - v > under) under = vref - v;
+        if (v - vref > over) over = v - vref;
+        if (v < vref - recovery_band || v > vref + recovery_band) last_out = k;
+      end
+      recovery_us = real'(last_out + 1) * TCLK * 1.0e6;
+    endtask
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      real under, over, recovery;
+      int active_before, active_after;
+      longint nl_before;
+      int settle_clocks = 30 * step_period > 20000 ? 30 * step_period : 20000;
+      string label = $sformatf("PERIOD %0d", step_period);
+
+      rail_defaults(12.0, vref, step_period, 150e-9, "vin12");
+      if (step_period == 112) fast_timing();
+      else slow_timing(step_period);
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 12;
+      cfg.nl_gain = 'h0100;
+      cfg.auto_phase = 1;
+      cfg.dwell = 2;
+      cfg.drop_th = current_code(1.0, sample_width);
+      cfg.add_th = current_code(6.0, sample_width);
+      env.plant.iload = light;
+      start_watch();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+
+      // Light load: the phases drop to the ones the load needs
+      wait_clocks(settle_clocks);
+      regs.read("STATE", raw);
+      active_before = popcount8(int'(raw[15:8]));
+      note($sformatf("%s: %0d active phases at %.1f A", label, active_before, light));
+      check(active_before < num_phases, {label, ": no phase dropped at the light load"});
+      check_regulation(vref, 0.010, 5000, {label, ", light load"});
+
+      // Step up: the path engages and brings every phase back at once
+      nl_before = sb.model.nl_samples;
+      watching = 1;
+      watch_clear();
+      follow(heavy, 2 * step_period + 100, under, over, recovery);
+      regs.read("STATE", raw);
+      active_after = popcount8(int'(raw[15:8]));
+      check(sb.model.nl_samples > nl_before, {label, ": the nonlinear path never engaged"});
+      check(active_after == num_phases, $sformatf(
+            "%s: %0d of %0d phases active two frames after the step", label, active_after,
+            num_phases));
+      follow(heavy, settle_clocks, under, over, recovery);
+      note($sformatf(
+           "%s step up %.1f A: undershoot %.1f mV, overshoot %.1f mV, recovery %.2f us, %0d nonlinear samples",
+           label, heavy - light, 1000.0 * (vref - vmin), 1000.0 * (vmax - vref), recovery,
+           sb.model.nl_samples - nl_before));
+      check(inside_protection(vref, vmin, vmax), {label, ": step up left the OVP/UVP thresholds"});
+      check_regulation(vref, 0.010, 5000, {label, ", heavy load"});
+
+      // Step down
+      nl_before = sb.model.nl_samples;
+      watch_clear();
+      follow(light, settle_clocks, under, over, recovery);
+      note($sformatf(
+           "%s step down %.1f A: undershoot %.1f mV, overshoot %.1f mV, recovery %.2f us, %0d nonlinear samples",
+           label, heavy - light, 1000.0 * (vref - vmin), 1000.0 * (vmax - vref), recovery,
+           sb.model.nl_samples - nl_before));
+      check(sb.model.nl_samples > nl_before, {label, ": the path did not engage on the step down"});
+      check(inside_protection(vref, vmin, vmax), {label, ": step down left the OVP/UVP thresholds"});
+      check_regulation(vref, 0.010, 5000, {label, ", back at the light load"});
+      check_no_faults(label);
+      watching = 0;
+    endtask
+  endclass
+
+  // A sample with the nonlinear path engaged drops the pending shortfall. Load
+  // steps on saturating inductors make the slope test cut pulses while the
+  // path is engaged, so such samples find reports pending. A design that kept
+  // the shortfall would lower its history there and its on-times would leave
+  // the model's.
+  class fg_test_nl_shortfall extends fg_loop_test;
+    real vref = 0.75;
+
+    function new(string name = "nl_shortfall");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      int truncations;
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      slow_timing(1500);
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 8;
+      cfg.nl_gain = 'h0100;
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = 10.0;
+      env.plant.iload = 6.0;
+      start_watch();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+      zero_counts();
+      watching = 1;
+      watch_clear();
+      for (int k = 0; k < 4; k++) begin
+        env.plant.iload = 24.0;
+        wait_clocks(12000);
+        env.plant.iload = 6.0;
+        wait_clocks(12000);
+      end
+      read_truncations(truncations);
+      note($sformatf(
+           "%0d truncations, %0d nonlinear samples, %0d of them dropped a pending shortfall, Vout %.4f to %.4f",
+           truncations, sb.model.nl_samples, sb.model.nl_discards, vmin, vmax));
+      check(truncations > 0, "no pulse was cut");
+      check(sb.model.nl_discards >= 3, $sformatf(
+            "only %0d nonlinear samples found a shortfall pending", sb.model.nl_discards));
+      check(inside_protection(vref, vmin, vmax), "Vout left the OVP/UVP thresholds");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Enable into outputs charged to several levels below and above the target,
+  // at both ends of the input range. The output is never pulled below where
+  // it started (or the target), overshoot stays inside the limit, and no
+  // protection trips.
+  class fg_test_precharge_levels extends fg_loop_test;
+    real target = 0.75;
+    real overshoot_limit = 0.040;
+
+    function new(string name = "precharge_levels");
+      super.new(name);
+      budget_clocks = 1200000;
+    endfunction
+
+    task leg(real vin, real precharge);
+      bit [31:0] raw;
+      int state, last = SEQ_OFF;
+      bit switched_early = 0;
+      real floor_volts, top_volts;
+      string label = $sformatf("%.0f V in, precharge %.2f V", vin, precharge);
+
+      rail_defaults(vin, target, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
+      env.plant.iload = 0.0;
+      env.plant.gload = 0.0;
+      reset_dut();
+      apply_settings();
+      env.plant.precharge(precharge);
+      watch_clear();
+      watching = 1;
+      enable_rail();
+      while (env.clock < budget_clocks) begin
+        read_state(state, raw);
+        if (state == SEQ_PREBIAS && (vif.hs_on !== '0 || vif.ls_on !== '0)) switched_early = 1;
+        check(state >= last && state <= SEQ_RUN, $sformatf(
+              "%s: state %0d after %0d", label, state, last));
+        last = state;
+        if (state == SEQ_RUN) break;
+        wait_clocks(5);
+      end
+      check(last == SEQ_RUN, $sformatf("%s: no RUN, last state %0d", label, last));
+      check(!switched_early, {label, ": gates on in PREBIAS"});
+
+      // The output settles unloaded, then takes a load
+      wait_clocks(20000);
+      watching = 0;
+      floor_volts = (precharge < target ? precharge : target) - 0.015;
+      top_volts = (precharge > target ? precharge : target) + overshoot_limit;
+      note($sformatf("%s: Vout %.4f to %.4f, lowest phase current %.2f A", label, vmin, vmax,
+                     il_low));
+      check(vmin > floor_volts, $sformatf("%s: Vout pulled down to %.4f", label, vmin));
+      check(vmax < top_volts, $sformatf("%s: Vout overshot to %.4f", label, vmax));
+      env.plant.iload = 3.0;
+      env.plant.gload = 1.0;
+      wait_clocks(15000);
+      check_regulation(target, 0.010, 5000, label);
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      real levels[4] = '{0.0, 0.40, 0.72, 0.80};
+      start_watch();
+      foreach (levels[k]) begin
+        leg(5.0, levels[k]);
+        leg(12.0, levels[k]);
+      end
+    endtask
+  endclass
+
+  // DVFS ramps between 0.55 V and 0.9 V under load at 300 kHz and 4 MHz. Vout
+  // follows the reference code and pgood stays high from before the first
+  // ramp to after the last.
+  class fg_test_dvfs_track extends fg_loop_test;
+    function new(string name = "dvfs_track");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    task ramp(real volts, string label);
+      cfg.vref_target = dac_code(volts);
+      regs.write("VREF_TARGET", cfg.vref_target);
+      regs.commit();
+      wait_clocks(48 * 700 + 8000);
+      note($sformatf("%s: Vout %.4f to %.4f, worst distance from the reference %.1f mV, pgood low %0d clocks",
+                     label, vmin, vmax, 1000.0 * track_worst, pgood_low));
+      check(pgood_low == 0, $sformatf("%s: pgood low for %0d clocks", label, pgood_low));
+    endtask
+
+    task run_at(int period, string label);
+      bit ok;
+      rail_defaults(12.0, 0.55, period, 150e-9, "vin12");
+      if (period == 112) fast_timing();
+      else slow_timing(period);
+      env.plant.iload = 12.0;
+      env.adc.noise_lsb = 1;
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 80000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+      check(vif.pgood === 1'b1, {label, ": pgood low before the ramps"});
+      watch_clear();
+      watching = 1;
+      ramp(0.9, {label, ", up"});
+      watch_clear();
+      ramp(0.55, {label, ", down"});
+      watching = 0;
+      check_regulation(0.55, 0.010, 5000, label);
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      start_watch();
+      run_at(1500, "300 kHz");
+      run_at(112, "4 MHz");
+    endtask
+  endclass
+
   function automatic fg_test_base create_loop_test(string name);
     case (name)
       "dvfs_ramp": begin
@@ -364,6 +850,26 @@
       end
       "precharge_start": begin
         fg_test_precharge_start t = new();
+        return t;
+      end
+      "freq_change_commit": begin
+        fg_test_freq_change_commit t = new();
+        return t;
+      end
+      "nl_step": begin
+        fg_test_nl_step t = new();
+        return t;
+      end
+      "nl_shortfall": begin
+        fg_test_nl_shortfall t = new();
+        return t;
+      end
+      "precharge_levels": begin
+        fg_test_precharge_levels t = new();
+        return t;
+      end
+      "dvfs_track": begin
+        fg_test_dvfs_track t = new();
         return t;
       end
       default: return null;
