@@ -147,7 +147,8 @@ offset   name          fields                                                   
 0x05C    KNEE_MARGIN   [13:0] current                                              0
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
-0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [15:8] NL_THRESH     0, 0, 0, 64
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [15:8] NL_THRESH,    0, 0, 0, 64, 0
+                       [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -401,9 +402,27 @@ The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is 
 
 The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is on the duty output from clock ``t + VLOOP_LAT`` (6) for a valid in clock t, so a phase that starts in that clock uses it.
 
-The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A sample on which the nonlinear path is engaged clears P without using it (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
+The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DH) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n].
 
-The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference. D0 is zero while no Vin valid has come, and also when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
+DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. The command itself is still clamped with DUTY_MAX. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so the history stops at 0.32 even when DUTY_MAX is 0xE000.
+
+Shortfall
+~~~~~~~~~
+
+Every phase keeps one pending loss L_p, in units of 2^-24 duty. A report of a phase that is in the active mask in the report clock F sets ``L_p = max(0, TON_cmd - TON_dlv) * floor(RECIP_c / 256)``, where ``RECIP_c = floor(2^32 / PERIOD)`` with the PERIOD active in the clock of that cycle's start. A cycle that started before a period commit is therefore converted with its own period. A newer report of the same phase replaces L_p instead of adding to it, so when the error samples stop for longer than a period, the history is lowered by at most the newest cycle of each phase. The report counts only if the loop runs in clocks F to F + 2, and it counts towards the first accepted sample whose valid comes in clock F + 2 or later.
+
+Every accepted sample that reaches the compensator takes all pending losses and clears them, and
+
+``sf[n] = min(2^32, floor(S * CR / 256))`` with ``S = sum_p floor(L_p / 2^AW_SHIFT)``,
+
+where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
+
+AW_SHIFT sets how fast the history follows the delivered duty. With zero, one truncation lowers the next command by the whole mean loss of that pulse. A command that a phase cannot deliver for many cycles then follows the delivered duty within a sample or two. A slow integrator needs a larger AW_SHIFT, because every loss moves the command at once while the integrator needs many samples to restore it. For example, with the vin12 set of the top-level testbench the integrator adds about 0.05 command LSB per sample and error LSB. Three cuts of one phase right after a commit from 300 kHz to 4 MHz then lower the command by 0.018 at AW_SHIFT 0, and the rail falls into UVP under a 22.7 A load. At AW_SHIFT 3 the same run stays above 0.68 V and regulates. The history then follows a persistent loss over about 2^AW_SHIFT samples.
+
+Stops and soft start
+~~~~~~~~~~~~~~~~~~~~
+
+The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference. D0 is zero while no Vin valid has come, and also when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
 Phase management
 ----------------
