@@ -194,20 +194,25 @@ Review of the later changes
    * - DR-28
      - After a period commit, the lost clocks of cycles started with the old period are converted with the new period's reciprocal, so a commit from 1500 to 112 clocks with a truncation pending lowers the integrator by about 0.04 duty instead of 0.003.
      - medium
-     - Not fixed. The fix is to convert each report with the reciprocal latched at that phase's start. Listed as a known issue.
-     - none yet
+     - Each phase keeps the reciprocal of the period it started its cycle with, and its report is converted with it.
+     - Loop test ``period_report``.
    * - DR-29
      - The pending shortfall sums every report since the last error sample, so a ten-period gap in the error samples can lower the history by a full duty.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - Each phase keeps one pending loss, and a newer report replaces it, so a gap lowers the history by at most the newest cycle of each phase.
+     - Loop test ``sample_gap``.
    * - DR-30
      - The reported on-time is the one after the UB and MAX_ON clamp, so the history can wind above the delivered duty when UB is below DUTY_MAX.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - The history is clamped at DH, the lower of DUTY_MAX and the on-time bound in duty, with the settings of the sample.
+     - Loop test ``on_bound``.
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
      - low
      - Not fixed. Listed as a known issue.
      - none yet
+   * - DR-32
+     - A commit from 300 kHz to 4 MHz under 22.7 A collapsed into UVP. No report of an old-period cycle arrived after the activation, so DR-28 was not the cause. Phases that still carried the 300 kHz ripple above the new knee were cut in the first cycles, and each cut lowered the history by its whole mean loss. With an integrator of 0.05 command LSB per sample and error LSB, three cuts took 0.018 duty that the loop could not restore before UVP.
+     - high
+     - AW_SHIFT divides every pending loss by 2^AW_SHIFT, so the history follows the delivered duty over about 2^AW_SHIFT samples. Zero keeps the old behaviour.
+     - Loop test ``aw_shift``.

@@ -45,6 +45,7 @@ package fg_pkg;
   localparam int TON_FRAC_W = 4;
   localparam int DITHER_W = 4;
   localparam int RECIP_W = 26;  // floor(2^32 / PERIOD)
+  localparam int AW_SHIFT_W = 3;
   localparam int RECIP_SHIFT = 32;
   localparam int COEF_W = 24;
   localparam int B_COEF_FRAC = 28;  // b_k in units of 2^-28 duty per error LSB
@@ -256,6 +257,7 @@ package fg_pkg;
     logic [DUTY_W-1:0]     duty_max;
     coef_set_t             coef_a;
     coef_set_t             coef_b;
+    logic [AW_SHIFT_W-1:0] aw_shift;
     // Phase management
     logic [CUR_MAX_W-1:0]  add_th;
     logic [CUR_MAX_W-1:0]  drop_th;

@@ -2,8 +2,8 @@
 // path and anti-windup on the delivered duty. Each accepted sample starts a fixed schedule
 // on one pipelined multiplier. The sample's own products (b0 e[n], then the nonlinear gain)
 // go first, so the command is out VLOOP_LAT clocks after the valid, and the rest of the
-// schedule works out the shortfall, moves the whole history down by it and sums both sets'
-// history terms for the next sample. Soft start begins from a preload: a serial divider works
+// schedule scales the phases' pending losses into the shortfall, moves the whole history down
+// by it and sums both sets' history terms for the next sample. Soft start begins from a preload: a serial divider works
 // out the duty that holds the reference at the present Vin, and the loop takes its first sample
 // once the history sums of that duty are in place. The PWM starts no phase until that sample's
 // command is out.
@@ -44,11 +44,20 @@ module fg_vloop
   localparam int B_SHIFT = HIST_FRAC - B_COEF_FRAC;
   localparam int HALF_SHIFT = HIST_FRAC - DUTY_W - 1;
 
-  localparam int SHORT_W = 16;
-  localparam int REPORT_SUM_W = TON_W + 3;
-  localparam int SHORT_HALF_W = SHORT_W / 2;
-  localparam int SCALE_PART_W = SHORT_HALF_W + COUNT_RECIP_W;
-  localparam int SCALE_W = SHORT_W + COUNT_RECIP_W;
+  // Pending losses, in 2^-24 duty: lost clocks times RECIP / 256 of the reported cycle
+  localparam int RECIP_DROP = 8;
+  localparam int CYCLE_RECIP_W = RECIP_W - RECIP_DROP;
+  localparam int LOSS_W = TON_W + CYCLE_RECIP_W;
+  localparam int PAIR_W = LOSS_W + 1;
+  localparam int QUAD_W = LOSS_W + 2;
+  localparam int TOTAL_W = LOSS_W + 3;
+  localparam int SF_SHIFT = 8;
+
+  // On-time bound in duty, floor(UB * RECIP / 2^16), from two partial products
+  localparam int ROOM_W = PERIOD_W + 2;
+  localparam int RECIP_LOW_W = 13;
+  localparam int BOUND_W = TON_W + RECIP_W;
+  localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
 
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
@@ -75,22 +84,23 @@ module fg_vloop
 
   // Schedule steps, counted in clocks after the accepted valid. The last history product
   // must land by step 19, the clock before the next sample's b0 product at the earliest.
-  localparam int STEP_W = 4;
-  localparam logic [STEP_W-1:0] STEP_NL = 4'd1;
-  localparam logic [STEP_W-1:0] STEP_B1_A = 4'd2;
-  localparam logic [STEP_W-1:0] STEP_SF = 4'd3;
-  localparam logic [STEP_W-1:0] STEP_B1_B = 4'd4;
-  localparam logic [STEP_W-1:0] STEP_B2_A = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_B2_B = 4'd6;
-  localparam logic [STEP_W-1:0] STEP_A2_A = 4'd9;
-  localparam logic [STEP_W-1:0] STEP_A2_B = 4'd10;
-  localparam logic [STEP_W-1:0] STEP_A3_A = 4'd11;
-  localparam logic [STEP_W-1:0] STEP_A3_B = 4'd12;
-  localparam logic [STEP_W-1:0] STEP_A1_A = 4'd13;
-  localparam logic [STEP_W-1:0] STEP_A1_B = 4'd14;
-  localparam logic [STEP_W-1:0] STEP_SHIFT = 4'd15;
-  localparam logic [STEP_W-1:0] STEP_CLAMP = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_LOWER = 4'd8;
+  // The shift step meets the next sample's first clock when samples come every 16 clocks.
+  localparam int STEP_W = 5;
+  localparam logic [STEP_W-1:0] STEP_NL = 5'd1;
+  localparam logic [STEP_W-1:0] STEP_B1_A = 5'd2;
+  localparam logic [STEP_W-1:0] STEP_B1_B = 5'd3;
+  localparam logic [STEP_W-1:0] STEP_SF = 5'd4;
+  localparam logic [STEP_W-1:0] STEP_B2_A = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_B2_B = 5'd6;
+  localparam logic [STEP_W-1:0] STEP_A2_A = 5'd10;
+  localparam logic [STEP_W-1:0] STEP_A2_B = 5'd11;
+  localparam logic [STEP_W-1:0] STEP_A3_A = 5'd12;
+  localparam logic [STEP_W-1:0] STEP_A3_B = 5'd13;
+  localparam logic [STEP_W-1:0] STEP_A1_A = 5'd14;
+  localparam logic [STEP_W-1:0] STEP_A1_B = 5'd15;
+  localparam logic [STEP_W-1:0] STEP_SHIFT = 5'd16;
+  localparam logic [STEP_W-1:0] STEP_CLAMP = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_LOWER = 5'd9;
 
   typedef enum logic [2:0] {
     PROD_NONE,
@@ -192,6 +202,8 @@ module fg_vloop
   logic [NL_GAIN_W-1:0] nl_gain;
   logic [DUTY_W-1:0] duty_max;
   logic [RECIP_W-1:0] recip;
+  logic signed [ROOM_W-1:0] room;
+  logic [TON_W-1:0] max_on;
   logic [COUNT_RECIP_W-1:0] count_recip_q;
   logic signed [COEF_W-1:0] b1[2];
   logic signed [COEF_W-1:0] b2[2];
@@ -208,6 +220,9 @@ module fg_vloop
       nl_gain       <= cfg.active.nl_gain;
       duty_max      <= cfg.active.duty_max;
       recip         <= cfg.period_recip;
+      room          <= $signed({2'b00, cfg.active.period}) - $signed(ROOM_W'(cfg.active.dt_lh))
+                     - $signed(ROOM_W'(cfg.active.dt_hl)) - $signed(ROOM_W'(cfg.active.min_off));
+      max_on        <= cfg.active.max_on;
       count_recip_q <= count_recip(phases.count);
       b1[0]         <= cfg.active.coef_a.b1;
       b2[0]         <= cfg.active.coef_a.b2;
@@ -376,56 +391,105 @@ module fg_vloop
   assign low_sum[0] = low_pair[0] + low_third[0];
   assign low_sum[1] = low_pair[1] + low_third[1];
 
-  // Pending shortfall P. A report whose delivered time exceeds its command adds nothing, and P
-  // stops at 65535 clocks.
-  logic [REPORT_SUM_W-1:0] report_sum;
-  logic [REPORT_SUM_W-1:0] report_sum_q;
-  logic [SHORT_W-1:0] shortfall;
-  logic [SHORT_W-1:0] shortfall_used;
-  logic [SHORT_W:0] shortfall_wide;
-  logic [SHORT_W-1:0] shortfall_next;
+  // Each phase keeps the reciprocal of the period it started its cycle with, so a report
+  // that comes after a period commit is still converted with its own period
+  logic [CYCLE_RECIP_W-1:0] cycle_recip[NUM_PHASES];
 
-  always_comb begin
-    report_sum = '0;
+  always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (pwm.report_valid[p] && phases.mask[p] && pwm.report[p].ton_cmd > pwm.report[p].ton_dlv)
-      begin
-        report_sum += REPORT_SUM_W'(pwm.report[p].ton_cmd - pwm.report[p].ton_dlv);
+      if (!rst_n) begin
+        cycle_recip[p] <= '0;
+      end else if (pwm.start[p]) begin
+        cycle_recip[p] <= CYCLE_RECIP_W'(cfg.period_recip >> RECIP_DROP);
       end
     end
   end
 
-  assign shortfall_wide = (SHORT_W + 1)'(shortfall) + (SHORT_W + 1)'(report_sum_q);
-  assign shortfall_next = shortfall_wide[SHORT_W] ? '1 : shortfall_wide[SHORT_W-1:0];
+  // Lost clocks of each report, then their duty
+  logic [NUM_PHASES-1:0] lost_valid;
+  logic [TON_W-1:0] lost[NUM_PHASES];
+  logic [CYCLE_RECIP_W-1:0] lost_recip[NUM_PHASES];
+  logic [NUM_PHASES-1:0] loss_valid;
+  logic [LOSS_W-1:0] loss[NUM_PHASES];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !running) begin
-      report_sum_q <= '0;
-      shortfall    <= '0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n || !running) begin
+        lost_valid[p] <= 1'b0;
+        loss_valid[p] <= 1'b0;
+      end else begin
+        lost_valid[p] <= pwm.report_valid[p] && phases.mask[p];
+        loss_valid[p] <= lost_valid[p];
+      end
+      lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
+          pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
+      lost_recip[p] <= cycle_recip[p];
+      loss[p]       <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
+    end
+  end
+
+  // Pending loss per phase. A newer report replaces the older one, so a long gap in the error
+  // samples lowers the history by one cycle of each phase at most. An engaged sample drops
+  // them, because part of its command was the nonlinear term, which the history never held.
+  logic [LOSS_W-1:0] pending[NUM_PHASES];
+  logic [LOSS_W-1:0] taken[MAX_PHASES];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n || !running || start) begin
+        pending[p] <= '0;
+      end else if (loss_valid[p]) begin
+        pending[p] <= loss[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < MAX_PHASES; p++) begin
+      if (p >= NUM_PHASES || !start || engage) begin
+        taken[p] <= '0;
+      end else begin
+        taken[p] <= (loss_valid[p] ? loss[p] : pending[p]) >> cfg.active.aw_shift;
+      end
+    end
+  end
+
+  // Sum of the taken losses, one add level per clock
+  logic [PAIR_W-1:0] pair_sum[MAX_PHASES/2];
+  logic [QUAD_W-1:0] quad_sum[MAX_PHASES/4];
+  logic [TOTAL_W-1:0] loss_total;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MAX_PHASES / 2; k++) begin
+      pair_sum[k] <= PAIR_W'(taken[2*k]) + PAIR_W'(taken[2*k+1]);
+    end
+    for (int k = 0; k < MAX_PHASES / 4; k++) begin
+      quad_sum[k] <= QUAD_W'(pair_sum[2*k]) + QUAD_W'(pair_sum[2*k+1]);
+    end
+    loss_total <= TOTAL_W'(quad_sum[0]) + TOTAL_W'(quad_sum[1]);
+  end
+
+  // On-time bound of the sample's settings in duty, for the history clamp
+  logic [TON_W-1:0] bound_on;
+  logic [BOUND_W-1:0] bound_high;
+  logic [BOUND_W-1:0] bound_low;
+  logic [BOUND_W-1:0] bound_product;
+  logic [DUTY_W-1:0] history_max;
+
+  always_ff @(posedge clk) begin
+    if (ROOM_W'(max_on) < room) begin
+      bound_on <= max_on;
     end else begin
-      report_sum_q <= report_sum;
-      shortfall    <= start ? '0 : shortfall_next;
+      bound_on <= room[TON_W-1:0];
     end
-  end
-
-  // An engaged sample drops P, because part of its command was the nonlinear term, which the
-  // history never held
-  always_ff @(posedge clk) begin
-    if (start) begin
-      shortfall_used <= engage ? '0 : shortfall_next;
+    bound_high    <= BOUND_W'(bound_on) * BOUND_W'(recip[RECIP_W-1:RECIP_LOW_W]);
+    bound_low     <= BOUND_W'(bound_on) * BOUND_W'(recip[RECIP_LOW_W-1:0]);
+    bound_product <= (bound_high << RECIP_LOW_W) + bound_low;
+    if ((bound_product >> BOUND_SHIFT) < BOUND_W'(duty_max)) begin
+      history_max <= DUTY_W'(bound_product >> BOUND_SHIFT);
+    end else begin
+      history_max <= duty_max;
     end
-  end
-
-  // P times CR on its own small multiplier, in two halves of P, so that sf can enter the
-  // shared one at step 3 and the history moves before the first a-product at step 9
-  logic [SCALE_PART_W-1:0] scale_low;
-  logic [SCALE_PART_W-1:0] scale_high;
-  logic [     SCALE_W-1:0] scale;
-
-  always_ff @(posedge clk) begin
-    scale_low  <= shortfall_used[SHORT_HALF_W-1:0] * count_recip_q;
-    scale_high <= shortfall_used[SHORT_W-1:SHORT_HALF_W] * count_recip_q;
-    scale      <= SCALE_W'(scale_low) + (SCALE_W'(scale_high) << SHORT_HALF_W);
   end
 
   // Multiplier issue
@@ -460,8 +524,8 @@ module fg_vloop
           issue_tag = '{kind: PROD_NL, set_b: set_b};
         end
         STEP_SF: begin
-          mul_x = MUL_X_W'(recip);
-          mul_y = MUL_Y_W'(scale);
+          mul_x = MUL_X_W'(count_recip_q);
+          mul_y = MUL_Y_W'(loss_total);
           issue_tag = '{kind: PROD_SF, set_b: 1'b0};
         end
         STEP_B1_A, STEP_B1_B: begin
@@ -554,13 +618,13 @@ module fg_vloop
   // History: v[n] = clamp(u) - sf, and the two older values lowered by the same sf
   logic signed [SUM_W-1:0] duty_limit;
   logic [CLAMP_W-1:0] u_clamped;
-  logic [PROD_W-17:0] sf_raw;
+  logic [PROD_W-SF_SHIFT-1:0] sf_raw;
   logic [SF_W-1:0] sf;
   logic signed [V_W-1:0] last_lowered;
   logic signed [V_W-1:0] prev_lowered;
 
-  assign duty_limit = $signed(SUM_W'({duty_max, 16'h0000}));
-  assign sf_raw = product[PROD_W-1:16];
+  assign duty_limit = $signed(SUM_W'({history_max, 16'h0000}));
+  assign sf_raw = product[PROD_W-1:SF_SHIFT];
 
   // A stored value and sf both stay within 2^32 of zero, so the difference cannot wrap in
   // V_W bits, and we stop it at -2^32, the lowest value v[n] itself can take
@@ -629,7 +693,7 @@ module fg_vloop
     end
     // sf stops at one whole period of duty (2^32), which keeps v[n] within 34 bits
     if (prod_tag.kind == PROD_SF) begin
-      sf <= sf_raw > (PROD_W - 16)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
+      sf <= sf_raw > (PROD_W - SF_SHIFT)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
     end
     if (busy && step == STEP_LOWER) begin
       v_now <= $signed(V_W'(u_clamped)) - $signed(V_W'(sf));

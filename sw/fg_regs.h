@@ -210,6 +210,8 @@
 #define FG_NL_USE_B             (1u << 2)
 #define FG_NL_THRESH_SHIFT      8
 #define FG_NL_THRESH_MASK       0xFFu
+#define FG_AW_SHIFT_SHIFT       16
+#define FG_AW_SHIFT_MASK        0x7u
 
 /* NL_GAIN, DUTY_MAX, DUTY: Q0.16 */
 #define FG_DUTY_MASK            0xFFFFu

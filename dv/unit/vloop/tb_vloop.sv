@@ -64,6 +64,11 @@ module tb_vloop;
   int edge_pct;
   bit nl_mix;
   int lost_max;
+  int start_per_10k;
+  bit aw_random;
+  bit bound_low;
+  bit period_hop;
+  int period_gap;
   string dump_name;
   int dump_file;
 
@@ -264,6 +269,8 @@ module tb_vloop;
       active.nl_gain = NL_GAIN_W'($urandom_range(40));
     end
     period = pick(PERIOD_LO, PERIOD_HI);
+    if (period_hop) period = chance(5000) ? PERIOD_LO : PERIOD_HI;
+    if (test_name == "on_bound") period = PERIOD_LO;
     phase_bus.count = 4'($urandom_range(8));
     phase_bus.mask = NUM_PHASES'($urandom);
     if (coef_mode == COEF_TYPE3) begin
@@ -271,6 +278,15 @@ module tb_vloop;
       phase_bus.count = 4'(TYPE3_COUNT);
       phase_bus.mask = '1;
     end
+
+    // On-time bound fields, legal as the commit leaves them
+    active.period = PERIOD_W'(period);
+    active.dt_lh = DT_W'(pick(4, 20));
+    active.dt_hl = DT_W'(pick(4, 20));
+    active.min_off = MIN_OFF_W'(pick(1, bound_low ? 60 : 8));
+    active.max_on = TON_W'(chance(2000) ? pick(1, period) : 2047);
+    active.aw_shift = '0;
+    if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     cfg_bus.active = active;
     cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
   endfunction
@@ -354,9 +370,15 @@ module tb_vloop;
     else vin_valid = $urandom_range(99) < vin_pct;
     if (entering_soft_start && vin_quiet == 0 && $urandom_range(99) < edge_pct) edge_case();
 
-    // Pulse reports
-    in.shortfall = 0;
+    // Starts and pulse reports
+    for (int p = 0; p < 8; p++) begin
+      in.start[p]  = 1'b0;
+      in.report[p] = 1'b0;
+      in.lost[p]   = 0;
+    end
     for (int p = 0; p < NUM_PHASES; p++) begin
+      pwm_bus.start[p] = cycles < 4 || chance(start_per_10k);
+      in.start[p] = pwm_bus.start[p];
       pwm_bus.report_valid[p] = $urandom_range(99) < report_pct;
       pwm_bus.report[p].cyc = CYC_W'($urandom);
       pwm_bus.report[p].trunc = 1'($urandom);
@@ -368,9 +390,9 @@ module tb_vloop;
         pwm_bus.report[p].ton_dlv = (pwm_bus.report[p].ton_dlv > pwm_bus.report[p].ton_cmd) ?
             '0 : pwm_bus.report[p].ton_cmd - pwm_bus.report[p].ton_dlv;
       end
-      if (pwm_bus.report_valid[p] && phase_bus.mask[p]
-          && pwm_bus.report[p].ton_cmd > pwm_bus.report[p].ton_dlv) begin
-        in.shortfall += longint'(pwm_bus.report[p].ton_cmd) - longint'(pwm_bus.report[p].ton_dlv);
+      in.report[p] = pwm_bus.report_valid[p] && phase_bus.mask[p];
+      if (pwm_bus.report[p].ton_cmd > pwm_bus.report[p].ton_dlv) begin
+        in.lost[p] = longint'(pwm_bus.report[p].ton_cmd) - longint'(pwm_bus.report[p].ton_dlv);
       end
     end
 
@@ -381,9 +403,10 @@ module tb_vloop;
       pwm_bus.report[0].trunc = 1'b1;
       pwm_bus.report[0].ton_cmd = TON_W'(200);
       pwm_bus.report[0].ton_dlv = TON_W'(200 - TRUNC_CLOCKS);
-      in.shortfall = TRUNC_CLOCKS;
-      trunc_sf = floor_div(longint'(TRUNC_CLOCKS) * ((64'd1 << 32) / TYPE3_PERIOD) *
-                           active_recip(TYPE3_COUNT), 65536);
+      in.report[0] = 1'b1;
+      in.lost[0] = TRUNC_CLOCKS;
+      trunc_sf = (longint'(TRUNC_CLOCKS) * (((64'd1 << 32) / TYPE3_PERIOD) / 256) *
+                  active_recip(TYPE3_COUNT)) / 256;
     end
 
     in.valid = verr_valid;
@@ -404,6 +427,12 @@ module tb_vloop;
     in.duty_max = longint'(active.duty_max);
     in.recip = (64'd1 << 32) / 64'(period);
     in.count = int'(phase_bus.count);
+    in.period = period;
+    in.dt_lh = int'(active.dt_lh);
+    in.dt_hl = int'(active.dt_hl);
+    in.min_off = int'(active.min_off);
+    in.max_on = int'(active.max_on);
+    in.aw_shift = int'(active.aw_shift);
 
     if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
     state_last = seq_bus.state;
@@ -551,6 +580,10 @@ module tb_vloop;
     edge_pct = 0;
     nl_mix = 0;
     lost_max = 0;
+    start_per_10k = 50;
+    aw_random = 0;
+    bound_low = 0;
+    period_hop = 0;
     case (test_name)
       "smoke": begin
         budget = 50_000;
@@ -570,6 +603,44 @@ module tb_vloop;
         duty_max_random = 1;
         scale_random = 1;
         vin_pct = 2;
+        aw_random = 1;
+        bound_low = 1;
+      end
+      "period_report": begin
+        // Periods hop between 112 and 1500 while reports of older cycles are in flight
+        budget = 400_000;
+        want_samples = 3000;
+        report_pct = 3;
+        start_per_10k = 100;
+        cfg_change_per_10k = 60;
+        period_hop = 1;
+        lost_max = 40;
+      end
+      "sample_gap": begin
+        // Error samples stop for longer than a period while every phase keeps reporting
+        budget = 2_000_000;
+        want_samples = 1500;
+        gap_max = 1200;
+        report_pct = 2;
+        start_per_10k = 200;
+        cfg_change_per_10k = 5;
+        lost_max = 30;
+      end
+      "on_bound": begin
+        // 4 MHz with a large MIN_OFF, so the on-time bound is below DUTY_MAX
+        want_samples = 3000;
+        err_mode = ERR_BIASED;
+        coef_mode = COEF_MODERATE;
+        cfg_change_per_10k = 20;
+        bound_low = 1;
+      end
+      "aw_shift": begin
+        want_samples = 3000;
+        gap_max = 60;
+        report_pct = 3;
+        lost_max = 40;
+        cfg_change_per_10k = 30;
+        aw_random = 1;
       end
       "preload": begin
         budget = 400_000;
@@ -704,7 +775,25 @@ module tb_vloop;
         if (model.sf_used == 0) return "no shortfall used";
         if (model.sf_limited == 0) return "shortfall never limited";
         if (model.history_limited == 0) return "lowered history never limited";
-        if (model.shortfall_same_clock == 0) return "no report in a sample clock";
+        if (model.shortfall_same_clock == 0) return "no loss landing in a sample clock";
+      end
+      "period_report": begin
+        if (model.sf_old_period < 20) begin
+          return $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
+        end
+      end
+      "sample_gap": begin
+        if (model.loss_replaced < 100) begin
+          return $sformatf("only %0d pending losses replaced by newer reports", model.loss_replaced);
+        end
+      end
+      "on_bound": begin
+        if (model.bound_clamps < 100) begin
+          return $sformatf("history held at the on-time bound only %0d times", model.bound_clamps);
+        end
+      end
+      "aw_shift": begin
+        if (model.aw_shifted < 100 || model.sf_used < 100) return "shifted losses not reached";
       end
       "nl_shortfall": begin
         if (model.sf_dropped < 100 || model.sf_after_drop < 50 || model.sf_used < 100) begin

@@ -5,7 +5,8 @@ package vloop_ref_pkg;
   localparam int REF_GAP = 16;
   localparam int REF_LAT = 6;
   localparam int REF_PRELOAD_LAT = 20;
-  localparam longint SHORTFALL_MAX = 65535;
+  localparam int REF_LOSS_LAT = 2;
+  localparam int REF_PHASES = 8;
   localparam longint SF_LIMIT = 64'h1_0000_0000;
   localparam longint HISTORY_MIN = -SF_LIMIT;
 
@@ -29,8 +30,24 @@ package vloop_ref_pkg;
     longint     duty_max;
     longint     recip;
     int         count;
-    longint     shortfall;
+    int         period;
+    int         dt_lh;
+    int         dt_hl;
+    int         min_off;
+    int         max_on;
+    int         aw_shift;
+    bit         start       [REF_PHASES];
+    bit         report      [REF_PHASES];
+    longint     lost        [REF_PHASES];
   } ref_in_t;
+
+  // A report on its way to the pending losses
+  typedef struct {
+    longint due;
+    int     phase;
+    longint loss;
+    bit     old_period;
+  } loss_t;
 
   // Outputs expected in the following clock
   typedef struct {
@@ -104,7 +121,10 @@ package vloop_ref_pkg;
 
     longint    now;
     int        quiet;
-    longint    shortfall;
+    longint    cycle_recip            [REF_PHASES];
+    longint    pending_loss           [REF_PHASES];
+    bit        pending_old            [REF_PHASES];
+    loss_t     flight                 [$];
     longint    err_last;
     longint    v_last;
     longint    v_prev;
@@ -130,6 +150,10 @@ package vloop_ref_pkg;
     int        early;
     int        sf_used;
     int        sf_limited;
+    int        sf_old_period;
+    int        loss_replaced;
+    int        bound_clamps;
+    int        aw_shifted;
     int        sf_dropped;
     int        sf_after_drop;
     bit        dropped_last;
@@ -158,6 +182,7 @@ package vloop_ref_pkg;
       soft_start_last = 0;
       vin_seen = 0;
       vin_newest = 0;
+      for (int p = 0; p < REF_PHASES; p++) cycle_recip[p] = 0;
       clear_history();
     endfunction
 
@@ -166,7 +191,11 @@ package vloop_ref_pkg;
       dropped_last = 0;
       first_due = 0;
       preload_due = -1;
-      shortfall = 0;
+      flight.delete();
+      for (int p = 0; p < REF_PHASES; p++) begin
+        pending_loss[p] = 0;
+        pending_old[p]  = 0;
+      end
       err_last = 0;
       v_last = 0;
       v_prev = 0;
@@ -217,14 +246,24 @@ package vloop_ref_pkg;
           void'(pending.pop_front());
         end
         if (accept && loaded) begin
-          if (in.shortfall != 0) shortfall_same_clock++;
           sample (in);
-        end else if (accept) begin
-          samples_before_preload++;
+        end else begin
+          if (accept) samples_before_preload++;
+          land_losses();
         end
-        shortfall = shortfall + in.shortfall;
-        if (shortfall > SHORTFALL_MAX) shortfall = SHORTFALL_MAX;
+
+        // Reports of this clock, with the period of the cycle that each one ends
+        for (int p = 0; p < REF_PHASES; p++) begin
+          loss_t l;
+          if (!in.report[p]) continue;
+          l.due = now + REF_LOSS_LAT;
+          l.phase = p;
+          l.loss = in.lost[p] * cycle_recip[p];
+          l.old_period = cycle_recip[p] != in.recip / 256;
+          flight.push_back(l);
+        end
       end
+      for (int p = 0; p < REF_PHASES; p++) if (in.start[p]) cycle_recip[p] = in.recip / 256;
 
       if (accept) quiet = 1;
       else if (quiet < REF_GAP) quiet++;
@@ -269,6 +308,16 @@ package vloop_ref_pkg;
       return loaded || preload_due == now;
     endfunction
 
+    // Losses whose report came REF_LOSS_LAT clocks ago replace their phase's pending one
+    function void land_losses();
+      while (flight.size() != 0 && flight[0].due == now) begin
+        if (pending_loss[flight[0].phase] != 0) loss_replaced++;
+        pending_loss[flight[0].phase] = flight[0].loss;
+        pending_old[flight[0].phase]  = flight[0].old_period;
+        void'(flight.pop_front());
+      end
+    endfunction
+
     function longint lower(longint value, longint sf);
       if (value - sf < HISTORY_MIN) begin
         history_limited++;
@@ -288,6 +337,10 @@ package vloop_ref_pkg;
       longint d;
       longint u_clamped;
       longint sf;
+      longint total;
+      longint on_bound;
+      longint history_max;
+      bit old_period;
       longint v;
       longint last;
       longint prev;
@@ -312,9 +365,28 @@ package vloop_ref_pkg;
       if (d < 0) clamp_low++;
       d = clamp(d, 0, in.duty_max);
 
-      // Delivered duty
-      u_clamped = clamp(u, 0, 65536 * in.duty_max);
-      sf = floor_div(shortfall * in.recip * active_recip(in.count), 65536);
+      // Delivered duty, below the on-time bound of this clock's settings
+      on_bound = in.period - in.dt_lh - in.dt_hl - in.min_off;
+      if (in.max_on < on_bound) on_bound = in.max_on;
+      history_max = (on_bound * in.recip) / 65536;
+      if (history_max > in.duty_max) history_max = in.duty_max;
+      if (history_max < in.duty_max && u > 65536 * history_max) bound_clamps++;
+      u_clamped = clamp(u, 0, 65536 * history_max);
+
+      // The losses that land in this clock count, and every pending one is taken
+      if (flight.size() != 0 && flight[0].due == now) shortfall_same_clock++;
+      land_losses();
+      total = 0;
+      old_period = 0;
+      for (int q = 0; q < REF_PHASES; q++) begin
+        total += pending_loss[q] >> in.aw_shift;
+        if (pending_loss[q] != 0 && pending_old[q]) old_period = 1;
+        if (in.aw_shift != 0 && pending_loss[q] != 0) aw_shifted++;
+        pending_loss[q] = 0;
+        pending_old[q]  = 0;
+      end
+      sf = (total * active_recip(in.count)) / 256;
+      if (sf != 0 && old_period && !engage) sf_old_period++;
       if (sf > SF_LIMIT) begin
         sf = SF_LIMIT;
         sf_limited++;
@@ -350,7 +422,6 @@ package vloop_ref_pkg;
       v_prev = last;
       v_last = v;
       err_last = e;
-      shortfall = 0;
 
       p.due = now + REF_LAT;
       p.duty = int'(d);
