@@ -92,6 +92,7 @@ package fg_model_pkg;
     int nl_thresh = 64;
     int nl_gain = 0;
     int duty_max = 'hE000;
+    int aw_shift = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
     int drop_th = 0;
@@ -157,6 +158,7 @@ package fg_model_pkg;
       c.nl_thresh = nl_thresh;
       c.nl_gain = nl_gain;
       c.duty_max = duty_max;
+      c.aw_shift = aw_shift;
       c.coef = coef;
       c.add_th = add_th;
       c.drop_th = drop_th;
@@ -261,7 +263,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'hFF07;
+        ADDR_VLOOP_CFG: return 32'h7FF07;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -394,6 +396,7 @@ package fg_model_pkg;
       s.nl_en = w[1];
       s.nl_use_b = w[2];
       s.nl_thresh = w[15:8];
+      s.aw_shift = w[18:16];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
       for (int i = 0; i < 6; i++) begin
@@ -669,13 +672,24 @@ package fg_model_pkg;
     int duty;
     longint duty_at_q[$];
     int duty_val_q[$];
-    longint shortfall_p;
+    longint loss[8];
+    longint loss_at_q[$];
+    longint loss_report_q[$];
+    int loss_phase_q[$];
+    longint loss_value_q[$];
+    bit run_hist[3];
     bit nl_request;
     bit loop_ready;
 
     // Loop events counted for the tests
     longint nl_samples;
     longint nl_discards;
+    longint sf_samples;
+    longint sf_largest;
+    longint sf_last;
+    longint sf_last_clock = -1;
+    longint bound_samples;
+    longint last_stop = -1;
     bit nl_keep_shortfall;
 
     // Soft-start preload
@@ -840,6 +854,11 @@ package fg_model_pkg;
       preload_at = -1;
       preload_duty = 0;
       clear_loop();
+      loss_at_q.delete();
+      loss_report_q.delete();
+      loss_phase_q.delete();
+      loss_value_q.delete();
+      last_stop = -1;
       nl_request = 0;
       trim_at_q.delete();
       trim_val_q.delete();
@@ -870,7 +889,7 @@ package fg_model_pkg;
       duty = 0;
       duty_at_q.delete();
       duty_val_q.delete();
-      shortfall_p = 0;
+      foreach (loss[p]) loss[p] = 0;
       preload_pending = 0;
       loop_ready = 0;
     endfunction
@@ -1568,9 +1587,12 @@ package fg_model_pkg;
         c.reported = 1;
         c.report_clock = now;
         c.delivered = (c.fall <= c.rise) ? 0 : int'(c.fall - c.rise);
-        if (mask[p] && c.ton > c.delivered) begin
-          shortfall_p += c.ton - c.delivered;
-          if (shortfall_p > 65535) shortfall_p = 65535;
+        if (mask[p]) begin
+          loss_at_q.push_back(now + 2);
+          loss_report_q.push_back(now);
+          loss_phase_q.push_back(p);
+          loss_value_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0) *
+                                 (((longint'(1) << 32) / c.period) >>> 8));
         end
         if (c.ton != c.delivered)
           note($sformatf("phase %0d report, shortfall %0d", p, c.ton - c.delivered));
@@ -1813,9 +1835,9 @@ package fg_model_pkg;
     // Error intake and the compensator. The history part of u[n] uses the
     // coefficients of the previous accepted sample's clock.
     function void verr_step(ref fg_port_snap_t s);
-      longint e, u, g, d, v, sf, recip, cr, mag;
+      longint e, u, g, d, v, sf, recip, cr, mag, losses, ub, dh;
       int set;
-      bit engaged;
+      bit engaged, lossy;
       if (!s.verr_valid) return;
       if (last_accept >= 0 && now - last_accept < 16) begin
         bump(5);
@@ -1844,29 +1866,50 @@ package fg_model_pkg;
           nl_request = 1;
         end
         d = clamp((u + g + 32768) >>> 16, 0, act.duty_max);
-        recip = (longint'(1) << 32) / act.period;
+
+        // Pending losses of every phase, taken and cleared
+        losses = 0;
+        for (int p = 0; p < 8; p++) begin
+          losses += loss[p] >>> act.aw_shift;
+          if (loss[p] > 0) lossy = 1;
+          loss[p] = 0;
+        end
         cr = count_recip_int(popcount8(mask));
-        sf = (shortfall_p * recip * cr) >>> 16;
+        sf = (losses * cr) >>> 8;
         if (sf > (longint'(1) << 32)) sf = longint'(1) << 32;
 
         // The nonlinear term lies outside the history, so a pulse cut back
         // towards the linear command is no shortfall of the loop
         if (engaged) begin
           nl_samples++;
-          if (shortfall_p > 0) nl_discards++;
+          if (lossy) nl_discards++;
           if (!nl_keep_shortfall) sf = 0;
         end
+        if (sf > 0) begin
+          sf_samples++;
+          sf_last = sf;
+          sf_last_clock = now;
+        end
+
+        // History bound: the highest duty the PWM can deliver
+        recip = (longint'(1) << 32) / act.period;
+        ub = act.max_on;
+        if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
+          ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
+        dh = (ub * recip) >>> 16;
+        if (dh > act.duty_max) dh = act.duty_max;
+        if (u > 65536 * dh) bound_samples++;
         note($sformatf(
-             "loop sample e %0d u %0d g %0d duty %0d shortfall clocks %0d sf %0d",
+             "loop sample e %0d u %0d g %0d duty %0d losses %0d sf %0d bound %0d",
              e,
              u,
              g,
              d,
-             shortfall_p,
-             sf
+             losses,
+             sf,
+             dh
              ));
-        shortfall_p = 0;
-        v = clamp(u, 0, 65536 * longint'(act.duty_max)) - sf;
+        v = clamp(u, 0, 65536 * dh) - sf;
         e_hist[1] = e_hist[0];
         e_hist[0] = e;
 
@@ -1874,10 +1917,25 @@ package fg_model_pkg;
         v_hist[2] = v_hist[1] - sf;
         v_hist[1] = v_hist[0] - sf;
         v_hist[0] = v;
+        foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
+        if (sf > sf_largest) sf_largest = sf;
         duty_at_q.push_back(now + vloop_lat);
         duty_val_q.push_back(int'(d));
       end
       coef_prev = act.coef;
+    endfunction
+
+    // A report in clock F sets its phase's pending loss for the samples from
+    // F + 2 on, if the loop ran in all of F to F + 2
+    function void loss_step();
+      if (!run_clock) last_stop = now;
+      while (loss_at_q.size() > 0 && loss_at_q[0] <= now) begin
+        longint report = loss_report_q.pop_front();
+        int p = loss_phase_q.pop_front();
+        longint value = loss_value_q.pop_front();
+        void'(loss_at_q.pop_front());
+        if (last_stop < report) loss[p] = value;
+      end
     endfunction
 
     // The duty that holds the reference, from the state of the first soft-start
@@ -2267,6 +2325,7 @@ package fg_model_pkg;
       pwm_events();
       request_step();
       kill_step();
+      loss_step();
       verr_step(s);
       report_step();
       start_step();

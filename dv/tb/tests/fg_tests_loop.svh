@@ -451,17 +451,19 @@
     endfunction
   endclass
 
-  // Frequency change by commit with a detection pending at the activation, at
-  // loads that every phase carries below its knee. From 300 kHz and 1 MHz the
-  // inductors saturate on the ripple peaks, so the slope test cuts pulses up to
-  // the commit. From 4 MHz one phase's samples are forced above the knee around
-  // the activation, so the pre-check cancels its last old-period pulses.
+  // Frequency change by commit with a detection pending at the activation,
+  // under a load that every phase carries below its knee at both periods.
+  // One phase's codes are forced to full scale over its last old-period pulse,
+  // so the peak test (or the pre-check at 4 MHz) cuts it, and the error
+  // samples are held off from the cut to the activation. The loss of that
+  // old-period pulse is then taken by the first sample under the new period.
   class fg_test_freq_change_commit extends fg_loop_test;
     real vref = 0.75;
+    real load = 22.7;
 
     function new(string name = "freq_change_commit");
       super.new(name);
-      budget_clocks = 420000;
+      budget_clocks = 400000;
     endfunction
 
     task settle(int clocks, string label);
@@ -472,82 +474,86 @@
             "%s: Vout %.4f to %.4f left the OVP/UVP thresholds", label, vmin, vmax));
     endtask
 
-    // Commit and wait for the activation; the rail is watched throughout
-    task commit_watch(string label, output longint activation);
+    // Activation clock of the commit just copied, in model clocks
+    function longint next_activation();
+      longint t = sb.model.now + 1;
+      int m = sb.model.master;
+      int period = sb.model.act.period;
+      while (!(m == period - 1 && t - sb.model.copy_clock >= PREP_CLOCKS)) begin
+        t++;
+        m = (m == period - 1) ? 0 : m + 1;
+      end
+      return t;
+    endfunction
+
+    task commit_pending(int old_period, string label);
+      longint activation, start, cut_from;
+      int p = num_phases - 1;
       bit [31:0] value;
-      int waited = 0;
+      int pending;
+
       watch_clear();
       regs.write("COMMIT", 1);
-      do begin
-        regs.read("COMMIT", value);
-        waited += 3;
-      end while (value[0] && waited < 4000);
-      check(!value[0], {label, ": commit still in flight at its timeout"});
-      sync_models();
-      activation = last_activation();
-    endtask
-
-    // Force one phase's codes to full scale for the clocks around the next
-    // activation, so its pre-check cancels the pulses just before it
-    task commit_forced(string label, int old_period, output longint activation);
-      env.adc.force_phase = 0;
+      activation = next_activation();
+      start = activation - (old_period - 1 - sb.model.offset[p]);
+      check(start > sb.model.now + 8, {label, ": commit written too late for the forced cut"});
+      env.adc.force_phase = p;
       env.adc.force_value = (1 << sample_width) - 1;
-      env.adc.force_from  = env.clock;
-      env.adc.force_until = env.clock + 32 + 2 * old_period;
-      commit_watch(label, activation);
+      env.adc.force_from  = start + MODEL_CLOCK_OFFSET - 4;
+      env.adc.force_until = activation + MODEL_CLOCK_OFFSET;
+      wait_until_clock(start + MODEL_CLOCK_OFFSET);
+      env.eadc.next_valid = activation + MODEL_CLOCK_OFFSET + 2;
       wait_until_clock(activation + MODEL_CLOCK_OFFSET + 2);
       env.adc.force_phase = -1;
+      regs.read("COMMIT", value);
+      check(!value[0], {label, ": commit still in flight after its activation"});
+      sync_models();
+      check(last_activation() == activation + 1, $sformatf(
+            "%s: activation at %0d, predicted %0d", label, last_activation() - 1, activation));
+
+      pending = truncated_between(start, activation);
+      wait_clocks(60);
+      note($sformatf(
+           "%s: activation at %0d, %0d pulse cut before it, first loss taken at %0d (%.5f duty)",
+           label, activation, pending, sb.model.sf_last_clock,
+           real'(sb.model.sf_last) / 4294967296.0));
+      check(pending > 0, {label, ": no truncation pending at the activation"});
+      check(sb.model.sf_last_clock > activation && sb.model.sf_last_clock < activation + 40,
+            {label, ": the pending loss was not taken by the first sample after the activation"});
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f around the activation", label, vmin, vmax));
     endtask
 
-    task leg(int from_period, int to_period, real load, real isat, string label);
+    task leg(int from_period, string label);
       bit ok;
-      int truncations;
-      longint activation;
-      int pending;
-      string up = $sformatf("%s, %0d to %0d", label, from_period, to_period);
-      string down = $sformatf("%s, %0d to %0d", label, to_period, from_period);
+      string up = $sformatf("%s to 4 MHz", label);
+      string down = $sformatf("4 MHz to %s", label);
 
       rail_defaults(12.0, vref, from_period, 150e-9, "vin12");
       slow_timing(from_period);
+      cfg.aw_shift = 3;
+      cfg.peak_backstop = 1;
       for (int p = 0; p < num_phases; p++) begin
-        env.plant.isat_nominal[p] = isat;
-        cfg.knee_init[p] = current_code(isat + 1.5, sample_width);
+        env.plant.isat_nominal[p] = 12.0;
+        cfg.knee_init[p] = current_code(13.5, sample_width);
       end
       env.plant.iload = load;
       reset_dut();
       apply_settings();
       start_up(vref, 0.3, 120000, ok);
       if (!ok) return;
-      zero_counts();
-      settle(20000, {label, ", before the commit"});
-      read_truncations(truncations);
-      note($sformatf("%s: %0d truncations before the commit", up, truncations));
-      check(truncations > 0, {up, ": the slope test cut nothing"});
+      settle(30000, label);
 
-      // Up to 4 MHz while the slope test cuts
       fast_timing();
       program_settings();
-      commit_watch(up, activation);
-      pending = truncated_between(activation - from_period, activation);
-      note($sformatf("%s: activation at %0d, %0d truncated reports in the last old period", up,
-                     activation, pending));
-      check(pending > 0, {up, ": no truncation pending at the activation"});
-      check(inside_protection(vref, vmin, vmax), $sformatf(
-            "%s: Vout %.4f to %.4f around the activation", up, vmin, vmax));
-      settle(20000, {up, ", after the activation"});
+      commit_pending(from_period, up);
+      settle(30000, {up, ", after the activation"});
       check_regulation(vref, 0.010, 8000, up);
 
-      // Back down, with the pre-check cutting phase 0 at the activation
       slow_timing(from_period);
       program_settings();
-      commit_forced(down, 112, activation);
-      pending = truncated_between(activation - 112, activation);
-      note($sformatf("%s: activation at %0d, %0d truncated reports in the last old period",
-                     down, activation, pending));
-      check(pending > 0, {down, ": no truncation pending at the activation"});
-      check(inside_protection(vref, vmin, vmax), $sformatf(
-            "%s: Vout %.4f to %.4f around the activation", down, vmin, vmax));
-      settle(20000, {down, ", after the activation"});
+      commit_pending(112, down);
+      settle(30000, {down, ", after the activation"});
       check_regulation(vref, 0.010, 8000, down);
       check_no_faults(label);
       regs.write("CTRL", 0);
@@ -556,8 +562,8 @@
     task body();
       start_watch();
       watching = 1;
-      leg(1500, 112, 24.0, 7.0, "300 kHz");
-      leg(450, 112, 18.0, 4.0, "1 MHz");
+      leg(1500, "300 kHz");
+      leg(450, "1 MHz");
     endtask
   endclass
 
