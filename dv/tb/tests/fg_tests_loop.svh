@@ -567,6 +567,151 @@
     endtask
   endclass
 
+  // Error samples stop for four periods while the slope test cuts every
+  // cycle. Each phase keeps only its newest loss, so the first sample after
+  // the gap lowers the history by about one cycle's loss per phase, not by
+  // every loss of the gap.
+  class fg_test_sf_gap extends fg_loop_test;
+    real vref = 0.75;
+
+    function new(string name = "sf_gap");
+      super.new(name);
+      budget_clocks = 220000;
+    endfunction
+
+    task body();
+      bit ok;
+      longint gap_from, gap_to;
+      real lost = 0.0, expected, seen;
+      int cut = 0, cycles = 0;
+
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      slow_timing(1500);
+      cfg.aw_shift = 3;
+      for (int p = 0; p < num_phases; p++) begin
+        env.plant.isat_nominal[p] = 7.0;
+        cfg.knee_init[p] = current_code(9.0, sample_width);
+      end
+      env.plant.iload = 24.0;
+      start_watch();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(30000);
+      watching = 1;
+      watch_clear();
+
+      // The gap, then one sample
+      gap_from = sb.model.now;
+      env.eadc.enabled = 0;
+      wait_clocks(4 * 1500);
+      gap_to = sb.model.now;
+      env.eadc.enabled = 1;
+      env.eadc.next_valid = env.clock + 1;
+      wait_clocks(40);
+
+      // Mean loss of one cycle per phase over the gap, from the predicted cycles
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        if (c.report_clock < gap_from || c.report_clock > gap_to) continue;
+        cycles++;
+        if (c.ton > c.delivered) begin
+          cut++;
+          lost += real'(c.ton - c.delivered) / real'(c.period);
+        end
+      end
+      expected = lost / real'(cycles) / real'(1 << cfg.aw_shift);
+      seen = real'(sb.model.sf_last) / 4294967296.0;
+      note($sformatf(
+           "%0d of %0d cycles cut in the gap, mean loss per cycle %.5f duty, first sample after it lowers the history by %.5f",
+           cut, cycles, expected, seen));
+      check(cut > num_phases, "the slope test did not cut through the gap");
+      check(sb.model.sf_last_clock > gap_to, "the sample after the gap took no loss");
+      check(seen < 2.0 * expected, $sformatf(
+            "the sample after the gap lowered the history by %.5f, more than twice one cycle's loss %.5f",
+            seen, expected));
+      wait_clocks(20000);
+      note($sformatf("Vout %.4f to %.4f from the gap on", vmin, vmax));
+      check(inside_protection(vref, vmin, vmax), "Vout left the OVP/UVP thresholds");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // The history stops at the duty the PWM can deliver. At 4 MHz with MIN_OFF
+  // 80 the on-time bound is 16 clocks, below the duty that 0.8 V at 5 V in
+  // needs, so the command sits at the bound instead of winding towards
+  // DUTY_MAX, and the rail returns without overshoot when MIN_OFF is lowered.
+  class fg_test_windup_min_off extends fg_loop_test;
+    real vref = 0.80;
+
+    function new(string name = "windup_min_off");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task read_duty(int clocks, output real mean, output real high);
+      bit [31:0] raw;
+      longint stop = env.clock + clocks;
+      int count = 0;
+      mean = 0.0;
+      high = 0.0;
+      while (env.clock < stop) begin
+        regs.read("DUTY", raw);
+        mean += real'(raw[15:0]) / 65536.0;
+        if (real'(raw[15:0]) / 65536.0 > high) high = real'(raw[15:0]) / 65536.0;
+        count++;
+        wait_clocks(20);
+      end
+      mean /= real'(count);
+    endtask
+
+    task body();
+      bit ok;
+      real bound, mean, high, early_mean, early_high;
+      rail_defaults(5.0, vref, 450, 150e-9, "vin5");
+      slow_timing(450);
+      env.plant.iload = 12.0;
+      start_watch();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+
+      // 4 MHz with an on-time bound below the needed duty
+      fast_timing();
+      cfg.dt_lh = 8;
+      cfg.dt_hl = 8;
+      cfg.min_off = 80;
+      apply_settings();
+      bound = real'(((longint'(112 - 8 - 8 - 80) * ((longint'(1) << 32) / 112)) >>> 16)) / 65536.0;
+      watching = 1;
+      watch_clear();
+      wait_clocks(2000);
+      read_duty(8000, early_mean, early_high);
+      wait_clocks(20000);
+      read_duty(8000, mean, high);
+      note($sformatf(
+           "bound %.4f: DUTY mean %.4f (highest %.4f) early in the limit, %.4f (highest %.4f) 30000 clocks on, %0d samples above the bound, Vout %.4f to %.4f",
+           bound, early_mean, early_high, mean, high, sb.model.bound_samples, vmin, vmax));
+      check(sb.model.bound_samples > 100, "the history bound never acted");
+      check(mean < bound + 0.01, $sformatf("DUTY mean %.4f above the bound %.4f", mean, bound));
+      check(mean < early_mean + 0.005, $sformatf(
+            "DUTY wound from %.4f to %.4f in the limit", early_mean, mean));
+
+      // Release the bound: the rail comes back without overshoot
+      cfg.min_off = 8;
+      watch_clear();
+      apply_settings();
+      wait_clocks(30000);
+      note($sformatf("after the release: Vout %.4f to %.4f", vmin, vmax));
+      check(vmax < vref + 0.020, $sformatf("Vout overshot to %.4f after the release", vmax));
+      check_regulation(vref, 0.010, 8000, "after the release");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
   // Nonlinear load-step path: from a light load on few phases, a step that
   // engages the path and adds every enabled phase at the next frame, and the
   // step back. Undershoot, overshoot and recovery are measured against the
@@ -876,6 +1021,14 @@
       end
       "dvfs_track": begin
         fg_test_dvfs_track t = new();
+        return t;
+      end
+      "sf_gap": begin
+        fg_test_sf_gap t = new();
+        return t;
+      end
+      "windup_min_off": begin
+        fg_test_windup_min_off t = new();
         return t;
       end
       default: return null;
