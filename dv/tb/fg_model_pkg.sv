@@ -692,6 +692,13 @@ package fg_model_pkg;
     longint last_stop = -1;
     bit nl_keep_shortfall;
 
+    // Superseded loop rules, for showing that a test tells them apart
+    bit probe_new_period;
+    bit probe_sum_losses;
+    bit probe_duty_max_bound;
+    longint loss_clocks[8];
+    longint loss_clocks_q[$];
+
     // Soft-start preload
     int seq_last;
     bit preload_pending;
@@ -858,6 +865,7 @@ package fg_model_pkg;
       loss_report_q.delete();
       loss_phase_q.delete();
       loss_value_q.delete();
+      loss_clocks_q.delete();
       last_stop = -1;
       nl_request = 0;
       trim_at_q.delete();
@@ -890,6 +898,7 @@ package fg_model_pkg;
       duty_at_q.delete();
       duty_val_q.delete();
       foreach (loss[p]) loss[p] = 0;
+      foreach (loss_clocks[p]) loss_clocks[p] = 0;
       preload_pending = 0;
       loop_ready = 0;
     endfunction
@@ -1593,6 +1602,7 @@ package fg_model_pkg;
           loss_phase_q.push_back(p);
           loss_value_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0) *
                                  (((longint'(1) << 32) / c.period) >>> 8));
+          loss_clocks_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0));
         end
         if (c.ton != c.delivered)
           note($sformatf("phase %0d report, shortfall %0d", p, c.ton - c.delivered));
@@ -1870,9 +1880,12 @@ package fg_model_pkg;
         // Pending losses of every phase, taken and cleared
         losses = 0;
         for (int p = 0; p < 8; p++) begin
-          losses += loss[p] >>> act.aw_shift;
+          if (probe_new_period)
+            losses += (loss_clocks[p] * (((longint'(1) << 32) / act.period) >>> 8)) >>> act.aw_shift;
+          else losses += loss[p] >>> act.aw_shift;
           if (loss[p] > 0) lossy = 1;
           loss[p] = 0;
+          loss_clocks[p] = 0;
         end
         cr = count_recip_int(popcount8(mask));
         sf = (losses * cr) >>> 8;
@@ -1897,7 +1910,7 @@ package fg_model_pkg;
         if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
           ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
         dh = (ub * recip) >>> 16;
-        if (dh > act.duty_max) dh = act.duty_max;
+        if (dh > act.duty_max || probe_duty_max_bound) dh = act.duty_max;
         if (u > 65536 * dh) bound_samples++;
         note($sformatf(
              "loop sample e %0d u %0d g %0d duty %0d losses %0d sf %0d bound %0d",
@@ -1933,8 +1946,17 @@ package fg_model_pkg;
         longint report = loss_report_q.pop_front();
         int p = loss_phase_q.pop_front();
         longint value = loss_value_q.pop_front();
+        longint clocks = loss_clocks_q.pop_front();
         void'(loss_at_q.pop_front());
-        if (last_stop < report) loss[p] = value;
+        if (last_stop < report) begin
+          if (probe_sum_losses) begin
+            loss[p] += value;
+            loss_clocks[p] += clocks;
+          end else begin
+            loss[p] = value;
+            loss_clocks[p] = clocks;
+          end
+        end
       end
     endfunction
 
@@ -2442,6 +2464,9 @@ package fg_model_pkg;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
       model.nl_keep_shortfall = $test$plusargs("FG_NL_KEEP_SHORTFALL");
+      model.probe_new_period = $test$plusargs("FG_LOSS_NEW_PERIOD");
+      model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
+      model.probe_duty_max_bound = $test$plusargs("FG_BOUND_DUTY_MAX");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
     endfunction
 

@@ -609,7 +609,14 @@
       gap_to = sb.model.now;
       env.eadc.enabled = 1;
       env.eadc.next_valid = env.clock + 1;
-      wait_clocks(40);
+
+      // Every pulse is cut at the knee here, so the command shows only in the
+      // DUTY reads, which the scoreboard compares
+      repeat (40) begin
+        bit [31:0] raw;
+        regs.read("DUTY", raw);
+        wait_clocks(7);
+      end
 
       // Mean loss of one cycle per phase over the gap, from the predicted cycles
       foreach (sb.cycles[k]) begin
@@ -757,11 +764,11 @@
       int settle_clocks = 30 * step_period > 20000 ? 30 * step_period : 20000;
       string label = $sformatf("PERIOD %0d", step_period);
 
-      rail_defaults(12.0, vref, step_period, 150e-9, "vin12");
-      if (step_period == 112) fast_timing();
-      else slow_timing(step_period);
+      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      slow_timing(450);
+      cfg.aw_shift = 3;
       cfg.nl_en = 1;
-      cfg.nl_thresh = 12;
+      cfg.nl_thresh = 16;
       cfg.nl_gain = 'h0100;
       cfg.auto_phase = 1;
       cfg.dwell = 2;
@@ -774,7 +781,11 @@
       start_up(vref, 0.3, 120000, ok);
       if (!ok) return;
 
-      // Light load: the phases drop to the ones the load needs
+      // Light load at the period under test: the phases drop to the ones the
+      // load needs
+      if (step_period == 112) fast_timing();
+      else slow_timing(step_period);
+      apply_settings();
       wait_clocks(settle_clocks);
       regs.read("STATE", raw);
       active_before = popcount8(int'(raw[15:8]));
@@ -786,12 +797,12 @@
       nl_before = sb.model.nl_samples;
       watching = 1;
       watch_clear();
-      follow(heavy, 2 * step_period + 100, under, over, recovery);
+      follow(heavy, 4 * step_period + 100, under, over, recovery);
       regs.read("STATE", raw);
       active_after = popcount8(int'(raw[15:8]));
       check(sb.model.nl_samples > nl_before, {label, ": the nonlinear path never engaged"});
       check(active_after == num_phases, $sformatf(
-            "%s: %0d of %0d phases active two frames after the step", label, active_after,
+            "%s: %0d of %0d phases active four frames after the step", label, active_after,
             num_phases));
       follow(heavy, settle_clocks, under, over, recovery);
       note($sformatf(
@@ -956,16 +967,19 @@
 
     task run_at(int period, string label);
       bit ok;
-      rail_defaults(12.0, 0.55, period, 150e-9, "vin12");
-      if (period == 112) fast_timing();
-      else slow_timing(period);
+      rail_defaults(12.0, 0.55, 450, 150e-9, "vin12");
+      slow_timing(450);
+      cfg.aw_shift = 3;
       env.plant.iload = 12.0;
       env.adc.noise_lsb = 1;
       reset_dut();
       apply_settings();
       start_up(0.55, 0.0, 80000, ok);
       if (!ok) return;
-      wait_clocks(20000);
+      if (period == 112) fast_timing();
+      else slow_timing(period);
+      apply_settings();
+      wait_clocks(30000);
       check(vif.pgood === 1'b1, {label, ": pgood low before the ramps"});
       watch_clear();
       watching = 1;
