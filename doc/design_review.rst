@@ -216,3 +216,8 @@ Review of the later changes
      - high
      - AW_SHIFT divides every pending loss by 2^AW_SHIFT, so the history follows the delivered duty over about 2^AW_SHIFT samples. Zero keeps the old behaviour.
      - Loop test ``aw_shift``.
+   * - DR-33
+     - A start from 0.72 V to 0.75 V at 12 V in overshot to 0.805 V before RUN. The preload R / VIN is right for a loaded rail, but on an unloaded one the negative valley current runs through the high side's body diode during DT_LH, which adds DT_LH / PERIOD of duty (0.018 at PERIOD 450). The integrator of the test set took thousands of clocks to remove it.
+     - high
+     - The preload takes floor(DT_LH * RECIP / 65536) off the quotient. The same start now peaks at 0.7435 V and does not dip below 0.72 V.
+     - Loop test ``preload``, top-level test ``precharge_start``.

@@ -58,6 +58,7 @@ module fg_vloop
   localparam int RECIP_LOW_W = 13;
   localparam int BOUND_W = TON_W + RECIP_W;
   localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
+  localparam int LEAD_W = DT_W + RECIP_W;
 
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
@@ -308,6 +309,8 @@ module fg_vloop
   logic [VIN_W-1:0] divisor;
   logic vin_known;
   logic [DUTY_W-1:0] preload_max;
+  logic [DT_W-1:0] lead_clocks;
+  logic [RECIP_W-1:0] lead_recip;
 
   always_ff @(posedge clk) begin
     if (preload_begin) begin
@@ -315,6 +318,31 @@ module fg_vloop
       divisor     <= vin_valid_q ? vin_code_q : vin_held;
       vin_known   <= vin_seen || vin_valid_q;
       preload_max <= cfg.active.duty_max;
+      lead_clocks <= cfg.active.dt_lh;
+      lead_recip  <= cfg.period_recip;
+    end
+  end
+
+  // Dead-time lead, floor(DT_LH * RECIP / 2^16). With the rail unloaded the inductor current
+  // is negative when the low side opens, so the high side's body diode holds the switch node
+  // at Vin for the whole DT_LH before every pulse. We take that share off the preload, or a
+  // start near the target overshoots by about Vin * DT_LH / PERIOD while the integrator
+  // catches up.
+  logic [LEAD_W-1:0] lead_high;
+  logic [LEAD_W-1:0] lead_low;
+  logic [DUTY_W-1:0] lead;
+  logic [DUTY_W:0] clamp_point;
+
+  always_ff @(posedge clk) begin
+    if (preloading && pre_step == PRE_STEP_W'(1)) begin
+      lead_high <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_W-1:RECIP_LOW_W]);
+      lead_low  <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_LOW_W-1:0]);
+    end
+    if (preloading && pre_step == PRE_STEP_W'(2)) begin
+      lead <= DUTY_W'(((lead_high << RECIP_LOW_W) + lead_low) >> BOUND_SHIFT);
+    end
+    if (preloading && pre_step == PRE_STEP_W'(3)) begin
+      clamp_point <= (DUTY_W + 1)'(preload_max) + (DUTY_W + 1)'(lead);
     end
   end
 
@@ -344,12 +372,12 @@ module fg_vloop
       out_of_range <= reference >= REF_W'(divisor);
     end
     if (preloading && pre_step == PRE_CLAMP) begin
-      if (!vin_known || out_of_range) begin
+      if (!vin_known || out_of_range || quotient <= lead) begin
         preload_duty <= '0;
-      end else if (quotient > preload_max) begin
+      end else if ((DUTY_W + 1)'(quotient) > clamp_point) begin
         preload_duty <= preload_max;
       end else begin
-        preload_duty <= quotient;
+        preload_duty <= quotient - lead;
       end
     end
   end

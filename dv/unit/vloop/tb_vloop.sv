@@ -94,7 +94,8 @@ module tb_vloop;
   localparam int HOLD_NOT_ABOVE = 3;
   localparam int HOLD_LIMITED = 4;
   localparam int HOLD_DIVIDED = 5;
-  localparam int HOLD_KINDS = 6;
+  localparam int HOLD_BELOW_LEAD = 6;
+  localparam int HOLD_KINDS = 7;
 
   // One truncation in the type III run: the sample it lands on, and the clocks it lost
   localparam int KICK_ERROR = 100;
@@ -279,12 +280,19 @@ module tb_vloop;
       phase_bus.mask = '1;
     end
 
-    // On-time bound fields, legal as the commit leaves them
+    // On-time bound fields, legal as the commit leaves them. Only the bound tests bring the
+    // bound below DUTY_MAX, because the offline filter checks know DUTY_MAX alone.
     active.period = PERIOD_W'(period);
-    active.dt_lh = DT_W'(pick(4, 20));
-    active.dt_hl = DT_W'(pick(4, 20));
-    active.min_off = MIN_OFF_W'(pick(1, bound_low ? 60 : 8));
-    active.max_on = TON_W'(chance(2000) ? pick(1, period) : 2047);
+    active.dt_lh = DT_W'(pick(4, 6));
+    active.dt_hl = DT_W'(4);
+    active.min_off = MIN_OFF_W'(1);
+    active.max_on = TON_W'(2047);
+    if (bound_low) begin
+      active.dt_lh = DT_W'(pick(4, 20));
+      active.dt_hl = DT_W'(pick(4, 20));
+      active.min_off = MIN_OFF_W'(pick(1, 60));
+      active.max_on = TON_W'(chance(2000) ? pick(1, period) : 2047);
+    end
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     cfg_bus.active = active;
@@ -447,17 +455,22 @@ module tb_vloop;
     return in;
   endfunction
 
-  // In the clock before soft start, a reference of zero, a Vin of zero, or a Vin equal to or
-  // just above the reference
+  // In the clock before soft start, a reference of zero, a Vin of zero, a small reference
+  // under full Vin, or a Vin equal to or just above the reference
   function automatic void edge_case();
     longint r;
     r = (longint'(seq_bus.vref) * longint'(active.vref_scale)) >> 10;
     vin_valid = 1'b1;
     case ($urandom_range(
-        3
+        4
     ))
       0: seq_bus.vref = '0;
       1: vin_code = '0;
+      2: begin
+        // A quotient at or below the dead-time lead
+        seq_bus.vref = VREF_W'(pick(1, 16));
+        vin_code = '1;
+      end
       default: begin
         if (r + 1 >= (1 << VIN_W)) vin_code = '0;
         else vin_code = VIN_W'(r + longint'($urandom_range(1)));
@@ -468,7 +481,9 @@ module tb_vloop;
   // D0 worked out here from the inputs of the first soft-start clock
   function automatic void hold_begin(ref_in_t in);
     longint r;
+    longint lead;
     r = (longint'(in.vref) * longint'(in.vref_scale)) >> 10;
+    lead = (longint'(in.dt_lh) * in.recip) >> 16;
     hold_vin_before = vin_valid_last;
     hold_vin_at = vin_valid;
     hold_equal = tb_vin_seen && r != 0 && tb_vin == r;
@@ -485,12 +500,15 @@ module tb_vloop;
     end else if (tb_vin <= r) begin
       hold_kind = HOLD_NOT_ABOVE;
       hold_expected = 0;
-    end else if ((r << 16) / tb_vin > in.duty_max) begin
+    end else if ((r << 16) / tb_vin <= lead) begin
+      hold_kind = HOLD_BELOW_LEAD;
+      hold_expected = 0;
+    end else if ((r << 16) / tb_vin - lead > in.duty_max) begin
       hold_kind = HOLD_LIMITED;
       hold_expected = in.duty_max;
     end else begin
       hold_kind = HOLD_DIVIDED;
-      hold_expected = (r << 16) / tb_vin;
+      hold_expected = (r << 16) / tb_vin - lead;
     end
   endfunction
 
@@ -658,6 +676,7 @@ module tb_vloop;
         report_pct = 2;
         hold_check = 1;
         edge_pct = 40;
+        bound_low = 1;
       end
       "nl_shortfall": begin
         budget = 400_000;
@@ -812,14 +831,15 @@ module tb_vloop;
         if (hold_checked[HOLD_NO_VIN] < 5 || hold_checked[HOLD_ZERO_REF] < 5
             || hold_checked[HOLD_ZERO_VIN] < 5 || hold_checked[HOLD_NOT_ABOVE] < 20
             || hold_checked[HOLD_LIMITED] < 5 || hold_checked[HOLD_DIVIDED] < 20
-            || hold_equal_checked < 3) begin
+            || hold_checked[HOLD_BELOW_LEAD] < 5 || hold_equal_checked < 3) begin
           return $sformatf(
-              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d limited, %0d divided",
+              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d within the lead, %0d limited, %0d divided",
               hold_checked[HOLD_NO_VIN],
               hold_checked[HOLD_ZERO_REF],
               hold_checked[HOLD_ZERO_VIN],
               hold_checked[HOLD_NOT_ABOVE],
               hold_equal_checked,
+              hold_checked[HOLD_BELOW_LEAD],
               hold_checked[HOLD_LIMITED],
               hold_checked[HOLD_DIVIDED]
           );

@@ -104,15 +104,21 @@ package vloop_ref_pkg;
     endcase
   endfunction
 
-  // D0 = min(DUTY_MAX, floor(65536 R / VIN)), R = floor(VREF * VREF_SCALE / 1024); zero
-  // before any Vin valid, for R = 0 and whenever VIN is not above R
+  // D0 = min(DUTY_MAX, floor(65536 R / VIN) - LEAD), R = floor(VREF * VREF_SCALE / 1024),
+  // LEAD = floor(DT_LH * RECIP / 65536); zero before any Vin valid, for R = 0, whenever VIN
+  // is not above R and when the quotient does not exceed LEAD
   function automatic longint hold_duty(bit vin_seen, longint vin, longint vref, longint vref_scale,
-                                       longint duty_max);
+                                       longint duty_max, longint dt_lh, longint recip);
     longint r;
+    longint q;
+    longint lead;
     if (!vin_seen) return 0;
     r = (vref * vref_scale) / 1024;
     if (r == 0 || vin <= r) return 0;
-    return clamp((65536 * r) / vin, 0, duty_max);
+    q = (65536 * r) / vin;
+    lead = (dt_lh * recip) / 65536;
+    if (q <= lead) return 0;
+    return clamp(q - lead, 0, duty_max);
   endfunction
 
   class vloop_ref;
@@ -280,7 +286,8 @@ package vloop_ref_pkg;
     // First clock of soft start: the operands of this clock and the Vin of earlier clocks
     function void begin_preload(ref_in_t in);
       clear_history();
-      preload_duty = hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max);
+      preload_duty = hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max, in.dt_lh,
+                               in.recip);
       preload_due = now + REF_PRELOAD_LAT;
       preload_set[0] = in.coef_a;
       preload_set[1] = in.coef_b;
