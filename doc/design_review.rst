@@ -221,3 +221,8 @@ Review of the later changes
      - high
      - The preload takes floor(DT_LH * RECIP / 65536) off the quotient. The same start now peaks at 0.7435 V and does not dip below 0.72 V.
      - Loop test ``preload``, top-level test ``precharge_start``.
+   * - DR-34
+     - A start into 0.78 V with a 0.75 V target handed over at an error of -14 against a zero error history. The type III zeros turned that step into a kick, the clamp at zero cut off its negative half, and the command rose to 0.1 and tripped OVP.
+     - high
+     - The first sample after a preload takes its own error as the two older ones.
+     - Loop tests ``preload``, ``comp_random`` and ``comp_const`` (offline filter started from the same history).

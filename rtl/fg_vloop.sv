@@ -59,6 +59,7 @@ module fg_vloop
   localparam int BOUND_W = TON_W + RECIP_W;
   localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
   localparam int LEAD_W = DT_W + RECIP_W;
+  localparam int FIRST_COEF_W = COEF_W + 2;
 
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
@@ -236,9 +237,13 @@ module fg_vloop
       a2[1]         <= cfg.active.coef_b.a2;
       a3[1]         <= cfg.active.coef_b.a3;
     end else if (preload_begin) begin
+      b1[0] <= cfg.active.coef_a.b1;
+      b2[0] <= cfg.active.coef_a.b2;
       a1[0] <= cfg.active.coef_a.a1;
       a2[0] <= cfg.active.coef_a.a2;
       a3[0] <= cfg.active.coef_a.a3;
+      b1[1] <= cfg.active.coef_b.b1;
+      b2[1] <= cfg.active.coef_b.b2;
       a1[1] <= cfg.active.coef_b.a1;
       a2[1] <= cfg.active.coef_b.a2;
       a3[1] <= cfg.active.coef_b.a3;
@@ -302,6 +307,32 @@ module fg_vloop
       end
     end
   end
+
+  // The first sample after a preload takes its own error as the two older ones. A zero error
+  // history would turn the handover error of a start above the target into a step, and the
+  // type III zeros answer a step with a kick that the clamp at zero only half undoes.
+  logic first_pending;
+  logic signed [FIRST_COEF_W-1:0] error_tail[2];
+  logic signed [FIRST_COEF_W-1:0] first_coef[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || start) begin
+      first_pending <= 1'b0;
+    end else if (preloading && pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
+      first_pending <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (preloading && pre_step == PRE_STEP_W'(1)) begin
+        error_tail[s] <= FIRST_COEF_W'(b1[s]) + FIRST_COEF_W'(b2[s]);
+      end
+    end
+  end
+
+  assign first_coef[0] = FIRST_COEF_W'(cfg.active.coef_a.b0) + error_tail[0];
+  assign first_coef[1] = FIRST_COEF_W'(cfg.active.coef_b.b0) + error_tail[1];
 
   // Operands of the first soft-start clock. A Vin valid in that clock itself is still in the
   // port register, so it does not count.
@@ -537,7 +568,11 @@ module fg_vloop
     mul_y     = '0;
     issue_tag = TAG_NONE;
     if (start) begin
-      mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
+      if (first_pending) begin
+        mul_x = MUL_X_W'(first_coef[set_b_now]);
+      end else begin
+        mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
+      end
       mul_y = MUL_Y_W'(code);
       issue_tag = '{kind: PROD_U, set_b: set_b_now};
     end else if (preloading && (pre_step == PRE_ISSUE_A || pre_step == PRE_ISSUE_B)) begin
@@ -702,6 +737,9 @@ module fg_vloop
         err_last <= '0;
         v_prev   <= preload_v;
         v_last   <= preload_v;
+      end
+      if (start && first_pending) begin
+        err_last <= code;
       end
     end
   end

@@ -4,7 +4,7 @@
 The dump starts with a comment line naming the columns, then a comment line with
 the integer coefficients b0 b1 b2 a1 a2 a3 and DUTY_MAX. Each further line holds
 one accepted sample: the error code e[n], the command D[n] and the sum u[n] in
-units of 2^-32 duty, all as seen in the RTL.
+units of 2^-32 duty, all as seen in the RTL. The run starts from a zero preload.
 
 The float filter uses the same quantized coefficients (b in 2^-28 duty per error
 LSB, a in 2^-22). The bounds are one command LSB on D[n] against round(u * 65536)
@@ -66,7 +66,10 @@ def main():
 
     b = np.array([b0, b1, b2], dtype=float) * B_SCALE
     a = np.array([1.0, -a1 * A_SCALE, -a2 * A_SCALE, -a3 * A_SCALE])
-    u_float = signal.lfilter(b, a, error.astype(float))
+    # The loop starts from rest, with the first sample's error standing in for the two
+    # older ones
+    past = signal.lfiltic(b, a, y=[0.0, 0.0, 0.0], x=[float(error[0]), float(error[0])])
+    u_float, _ = signal.lfilter(b, a, error.astype(float), zi=past)
 
     # Outside the clamps the float filter no longer describes the loop
     limit = duty_max / 65536.0

@@ -308,7 +308,8 @@ module tb_vloop;
       ERR_PRELOAD: begin
         // Large errors before the preload would move the first command if they got in
         if (!model.compensating()) return pick(-200, 200);
-        return (model.first_due || !model.loaded) ? 0 : pick(-20, 20);
+        if (model.first_due || !model.loaded) return chance(2500) ? pick(-60, 60) : 0;
+        return pick(-20, 20);
       end
       default: return chance(1000) ? (chance(5000) ? -256 : 255) : pick(-256, 255);
     endcase
@@ -544,7 +545,8 @@ module tb_vloop;
       $fwrite(dump_file, "%0d %0d %0d\n", expected.sample_err, loop_bus.duty, dut.u_sum);
     end
     if (expected.from_sample) seen_commands.push_back(int'(loop_bus.duty));
-    if (hold_check && expected.from_sample && expected.sample_first) begin
+    if (hold_check && expected.from_sample && expected.sample_first && expected.sample_err == 0)
+    begin
       // The command itself is clamped with the DUTY_MAX of its own sample
       if (loop_bus.duty !== DUTY_W'(clamp(hold_expected, 0, first_duty_max))) begin
         mismatch("first command against D0", loop_bus.duty, clamp(hold_expected, 0, first_duty_max
@@ -845,6 +847,7 @@ module tb_vloop;
           );
         end
         if (ready_rises_seen < 50) return $sformatf("ready rose only %0d times", ready_rises_seen);
+        if (model.first_errors < 50) return "too few first samples with an error";
         if (hold_vin_edges[0] < 5 || hold_vin_edges[1] < 5) return "no Vin valid next to the start";
       end
       "state_gate": begin

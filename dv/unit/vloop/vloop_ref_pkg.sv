@@ -166,6 +166,7 @@ package vloop_ref_pkg;
     int        ready_rises;
     int        history_limited;
     int        shortfall_same_clock;
+    int        first_errors;
     int        gated_clocks;
     int        preloads;
     int        preloads_applied;
@@ -363,8 +364,13 @@ package vloop_ref_pkg;
       if (engage) engaged++;
       if (use_b) set_b_used++;
 
-      // Command
+      // Command. The first sample after a preload stands in for the two older errors.
       u = hist[use_b] + 16 * coef(set, 0) * e;
+      if (first_due) begin
+        u += 16 * (coef(preload_set[use_b], 1) + coef(preload_set[use_b], 2)) * e;
+        err_last = e;
+        first_errors++;
+      end
       g = 0;
       if (engage) g = (e > 0 ? 1 : -1) * in.nl_gain * (magnitude - in.nl_thresh) * 65536;
       d = floor_div(u + g + 32768, 65536);
