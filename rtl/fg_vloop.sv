@@ -356,9 +356,9 @@ module fg_vloop
 
   // Dead-time lead, floor(DT_LH * RECIP / 2^16). With the rail unloaded the inductor current
   // is negative when the low side opens, so the high side's body diode holds the switch node
-  // at Vin for the whole DT_LH before every pulse. We take that share off the preload, or a
-  // start near the target overshoots by about Vin * DT_LH / PERIOD while the integrator
-  // catches up.
+  // at Vin in DT_LH until the current is back at zero, which takes about one on-time. We take
+  // that share off the preload, but never more than half of it, or a start near the target
+  // overshoots by about Vin * DT_LH / PERIOD while the integrator catches up.
   logic [LEAD_W-1:0] lead_high;
   logic [LEAD_W-1:0] lead_low;
   logic [DUTY_W-1:0] lead;
@@ -389,6 +389,13 @@ module fg_vloop
   logic out_of_range;
   logic [DUTY_W-1:0] preload_duty;
 
+  // The lead fits when Q - LEAD is at least floor(Q / 2), that is LEAD <= Q - floor(Q / 2)
+  logic [DUTY_W-1:0] half;
+  logic lead_fits;
+
+  assign half = quotient >> 1;
+  assign lead_fits = lead < half || lead == half || (lead == half + 1'b1 && quotient[0]);
+
   assign reference = REF_W'(ref_product >> SCALE_FRAC);
   assign dividend = (pre_step == PRE_STEP_W'(1)) ? REM_W'(reference) : remainder;
   assign trial = {1'b0, dividend, 1'b0} - (REM_W + 2)'(divisor);
@@ -403,12 +410,12 @@ module fg_vloop
       out_of_range <= reference >= REF_W'(divisor);
     end
     if (preloading && pre_step == PRE_CLAMP) begin
-      if (!vin_known || out_of_range || quotient <= lead) begin
+      if (!vin_known || out_of_range) begin
         preload_duty <= '0;
-      end else if ((DUTY_W + 1)'(quotient) > clamp_point) begin
-        preload_duty <= preload_max;
+      end else if (lead_fits) begin
+        preload_duty <= ((DUTY_W + 1)'(quotient) > clamp_point) ? preload_max : quotient - lead;
       end else begin
-        preload_duty <= quotient - lead;
+        preload_duty <= (half > preload_max) ? preload_max : half;
       end
     end
   end

@@ -501,15 +501,22 @@ module tb_vloop;
     end else if (tb_vin <= r) begin
       hold_kind = HOLD_NOT_ABOVE;
       hold_expected = 0;
-    end else if ((r << 16) / tb_vin <= lead) begin
-      hold_kind = HOLD_BELOW_LEAD;
-      hold_expected = 0;
-    end else if ((r << 16) / tb_vin - lead > in.duty_max) begin
-      hold_kind = HOLD_LIMITED;
-      hold_expected = in.duty_max;
     end else begin
+      // The lead takes at most half of the quotient
+      longint q;
+      longint reduced;
+      q = (r << 16) / tb_vin;
+      reduced = q - lead;
       hold_kind = HOLD_DIVIDED;
-      hold_expected = (r << 16) / tb_vin - lead;
+      if (2 * reduced < q) begin
+        hold_kind = HOLD_BELOW_LEAD;
+        reduced = q >> 1;
+      end
+      if (reduced > in.duty_max) begin
+        hold_kind = HOLD_LIMITED;
+        reduced = in.duty_max;
+      end
+      hold_expected = reduced;
     end
   endfunction
 

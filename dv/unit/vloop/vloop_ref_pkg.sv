@@ -104,9 +104,9 @@ package vloop_ref_pkg;
     endcase
   endfunction
 
-  // D0 = min(DUTY_MAX, floor(65536 R / VIN) - LEAD), R = floor(VREF * VREF_SCALE / 1024),
-  // LEAD = floor(DT_LH * RECIP / 65536); zero before any Vin valid, for R = 0, whenever VIN
-  // is not above R and when the quotient does not exceed LEAD
+  // D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2))), Q = floor(65536 R / VIN),
+  // R = floor(VREF * VREF_SCALE / 1024), LEAD = floor(DT_LH * RECIP / 65536); zero before any
+  // Vin valid, for R = 0 and whenever VIN is not above R
   function automatic longint hold_duty(bit vin_seen, longint vin, longint vref, longint vref_scale,
                                        longint duty_max, longint dt_lh, longint recip);
     longint r;
@@ -117,7 +117,7 @@ package vloop_ref_pkg;
     if (r == 0 || vin <= r) return 0;
     q = (65536 * r) / vin;
     lead = (dt_lh * recip) / 65536;
-    if (q <= lead) return 0;
+    if (q - lead < q / 2) return clamp(q / 2, 0, duty_max);
     return clamp(q - lead, 0, duty_max);
   endfunction
 
