@@ -428,6 +428,39 @@ The history, the error samples and the pending losses are cleared in every clock
 
 the duty that holds the reference on an unloaded rail, with DT_LH and RECIP of clock S. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
 
+Load steps with the nonlinear path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The nonlinear path lets the command jump on a large error and brings every enabled phase back at the next frame, while the compensator keeps its own history. The bounds below hold on the reference board of the top-level testbench, with the settings given here. They are what the top-level load-step tests check.
+
+=====================  ================================================================
+board                  value
+=====================  ================================================================
+input                  12 V
+phases                 6, each 150 nH (no saturation at these currents), 0.6 mOhm DCR
+power stages           3 mOhm on-resistance per switch, 0.7 V body diodes
+output capacitor       600 uF with 0.5 mOhm ESR
+load                   1 S plus a constant current stepped from 3 A to 21 A and back
+current sense          0.05 A per code of the trimmed current (10-bit samples)
+=====================  ================================================================
+
+The settings are the reset values except: VREF_TARGET for 0.75 V, the compensator set B0 1087463, B1 -2161988, B2 1074562, A1 8262779, A2 -4667556, A3 599081 in both sets, NL_EN 1, NL_THRESH 20, NL_GAIN 300, AUTO_PHASE 1, MIN_PHASES 2, DROP_TH 40 (2 A), ADD_TH 120 (6 A), DT_LH and DT_HL 4, MAX_ON equal to PERIOD, and at PERIOD 112 BLANK 4 and ADC_LAT 1. AW_SHIFT is 0. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
+
+Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active.
+
+==========  ==========  ==========  =========  ===============
+PERIOD      step        undershoot  overshoot  recovery
+==========  ==========  ==========  =========  ===============
+1500        3 to 21 A   80 mV       80 mV      12,000 clocks
+1500        21 to 3 A   30 mV       60 mV      not bounded
+450         3 to 21 A   80 mV       20 mV      25,000 clocks
+450         21 to 3 A   30 mV       60 mV      25,000 clocks
+112         3 to 21 A   65 mV       20 mV      10,000 clocks
+112         21 to 3 A   30 mV       60 mV      25,000 clocks
+==========  ==========  ==========  =========  ===============
+
+The recovery after the step down at PERIOD 1500 has no bound, because the integrator of this set brings the rail back into the band only after about 58,000 clocks and it can leave the band again later. The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time until the next phase starts, which is longest at PERIOD 1500.
+
 Phase management
 ----------------
 
