@@ -213,29 +213,33 @@ module fg_vloop
   logic signed [COEF_W-1:0] a2[2];
   logic signed [COEF_W-1:0] a3[2];
 
+  logic [ROOM_W-1:0] room_now;
+
+  assign room_now = ROOM_W'(cfg.active.period) - ROOM_W'(cfg.active.dt_lh) -
+      ROOM_W'(cfg.active.dt_hl) - ROOM_W'(cfg.active.min_off);
+
   always_ff @(posedge clk) begin
     if (start) begin
-      err_now       <= code;
-      set_b         <= set_b_now;
-      nl_on         <= engage;
-      nl_err        <= nl_err_now;
-      nl_gain       <= cfg.active.nl_gain;
-      duty_max      <= cfg.active.duty_max;
-      recip         <= cfg.period_recip;
-      room          <= $signed({2'b00, cfg.active.period}) - $signed(ROOM_W'(cfg.active.dt_lh))
-                     - $signed(ROOM_W'(cfg.active.dt_hl)) - $signed(ROOM_W'(cfg.active.min_off));
-      max_on        <= cfg.active.max_on;
+      err_now <= code;
+      set_b <= set_b_now;
+      nl_on <= engage;
+      nl_err <= nl_err_now;
+      nl_gain <= cfg.active.nl_gain;
+      duty_max <= cfg.active.duty_max;
+      recip <= cfg.period_recip;
+      room <= room_now;
+      max_on <= cfg.active.max_on;
       count_recip_q <= count_recip(phases.count);
-      b1[0]         <= cfg.active.coef_a.b1;
-      b2[0]         <= cfg.active.coef_a.b2;
-      a1[0]         <= cfg.active.coef_a.a1;
-      a2[0]         <= cfg.active.coef_a.a2;
-      a3[0]         <= cfg.active.coef_a.a3;
-      b1[1]         <= cfg.active.coef_b.b1;
-      b2[1]         <= cfg.active.coef_b.b2;
-      a1[1]         <= cfg.active.coef_b.a1;
-      a2[1]         <= cfg.active.coef_b.a2;
-      a3[1]         <= cfg.active.coef_b.a3;
+      b1[0] <= cfg.active.coef_a.b1;
+      b2[0] <= cfg.active.coef_a.b2;
+      a1[0] <= cfg.active.coef_a.a1;
+      a2[0] <= cfg.active.coef_a.a2;
+      a3[0] <= cfg.active.coef_a.a3;
+      b1[1] <= cfg.active.coef_b.b1;
+      b2[1] <= cfg.active.coef_b.b2;
+      a1[1] <= cfg.active.coef_b.a1;
+      a2[1] <= cfg.active.coef_b.a2;
+      a3[1] <= cfg.active.coef_b.a3;
     end else if (preload_begin) begin
       b1[0] <= cfg.active.coef_a.b1;
       b2[0] <= cfg.active.coef_a.b2;
@@ -362,7 +366,7 @@ module fg_vloop
   logic [LEAD_W-1:0] lead_high;
   logic [LEAD_W-1:0] lead_low;
   logic [DUTY_W-1:0] lead;
-  logic [DUTY_W:0] clamp_point;
+  logic [  DUTY_W:0] clamp_point;
 
   always_ff @(posedge clk) begin
     if (preloading && pre_step == PRE_STEP_W'(1)) begin
@@ -490,7 +494,7 @@ module fg_vloop
       lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
           pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
       lost_recip[p] <= cycle_recip[p];
-      loss[p]       <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
+      loss[p] <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
     end
   end
 
@@ -498,7 +502,7 @@ module fg_vloop
   // samples lowers the history by one cycle of each phase at most. An engaged sample drops
   // them, because part of its command was the nonlinear term, which the history never held.
   logic [LOSS_W-1:0] pending[NUM_PHASES];
-  logic [LOSS_W-1:0] taken[MAX_PHASES];
+  logic [LOSS_W-1:0] taken  [MAX_PHASES];
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -536,11 +540,11 @@ module fg_vloop
   end
 
   // On-time bound of the sample's settings in duty, for the history clamp
-  logic [TON_W-1:0] bound_on;
+  logic [  TON_W-1:0] bound_on;
   logic [BOUND_W-1:0] bound_high;
   logic [BOUND_W-1:0] bound_low;
   logic [BOUND_W-1:0] bound_product;
-  logic [DUTY_W-1:0] history_max;
+  logic [ DUTY_W-1:0] history_max;
 
   always_ff @(posedge clk) begin
     if (ROOM_W'(max_on) < room) begin

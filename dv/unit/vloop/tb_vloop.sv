@@ -273,7 +273,7 @@ module tb_vloop;
     if (period_hop) period = chance(5000) ? PERIOD_LO : PERIOD_HI;
     if (test_name == "on_bound") period = PERIOD_LO;
     phase_bus.count = 4'($urandom_range(8));
-    phase_bus.mask = NUM_PHASES'($urandom);
+    phase_bus.mask  = NUM_PHASES'($urandom);
     if (coef_mode == COEF_TYPE3) begin
       period = TYPE3_PERIOD;
       phase_bus.count = 4'(TYPE3_COUNT);
@@ -282,16 +282,16 @@ module tb_vloop;
 
     // On-time bound fields, legal as the commit leaves them. Only the bound tests bring the
     // bound below DUTY_MAX, because the offline filter checks know DUTY_MAX alone.
-    active.period = PERIOD_W'(period);
-    active.dt_lh = DT_W'(pick(4, 6));
-    active.dt_hl = DT_W'(4);
+    active.period  = PERIOD_W'(period);
+    active.dt_lh   = DT_W'(pick(4, 6));
+    active.dt_hl   = DT_W'(4);
     active.min_off = MIN_OFF_W'(1);
-    active.max_on = TON_W'(2047);
+    active.max_on  = TON_W'(2047);
     if (bound_low) begin
-      active.dt_lh = DT_W'(pick(4, 20));
-      active.dt_hl = DT_W'(pick(4, 20));
+      active.dt_lh   = DT_W'(pick(4, 20));
+      active.dt_hl   = DT_W'(pick(4, 20));
       active.min_off = MIN_OFF_W'(pick(1, 60));
-      active.max_on = TON_W'(chance(2000) ? pick(1, period) : 2047);
+      active.max_on  = TON_W'(chance(2000) ? pick(1, period) : 2047);
     end
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
@@ -510,11 +510,11 @@ module tb_vloop;
       hold_kind = HOLD_DIVIDED;
       if (2 * reduced < q) begin
         hold_kind = HOLD_BELOW_LEAD;
-        reduced = q >> 1;
+        reduced   = q >> 1;
       end
       if (reduced > in.duty_max) begin
         hold_kind = HOLD_LIMITED;
-        reduced = in.duty_max;
+        reduced   = in.duty_max;
       end
       hold_expected = reduced;
     end
@@ -807,12 +807,14 @@ module tb_vloop;
       end
       "period_report": begin
         if (model.sf_old_period < 20) begin
-          return $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
+          return
+              $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
         end
       end
       "sample_gap": begin
         if (model.loss_replaced < 100) begin
-          return $sformatf("only %0d pending losses replaced by newer reports", model.loss_replaced);
+          return
+              $sformatf("only %0d pending losses replaced by newer reports", model.loss_replaced);
         end
       end
       "on_bound": begin

@@ -36,9 +36,9 @@ package vloop_ref_pkg;
     int         min_off;
     int         max_on;
     int         aw_shift;
-    bit         start       [REF_PHASES];
-    bit         report      [REF_PHASES];
-    longint     lost        [REF_PHASES];
+    bit         start[REF_PHASES];
+    bit         report[REF_PHASES];
+    longint     lost[REF_PHASES];
   } ref_in_t;
 
   // A report on its way to the pending losses
@@ -130,11 +130,11 @@ package vloop_ref_pkg;
     longint    cycle_recip            [REF_PHASES];
     longint    pending_loss           [REF_PHASES];
     bit        pending_old            [REF_PHASES];
-    loss_t     flight                 [$];
+    loss_t     flight                 [         $];
     longint    err_last;
     longint    v_last;
     longint    v_prev;
-    longint    hist                   [ 2];
+    longint    hist                   [         2];
     bit        soft_start_last;
     bit        vin_seen;
     longint    vin_newest;
@@ -142,8 +142,8 @@ package vloop_ref_pkg;
     bit        first_due;
     longint    preload_due;
     longint    preload_duty;
-    coef_set_t preload_set            [ 2];
-    pending_t  pending                [ $];
+    coef_set_t preload_set            [         2];
+    pending_t  pending                [         $];
     ref_out_t  out;
 
     // Scenario counts, so a test can show that it reached what it was meant to
@@ -172,7 +172,7 @@ package vloop_ref_pkg;
     int        preloads_applied;
     int        samples_before_preload;
     int        aborted;
-    bit        abort_step             [32];
+    bit        abort_step             [        32];
     longint    last_start;
 
     function new();
@@ -204,10 +204,10 @@ package vloop_ref_pkg;
         pending_old[p]  = 0;
       end
       err_last = 0;
-      v_last = 0;
-      v_prev = 0;
-      hist[0] = 0;
-      hist[1] = 0;
+      v_last   = 0;
+      v_prev   = 0;
+      hist[0]  = 0;
+      hist[1]  = 0;
     endfunction
 
     // One clock: in holds the inputs of clock now; returns the outputs of clock now + 1
@@ -287,8 +287,8 @@ package vloop_ref_pkg;
     // First clock of soft start: the operands of this clock and the Vin of earlier clocks
     function void begin_preload(ref_in_t in);
       clear_history();
-      preload_duty = hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max, in.dt_lh,
-                               in.recip);
+      preload_duty =
+          hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max, in.dt_lh, in.recip);
       preload_due = now + REF_PRELOAD_LAT;
       preload_set[0] = in.coef_a;
       preload_set[1] = in.coef_b;
