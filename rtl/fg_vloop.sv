@@ -58,6 +58,8 @@ module fg_vloop
   localparam int RECIP_LOW_W = 13;
   localparam int BOUND_W = TON_W + RECIP_W;
   localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
+  localparam int LEAD_W = DT_W + RECIP_W;
+  localparam int FIRST_COEF_W = COEF_W + 2;
 
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
@@ -211,33 +213,41 @@ module fg_vloop
   logic signed [COEF_W-1:0] a2[2];
   logic signed [COEF_W-1:0] a3[2];
 
+  logic [ROOM_W-1:0] room_now;
+
+  assign room_now = ROOM_W'(cfg.active.period) - ROOM_W'(cfg.active.dt_lh) -
+      ROOM_W'(cfg.active.dt_hl) - ROOM_W'(cfg.active.min_off);
+
   always_ff @(posedge clk) begin
     if (start) begin
-      err_now       <= code;
-      set_b         <= set_b_now;
-      nl_on         <= engage;
-      nl_err        <= nl_err_now;
-      nl_gain       <= cfg.active.nl_gain;
-      duty_max      <= cfg.active.duty_max;
-      recip         <= cfg.period_recip;
-      room          <= $signed({2'b00, cfg.active.period}) - $signed(ROOM_W'(cfg.active.dt_lh))
-                     - $signed(ROOM_W'(cfg.active.dt_hl)) - $signed(ROOM_W'(cfg.active.min_off));
-      max_on        <= cfg.active.max_on;
+      err_now <= code;
+      set_b <= set_b_now;
+      nl_on <= engage;
+      nl_err <= nl_err_now;
+      nl_gain <= cfg.active.nl_gain;
+      duty_max <= cfg.active.duty_max;
+      recip <= cfg.period_recip;
+      room <= room_now;
+      max_on <= cfg.active.max_on;
       count_recip_q <= count_recip(phases.count);
-      b1[0]         <= cfg.active.coef_a.b1;
-      b2[0]         <= cfg.active.coef_a.b2;
-      a1[0]         <= cfg.active.coef_a.a1;
-      a2[0]         <= cfg.active.coef_a.a2;
-      a3[0]         <= cfg.active.coef_a.a3;
-      b1[1]         <= cfg.active.coef_b.b1;
-      b2[1]         <= cfg.active.coef_b.b2;
-      a1[1]         <= cfg.active.coef_b.a1;
-      a2[1]         <= cfg.active.coef_b.a2;
-      a3[1]         <= cfg.active.coef_b.a3;
-    end else if (preload_begin) begin
+      b1[0] <= cfg.active.coef_a.b1;
+      b2[0] <= cfg.active.coef_a.b2;
       a1[0] <= cfg.active.coef_a.a1;
       a2[0] <= cfg.active.coef_a.a2;
       a3[0] <= cfg.active.coef_a.a3;
+      b1[1] <= cfg.active.coef_b.b1;
+      b2[1] <= cfg.active.coef_b.b2;
+      a1[1] <= cfg.active.coef_b.a1;
+      a2[1] <= cfg.active.coef_b.a2;
+      a3[1] <= cfg.active.coef_b.a3;
+    end else if (preload_begin) begin
+      b1[0] <= cfg.active.coef_a.b1;
+      b2[0] <= cfg.active.coef_a.b2;
+      a1[0] <= cfg.active.coef_a.a1;
+      a2[0] <= cfg.active.coef_a.a2;
+      a3[0] <= cfg.active.coef_a.a3;
+      b1[1] <= cfg.active.coef_b.b1;
+      b2[1] <= cfg.active.coef_b.b2;
       a1[1] <= cfg.active.coef_b.a1;
       a2[1] <= cfg.active.coef_b.a2;
       a3[1] <= cfg.active.coef_b.a3;
@@ -302,12 +312,40 @@ module fg_vloop
     end
   end
 
+  // The first sample after a preload takes its own error as the two older ones. A zero error
+  // history would turn the handover error of a start above the target into a step, and the
+  // type III zeros answer a step with a kick that the clamp at zero only half undoes.
+  logic first_pending;
+  logic signed [FIRST_COEF_W-1:0] error_tail[2];
+  logic signed [FIRST_COEF_W-1:0] first_coef[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || start) begin
+      first_pending <= 1'b0;
+    end else if (preloading && pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
+      first_pending <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (preloading && pre_step == PRE_STEP_W'(1)) begin
+        error_tail[s] <= FIRST_COEF_W'(b1[s]) + FIRST_COEF_W'(b2[s]);
+      end
+    end
+  end
+
+  assign first_coef[0] = FIRST_COEF_W'(cfg.active.coef_a.b0) + error_tail[0];
+  assign first_coef[1] = FIRST_COEF_W'(cfg.active.coef_b.b0) + error_tail[1];
+
   // Operands of the first soft-start clock. A Vin valid in that clock itself is still in the
   // port register, so it does not count.
   logic [REF_PRODUCT_W-1:0] ref_product;
   logic [VIN_W-1:0] divisor;
   logic vin_known;
   logic [DUTY_W-1:0] preload_max;
+  logic [DT_W-1:0] lead_clocks;
+  logic [RECIP_W-1:0] lead_recip;
 
   always_ff @(posedge clk) begin
     if (preload_begin) begin
@@ -315,6 +353,31 @@ module fg_vloop
       divisor     <= vin_valid_q ? vin_code_q : vin_held;
       vin_known   <= vin_seen || vin_valid_q;
       preload_max <= cfg.active.duty_max;
+      lead_clocks <= cfg.active.dt_lh;
+      lead_recip  <= cfg.period_recip;
+    end
+  end
+
+  // Dead-time lead, floor(DT_LH * RECIP / 2^16). With the rail unloaded the inductor current
+  // is negative when the low side opens, so the high side's body diode holds the switch node
+  // at Vin in DT_LH until the current is back at zero, which takes about one on-time. We take
+  // that share off the preload, but never more than half of it, or a start near the target
+  // overshoots by about Vin * DT_LH / PERIOD while the integrator catches up.
+  logic [LEAD_W-1:0] lead_high;
+  logic [LEAD_W-1:0] lead_low;
+  logic [DUTY_W-1:0] lead;
+  logic [  DUTY_W:0] clamp_point;
+
+  always_ff @(posedge clk) begin
+    if (preloading && pre_step == PRE_STEP_W'(1)) begin
+      lead_high <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_W-1:RECIP_LOW_W]);
+      lead_low  <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_LOW_W-1:0]);
+    end
+    if (preloading && pre_step == PRE_STEP_W'(2)) begin
+      lead <= DUTY_W'(((lead_high << RECIP_LOW_W) + lead_low) >> BOUND_SHIFT);
+    end
+    if (preloading && pre_step == PRE_STEP_W'(3)) begin
+      clamp_point <= (DUTY_W + 1)'(preload_max) + (DUTY_W + 1)'(lead);
     end
   end
 
@@ -329,6 +392,13 @@ module fg_vloop
   logic [QUOTIENT_W-1:0] quotient;
   logic out_of_range;
   logic [DUTY_W-1:0] preload_duty;
+
+  // The lead fits when Q - LEAD is at least floor(Q / 2), that is LEAD <= Q - floor(Q / 2)
+  logic [DUTY_W-1:0] half;
+  logic lead_fits;
+
+  assign half = quotient >> 1;
+  assign lead_fits = lead < half || lead == half || (lead == half + 1'b1 && quotient[0]);
 
   assign reference = REF_W'(ref_product >> SCALE_FRAC);
   assign dividend = (pre_step == PRE_STEP_W'(1)) ? REM_W'(reference) : remainder;
@@ -346,10 +416,10 @@ module fg_vloop
     if (preloading && pre_step == PRE_CLAMP) begin
       if (!vin_known || out_of_range) begin
         preload_duty <= '0;
-      end else if (quotient > preload_max) begin
-        preload_duty <= preload_max;
+      end else if (lead_fits) begin
+        preload_duty <= ((DUTY_W + 1)'(quotient) > clamp_point) ? preload_max : quotient - lead;
       end else begin
-        preload_duty <= quotient;
+        preload_duty <= (half > preload_max) ? preload_max : half;
       end
     end
   end
@@ -424,7 +494,7 @@ module fg_vloop
       lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
           pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
       lost_recip[p] <= cycle_recip[p];
-      loss[p]       <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
+      loss[p] <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
     end
   end
 
@@ -432,7 +502,7 @@ module fg_vloop
   // samples lowers the history by one cycle of each phase at most. An engaged sample drops
   // them, because part of its command was the nonlinear term, which the history never held.
   logic [LOSS_W-1:0] pending[NUM_PHASES];
-  logic [LOSS_W-1:0] taken[MAX_PHASES];
+  logic [LOSS_W-1:0] taken  [MAX_PHASES];
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -470,11 +540,11 @@ module fg_vloop
   end
 
   // On-time bound of the sample's settings in duty, for the history clamp
-  logic [TON_W-1:0] bound_on;
+  logic [  TON_W-1:0] bound_on;
   logic [BOUND_W-1:0] bound_high;
   logic [BOUND_W-1:0] bound_low;
   logic [BOUND_W-1:0] bound_product;
-  logic [DUTY_W-1:0] history_max;
+  logic [ DUTY_W-1:0] history_max;
 
   always_ff @(posedge clk) begin
     if (ROOM_W'(max_on) < room) begin
@@ -509,7 +579,11 @@ module fg_vloop
     mul_y     = '0;
     issue_tag = TAG_NONE;
     if (start) begin
-      mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
+      if (first_pending) begin
+        mul_x = MUL_X_W'(first_coef[set_b_now]);
+      end else begin
+        mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
+      end
       mul_y = MUL_Y_W'(code);
       issue_tag = '{kind: PROD_U, set_b: set_b_now};
     end else if (preloading && (pre_step == PRE_ISSUE_A || pre_step == PRE_ISSUE_B)) begin
@@ -674,6 +748,9 @@ module fg_vloop
         err_last <= '0;
         v_prev   <= preload_v;
         v_last   <= preload_v;
+      end
+      if (start && first_pending) begin
+        err_last <= code;
       end
     end
   end

@@ -94,7 +94,8 @@ module tb_vloop;
   localparam int HOLD_NOT_ABOVE = 3;
   localparam int HOLD_LIMITED = 4;
   localparam int HOLD_DIVIDED = 5;
-  localparam int HOLD_KINDS = 6;
+  localparam int HOLD_BELOW_LEAD = 6;
+  localparam int HOLD_KINDS = 7;
 
   // One truncation in the type III run: the sample it lands on, and the clocks it lost
   localparam int KICK_ERROR = 100;
@@ -272,19 +273,26 @@ module tb_vloop;
     if (period_hop) period = chance(5000) ? PERIOD_LO : PERIOD_HI;
     if (test_name == "on_bound") period = PERIOD_LO;
     phase_bus.count = 4'($urandom_range(8));
-    phase_bus.mask = NUM_PHASES'($urandom);
+    phase_bus.mask  = NUM_PHASES'($urandom);
     if (coef_mode == COEF_TYPE3) begin
       period = TYPE3_PERIOD;
       phase_bus.count = 4'(TYPE3_COUNT);
       phase_bus.mask = '1;
     end
 
-    // On-time bound fields, legal as the commit leaves them
-    active.period = PERIOD_W'(period);
-    active.dt_lh = DT_W'(pick(4, 20));
-    active.dt_hl = DT_W'(pick(4, 20));
-    active.min_off = MIN_OFF_W'(pick(1, bound_low ? 60 : 8));
-    active.max_on = TON_W'(chance(2000) ? pick(1, period) : 2047);
+    // On-time bound fields, legal as the commit leaves them. Only the bound tests bring the
+    // bound below DUTY_MAX, because the offline filter checks know DUTY_MAX alone.
+    active.period  = PERIOD_W'(period);
+    active.dt_lh   = DT_W'(pick(4, 6));
+    active.dt_hl   = DT_W'(4);
+    active.min_off = MIN_OFF_W'(1);
+    active.max_on  = TON_W'(2047);
+    if (bound_low) begin
+      active.dt_lh   = DT_W'(pick(4, 20));
+      active.dt_hl   = DT_W'(pick(4, 20));
+      active.min_off = MIN_OFF_W'(pick(1, 60));
+      active.max_on  = TON_W'(chance(2000) ? pick(1, period) : 2047);
+    end
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     cfg_bus.active = active;
@@ -300,7 +308,8 @@ module tb_vloop;
       ERR_PRELOAD: begin
         // Large errors before the preload would move the first command if they got in
         if (!model.compensating()) return pick(-200, 200);
-        return (model.first_due || !model.loaded) ? 0 : pick(-20, 20);
+        if (model.first_due || !model.loaded) return chance(2500) ? pick(-60, 60) : 0;
+        return pick(-20, 20);
       end
       default: return chance(1000) ? (chance(5000) ? -256 : 255) : pick(-256, 255);
     endcase
@@ -447,17 +456,22 @@ module tb_vloop;
     return in;
   endfunction
 
-  // In the clock before soft start, a reference of zero, a Vin of zero, or a Vin equal to or
-  // just above the reference
+  // In the clock before soft start, a reference of zero, a Vin of zero, a small reference
+  // under full Vin, or a Vin equal to or just above the reference
   function automatic void edge_case();
     longint r;
     r = (longint'(seq_bus.vref) * longint'(active.vref_scale)) >> 10;
     vin_valid = 1'b1;
     case ($urandom_range(
-        3
+        4
     ))
       0: seq_bus.vref = '0;
       1: vin_code = '0;
+      2: begin
+        // A quotient at or below the dead-time lead
+        seq_bus.vref = VREF_W'(pick(1, 16));
+        vin_code = '1;
+      end
       default: begin
         if (r + 1 >= (1 << VIN_W)) vin_code = '0;
         else vin_code = VIN_W'(r + longint'($urandom_range(1)));
@@ -468,7 +482,9 @@ module tb_vloop;
   // D0 worked out here from the inputs of the first soft-start clock
   function automatic void hold_begin(ref_in_t in);
     longint r;
+    longint lead;
     r = (longint'(in.vref) * longint'(in.vref_scale)) >> 10;
+    lead = (longint'(in.dt_lh) * in.recip) >> 16;
     hold_vin_before = vin_valid_last;
     hold_vin_at = vin_valid;
     hold_equal = tb_vin_seen && r != 0 && tb_vin == r;
@@ -485,12 +501,22 @@ module tb_vloop;
     end else if (tb_vin <= r) begin
       hold_kind = HOLD_NOT_ABOVE;
       hold_expected = 0;
-    end else if ((r << 16) / tb_vin > in.duty_max) begin
-      hold_kind = HOLD_LIMITED;
-      hold_expected = in.duty_max;
     end else begin
+      // The lead takes at most half of the quotient
+      longint q;
+      longint reduced;
+      q = (r << 16) / tb_vin;
+      reduced = q - lead;
       hold_kind = HOLD_DIVIDED;
-      hold_expected = (r << 16) / tb_vin;
+      if (2 * reduced < q) begin
+        hold_kind = HOLD_BELOW_LEAD;
+        reduced   = q >> 1;
+      end
+      if (reduced > in.duty_max) begin
+        hold_kind = HOLD_LIMITED;
+        reduced   = in.duty_max;
+      end
+      hold_expected = reduced;
     end
   endfunction
 
@@ -526,7 +552,8 @@ module tb_vloop;
       $fwrite(dump_file, "%0d %0d %0d\n", expected.sample_err, loop_bus.duty, dut.u_sum);
     end
     if (expected.from_sample) seen_commands.push_back(int'(loop_bus.duty));
-    if (hold_check && expected.from_sample && expected.sample_first) begin
+    if (hold_check && expected.from_sample && expected.sample_first && expected.sample_err == 0)
+    begin
       // The command itself is clamped with the DUTY_MAX of its own sample
       if (loop_bus.duty !== DUTY_W'(clamp(hold_expected, 0, first_duty_max))) begin
         mismatch("first command against D0", loop_bus.duty, clamp(hold_expected, 0, first_duty_max
@@ -658,6 +685,7 @@ module tb_vloop;
         report_pct = 2;
         hold_check = 1;
         edge_pct = 40;
+        bound_low = 1;
       end
       "nl_shortfall": begin
         budget = 400_000;
@@ -779,12 +807,14 @@ module tb_vloop;
       end
       "period_report": begin
         if (model.sf_old_period < 20) begin
-          return $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
+          return
+              $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
         end
       end
       "sample_gap": begin
         if (model.loss_replaced < 100) begin
-          return $sformatf("only %0d pending losses replaced by newer reports", model.loss_replaced);
+          return
+              $sformatf("only %0d pending losses replaced by newer reports", model.loss_replaced);
         end
       end
       "on_bound": begin
@@ -812,19 +842,21 @@ module tb_vloop;
         if (hold_checked[HOLD_NO_VIN] < 5 || hold_checked[HOLD_ZERO_REF] < 5
             || hold_checked[HOLD_ZERO_VIN] < 5 || hold_checked[HOLD_NOT_ABOVE] < 20
             || hold_checked[HOLD_LIMITED] < 5 || hold_checked[HOLD_DIVIDED] < 20
-            || hold_equal_checked < 3) begin
+            || hold_checked[HOLD_BELOW_LEAD] < 5 || hold_equal_checked < 3) begin
           return $sformatf(
-              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d limited, %0d divided",
+              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d within the lead, %0d limited, %0d divided",
               hold_checked[HOLD_NO_VIN],
               hold_checked[HOLD_ZERO_REF],
               hold_checked[HOLD_ZERO_VIN],
               hold_checked[HOLD_NOT_ABOVE],
               hold_equal_checked,
+              hold_checked[HOLD_BELOW_LEAD],
               hold_checked[HOLD_LIMITED],
               hold_checked[HOLD_DIVIDED]
           );
         end
         if (ready_rises_seen < 50) return $sformatf("ready rose only %0d times", ready_rises_seen);
+        if (model.first_errors < 50) return "too few first samples with an error";
         if (hold_vin_edges[0] < 5 || hold_vin_edges[1] < 5) return "no Vin valid next to the start";
       end
       "state_gate": begin

@@ -36,9 +36,9 @@ package vloop_ref_pkg;
     int         min_off;
     int         max_on;
     int         aw_shift;
-    bit         start       [REF_PHASES];
-    bit         report      [REF_PHASES];
-    longint     lost        [REF_PHASES];
+    bit         start[REF_PHASES];
+    bit         report[REF_PHASES];
+    longint     lost[REF_PHASES];
   } ref_in_t;
 
   // A report on its way to the pending losses
@@ -104,15 +104,21 @@ package vloop_ref_pkg;
     endcase
   endfunction
 
-  // D0 = min(DUTY_MAX, floor(65536 R / VIN)), R = floor(VREF * VREF_SCALE / 1024); zero
-  // before any Vin valid, for R = 0 and whenever VIN is not above R
+  // D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2))), Q = floor(65536 R / VIN),
+  // R = floor(VREF * VREF_SCALE / 1024), LEAD = floor(DT_LH * RECIP / 65536); zero before any
+  // Vin valid, for R = 0 and whenever VIN is not above R
   function automatic longint hold_duty(bit vin_seen, longint vin, longint vref, longint vref_scale,
-                                       longint duty_max);
+                                       longint duty_max, longint dt_lh, longint recip);
     longint r;
+    longint q;
+    longint lead;
     if (!vin_seen) return 0;
     r = (vref * vref_scale) / 1024;
     if (r == 0 || vin <= r) return 0;
-    return clamp((65536 * r) / vin, 0, duty_max);
+    q = (65536 * r) / vin;
+    lead = (dt_lh * recip) / 65536;
+    if (q - lead < q / 2) return clamp(q / 2, 0, duty_max);
+    return clamp(q - lead, 0, duty_max);
   endfunction
 
   class vloop_ref;
@@ -124,11 +130,11 @@ package vloop_ref_pkg;
     longint    cycle_recip            [REF_PHASES];
     longint    pending_loss           [REF_PHASES];
     bit        pending_old            [REF_PHASES];
-    loss_t     flight                 [$];
+    loss_t     flight                 [         $];
     longint    err_last;
     longint    v_last;
     longint    v_prev;
-    longint    hist                   [ 2];
+    longint    hist                   [         2];
     bit        soft_start_last;
     bit        vin_seen;
     longint    vin_newest;
@@ -136,8 +142,8 @@ package vloop_ref_pkg;
     bit        first_due;
     longint    preload_due;
     longint    preload_duty;
-    coef_set_t preload_set            [ 2];
-    pending_t  pending                [ $];
+    coef_set_t preload_set            [         2];
+    pending_t  pending                [         $];
     ref_out_t  out;
 
     // Scenario counts, so a test can show that it reached what it was meant to
@@ -160,12 +166,13 @@ package vloop_ref_pkg;
     int        ready_rises;
     int        history_limited;
     int        shortfall_same_clock;
+    int        first_errors;
     int        gated_clocks;
     int        preloads;
     int        preloads_applied;
     int        samples_before_preload;
     int        aborted;
-    bit        abort_step             [32];
+    bit        abort_step             [        32];
     longint    last_start;
 
     function new();
@@ -197,10 +204,10 @@ package vloop_ref_pkg;
         pending_old[p]  = 0;
       end
       err_last = 0;
-      v_last = 0;
-      v_prev = 0;
-      hist[0] = 0;
-      hist[1] = 0;
+      v_last   = 0;
+      v_prev   = 0;
+      hist[0]  = 0;
+      hist[1]  = 0;
     endfunction
 
     // One clock: in holds the inputs of clock now; returns the outputs of clock now + 1
@@ -280,7 +287,8 @@ package vloop_ref_pkg;
     // First clock of soft start: the operands of this clock and the Vin of earlier clocks
     function void begin_preload(ref_in_t in);
       clear_history();
-      preload_duty = hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max);
+      preload_duty =
+          hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max, in.dt_lh, in.recip);
       preload_due = now + REF_PRELOAD_LAT;
       preload_set[0] = in.coef_a;
       preload_set[1] = in.coef_b;
@@ -356,8 +364,13 @@ package vloop_ref_pkg;
       if (engage) engaged++;
       if (use_b) set_b_used++;
 
-      // Command
+      // Command. The first sample after a preload stands in for the two older errors.
       u = hist[use_b] + 16 * coef(set, 0) * e;
+      if (first_due) begin
+        u += 16 * (coef(preload_set[use_b], 1) + coef(preload_set[use_b], 2)) * e;
+        err_last = e;
+        first_errors++;
+      end
       g = 0;
       if (engage) g = (e > 0 ? 1 : -1) * in.nl_gain * (magnitude - in.nl_thresh) * 65536;
       d = floor_div(u + g + 32768, 65536);
