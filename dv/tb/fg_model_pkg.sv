@@ -706,6 +706,7 @@ package fg_model_pkg;
     longint gate_until;
     int preload_duty;
     longint preload_coef[2][6];
+    bit first_after_preload;
 
     // Phase management
     longint avg[8];
@@ -900,6 +901,7 @@ package fg_model_pkg;
       foreach (loss[p]) loss[p] = 0;
       foreach (loss_clocks[p]) loss_clocks[p] = 0;
       preload_pending = 0;
+      first_after_preload = 0;
       loop_ready = 0;
     endfunction
 
@@ -1863,6 +1865,12 @@ package fg_model_pkg;
 
       if (preload_pending && preload_at <= now) preload_apply();
       if (running() && now >= gate_until) begin
+        // The first sample after a preload stands in for the older errors
+        if (first_after_preload) begin
+          e_hist[0] = e;
+          e_hist[1] = e;
+          first_after_preload = 0;
+        end
         mag = e < 0 ? -e : e;
         engaged = act.nl_en && mag > act.nl_thresh;
         set = (act.coef_sel || (engaged && act.nl_use_b)) ? 1 : 0;
@@ -1964,7 +1972,7 @@ package fg_model_pkg;
     // clock. Vin valids of that clock itself are too late for it. A reference
     // that the input cannot hold, or no Vin at all, gives a zero preload.
     function void preload_take();
-      longint vin, r, d0;
+      longint vin, r, d0, q, lead;
       if (seq == SEQ_SOFT_START && seq_last != SEQ_SOFT_START) begin
         vin = -1;
         for (int i = vin_at.size() - 1; i >= 0; i--) begin
@@ -1975,7 +1983,14 @@ package fg_model_pkg;
         end
         r = (longint'(vref) * act.vref_scale) >>> 10;
         if (vin < 0 || r == 0 || vin <= r) d0 = 0;
-        else d0 = clamp((65536 * r) / vin, 0, act.duty_max);
+        else begin
+          // The dead-time lead comes off, but never more than half
+          q = (65536 * r) / vin;
+          lead = (longint'(act.dt_lh) * ((longint'(1) << 32) / act.period)) >>> 16;
+          d0 = q - lead;
+          if (d0 < q / 2) d0 = q / 2;
+          if (d0 > act.duty_max) d0 = act.duty_max;
+        end
         preload_pending = 1;
         preload_at = now + preload_lat;
         gate_until = preload_at;
@@ -1997,6 +2012,7 @@ package fg_model_pkg;
       foreach (e_hist[k]) e_hist[k] = 0;
       coef_prev = preload_coef;
       preload_pending = 0;
+      first_after_preload = 1;
     endfunction
 
     function void duty_step();

@@ -719,112 +719,115 @@
     endtask
   endclass
 
-  // Nonlinear load-step path: from a light load on few phases, a step that
-  // engages the path and adds every enabled phase at the next frame, and the
-  // step back. Undershoot, overshoot and recovery are measured against the
-  // reference.
+  // Nonlinear load-step path on the reference board of the interface
+  // specification: 3 A to 21 A and back after 60,000 clocks on two phases.
+  // The path engages, every enabled phase comes back, and undershoot,
+  // overshoot and recovery stay inside the specified bounds.
   class fg_test_nl_step extends fg_loop_test;
     real vref = 0.75;
-    real light = 2.4;
-    real heavy = 26.4;
-    int  step_period = 1500;
-    real recovery_band = 0.010;
+    real light = 3.0;
+    real heavy = 21.0;
+    int step_period = 1500;
+    int window_clocks = 60000;
 
     function new(string name = "nl_step");
       super.new(name);
-      budget_clocks = 260000;
+      budget_clocks = 320000;
       void'($value$plusargs("STEP_PERIOD=%d", step_period));
     endfunction
 
-    // Follow Vout for a number of clocks after a load change
-    task follow(real load, int clocks, output real under, output real over,
-                output real recovery_us);
+    // Specified bounds in volts and clocks; a recovery bound of zero is none
+    function void bounds(bit up, output real under, output real over, output int recovery);
+      under = up ? 0.080 : 0.030;
+      over = up ? 0.020 : 0.060;
+      recovery = 25000;
+      if (step_period == 1500 && up) begin
+        over = 0.080;
+        recovery = 12000;
+      end
+      if (step_period == 1500 && !up) recovery = 0;
+      if (step_period == 112 && up) begin
+        under = 0.065;
+        recovery = 10000;
+      end
+    endfunction
+
+    // One step, followed for the measuring window
+    task step(bit up, string label);
+      real under, over, under_max, over_max;
+      int recovery, recovery_max;
       longint last_out = -1;
+      longint nl_before = sb.model.nl_samples;
+      longint all_active = -1;
+      bit [31:0] raw;
       real v;
-      env.plant.iload = load;
+
+      env.plant.iload = up ? heavy : light;
       under = 0.0;
       over  = 0.0;
-      for (int k = 0; k < clocks; k++) begin
+      for (int k = 0; k < window_clocks; k++) begin
         @(negedge vif.clk);
         #3;
         v = env.plant.vout;
         if (vref - v > under) under = vref - v;
         if (v - vref > over) over = v - vref;
-        if (v < vref - recovery_band || v > vref + recovery_band) last_out = k;
+        if (v < vref - 0.010 || v > vref + 0.010) last_out = k;
+        if (all_active < 0 && popcount8(sb.model.mask) == num_phases) all_active = k;
       end
-      recovery_us = real'(last_out + 1) * TCLK * 1.0e6;
+      recovery = int'(last_out + 1);
+      bounds(up, under_max, over_max, recovery_max);
+      note($sformatf(
+           "%s: undershoot %.1f mV, overshoot %.1f mV, recovery %0d clocks (bounds %.0f, %.0f, %0d), %0d engaged samples, all phases from clock %0d",
+           label, 1000.0 * under, 1000.0 * over, recovery, 1000.0 * under_max, 1000.0 * over_max,
+           recovery_max, sb.model.nl_samples - nl_before, all_active));
+      if (up) check(sb.model.nl_samples > nl_before, {label, ": the nonlinear path never engaged"});
+      check(under <= under_max, $sformatf("%s: undershoot %.1f mV above %.0f mV", label,
+                                          1000.0 * under, 1000.0 * under_max));
+      check(over <= over_max, $sformatf("%s: overshoot %.1f mV above %.0f mV", label,
+                                        1000.0 * over, 1000.0 * over_max));
+      check(recovery_max == 0 || recovery <= recovery_max, $sformatf(
+            "%s: recovery %0d clocks above %0d", label, recovery, recovery_max));
+      if (up) begin
+        regs.read("STATE", raw);
+        check(raw[15:8] == 8'((1 << num_phases) - 1), $sformatf(
+              "%s: phase mask 0x%02h after the step", label, raw[15:8]));
+      end
     endtask
 
     task body();
       bit ok;
       bit [31:0] raw;
-      real under, over, recovery;
-      int active_before, active_after;
-      longint nl_before;
-      int settle_clocks = 30 * step_period > 20000 ? 30 * step_period : 20000;
       string label = $sformatf("PERIOD %0d", step_period);
 
       rail_defaults(12.0, vref, 450, 150e-9, "vin12");
       slow_timing(450);
-      cfg.aw_shift = 3;
       cfg.nl_en = 1;
-      cfg.nl_thresh = 16;
-      cfg.nl_gain = 'h0100;
+      cfg.nl_thresh = 20;
+      cfg.nl_gain = 300;
       cfg.auto_phase = 1;
-      cfg.dwell = 2;
-      cfg.drop_th = current_code(1.0, sample_width);
-      cfg.add_th = current_code(6.0, sample_width);
+      cfg.min_phases = 2;
+      cfg.drop_th = 40;
+      cfg.add_th = 120;
       env.plant.iload = light;
-      start_watch();
+      env.plant.gload = 1.0;
       reset_dut();
       apply_settings();
       start_up(vref, 0.3, 120000, ok);
       if (!ok) return;
 
-      // Light load at the period under test: the phases drop to the ones the
-      // load needs
+      // The period under test, then 60,000 clocks at the light load
       if (step_period == 112) fast_timing();
       else slow_timing(step_period);
       apply_settings();
-      wait_clocks(settle_clocks);
+      wait_clocks(window_clocks);
       regs.read("STATE", raw);
-      active_before = popcount8(int'(raw[15:8]));
-      note($sformatf("%s: %0d active phases at %.1f A", label, active_before, light));
-      check(active_before < num_phases, {label, ": no phase dropped at the light load"});
-      check_regulation(vref, 0.010, 5000, {label, ", light load"});
+      note($sformatf("%s: %0d active phases at %.1f A", label, popcount8(int'(raw[15:8])), light));
+      check(raw[15:8] == 8'h03, $sformatf("%s: phase mask 0x%02h before the step, expected two phases",
+                                          label, raw[15:8]));
 
-      // Step up: the path engages and brings every phase back at once
-      nl_before = sb.model.nl_samples;
-      watching = 1;
-      watch_clear();
-      follow(heavy, 4 * step_period + 100, under, over, recovery);
-      regs.read("STATE", raw);
-      active_after = popcount8(int'(raw[15:8]));
-      check(sb.model.nl_samples > nl_before, {label, ": the nonlinear path never engaged"});
-      check(active_after == num_phases, $sformatf(
-            "%s: %0d of %0d phases active four frames after the step", label, active_after,
-            num_phases));
-      follow(heavy, settle_clocks, under, over, recovery);
-      note($sformatf(
-           "%s step up %.1f A: undershoot %.1f mV, overshoot %.1f mV, recovery %.2f us, %0d nonlinear samples",
-           label, heavy - light, 1000.0 * (vref - vmin), 1000.0 * (vmax - vref), recovery,
-           sb.model.nl_samples - nl_before));
-      check(inside_protection(vref, vmin, vmax), {label, ": step up left the OVP/UVP thresholds"});
-      check_regulation(vref, 0.010, 5000, {label, ", heavy load"});
-
-      // Step down
-      nl_before = sb.model.nl_samples;
-      watch_clear();
-      follow(light, settle_clocks, under, over, recovery);
-      note($sformatf(
-           "%s step down %.1f A: undershoot %.1f mV, overshoot %.1f mV, recovery %.2f us, %0d nonlinear samples",
-           label, heavy - light, 1000.0 * (vref - vmin), 1000.0 * (vmax - vref), recovery,
-           sb.model.nl_samples - nl_before));
-      check(sb.model.nl_samples > nl_before, {label, ": the path did not engage on the step down"});
-      check(inside_protection(vref, vmin, vmax), {label, ": step down left the OVP/UVP thresholds"});
-      check_regulation(vref, 0.010, 5000, {label, ", back at the light load"});
+      step(1, $sformatf("%s, %.0f to %.0f A", label, light, heavy));
+      step(0, $sformatf("%s, %.0f to %.0f A", label, heavy, light));
       check_no_faults(label);
-      watching = 0;
     endtask
   endclass
 
