@@ -147,8 +147,8 @@ offset   name          fields                                                   
 0x05C    KNEE_MARGIN   [13:0] current                                              0
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
-0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [15:8] NL_THRESH,    0, 0, 0, 64, 0
-                       [18:16] AW_SHIFT
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 64, 0
+                       [15:8] NL_THRESH, [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -418,6 +418,23 @@ Every accepted sample that reaches the compensator takes all pending losses and 
 where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
 
 AW_SHIFT sets how fast the history follows the delivered duty. With zero, one truncation lowers the next command by the whole mean loss of that pulse. A command that a phase cannot deliver for many cycles then follows the delivered duty within a sample or two. A slow integrator needs a larger AW_SHIFT, because every loss moves the command at once while the integrator needs many samples to restore it. For example, with the vin12 set of the top-level testbench the integrator adds about 0.05 command LSB per sample and error LSB. Three cuts of one phase right after a commit from 300 kHz to 4 MHz then lower the command by 0.018 at AW_SHIFT 0, and the rail falls into UVP under a 22.7 A load. At AW_SHIFT 3 the same run stays above 0.68 V and regulates. The history then follows a persistent loss over about 2^AW_SHIFT samples.
+
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+A type III set with its zeros near the output filter has a small integral gain, so on its own the loop follows a DVFS ramp with a lag of several tens of millivolts. With FF_EN set, the loop moves its history by the duty that each reference step needs, and the compensator only has to correct what is left.
+
+Every 32 clocks, in the clocks c whose count since reset is a multiple of 32 (the first clock with ``rst_n`` high has count 0), the loop takes VIN, the newest Vin code whose valid came before clock c, and the VREF_SCALE of clock c. From clock c + 33 to c + 64 it uses
+
+``FF_STEP = 64 * min(2^20 - 1, floor(VREF_SCALE * 65536 / VIN))``,
+
+in units of 2^-32 duty per reference code, and zero when no Vin valid has come or VIN is zero. Before the first result FF_STEP is zero. For example, VREF_SCALE 0x400 and a Vin code of 3000 give 22369 * 64, which is 0.00033 duty per code.
+
+In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs from its value in clock F - 1, FF_STEP is added to a pending sum FF when the code rose and subtracted when it fell, except in the first clock of soft start, whose reference the preload already holds. FF stops at -2^31 and 2^31 - 1. A step in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. That sample takes FF[n] and clears it, and FF is cleared in every clock in which the loop does not run. The history then becomes
+
+``v[n] = max(-2^32, clamp(u[n], 0, 65536 * DH) + FF[n] - sf[n])``,
+
+and each of the two older values is first raised by FF[n], stopping at -2^32 and 2^32 - 1, and then lowered by sf[n] as above. Like the shortfall, FF[n] acts on the command of sample n + 1. A sample on which the nonlinear path is engaged still takes FF[n].
 
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
