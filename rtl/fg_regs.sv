@@ -309,6 +309,7 @@ module fg_regs
           prog_d.nl_use_b  = word[2];
           prog_d.nl_thresh = word[15:8];
           prog_d.aw_shift  = word[18:16];
+          prog_d.ff_en     = word[3];
         end
         W_NL_GAIN: begin
           word = merge(global_view[W_NL_GAIN], pwdata, byte_mask);
@@ -628,7 +629,14 @@ module fg_regs
     global_view[W_BASE_BOUND] = 32'(prog_q.base_bound);
     global_view[W_VREF_SCALE] = 32'(prog_q.vref_scale);
     global_view[W_VLOOP_CFG] = {
-      13'h0, prog_q.aw_shift, prog_q.nl_thresh, 5'h0, prog_q.nl_use_b, prog_q.nl_en, prog_q.coef_sel
+      13'h0,
+      prog_q.aw_shift,
+      prog_q.nl_thresh,
+      4'h0,
+      prog_q.ff_en,
+      prog_q.nl_use_b,
+      prog_q.nl_en,
+      prog_q.coef_sel
     };
     global_view[W_NL_GAIN] = 32'(prog_q.nl_gain);
     global_view[W_DUTY_MAX] = 32'(prog_q.duty_max);

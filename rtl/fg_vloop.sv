@@ -61,6 +61,18 @@ module fg_vloop
   localparam int LEAD_W = DT_W + RECIP_W;
   localparam int FIRST_COEF_W = COEF_W + 2;
 
+  // Reference feed-forward: one division every 32 clocks, 2^-32 duty per reference code
+  localparam int FF_COUNT_W = 5;
+  localparam int FF_NUM_W = VREF_SCALE_W + 16;
+  localparam int FF_QUOT_W = 20;
+  localparam int FF_STEP_SHIFT = 6;
+  localparam int FF_STEP_W = FF_QUOT_W + FF_STEP_SHIFT;
+  localparam int FF_SUM_W = 32;
+  localparam logic [FF_COUNT_W-1:0] FF_DIVIDE_LAST = 5'd28;
+  localparam logic signed [V_W-1:0] V_MAX = V_W'(64'hFFFF_FFFF);
+  localparam logic signed [FF_SUM_W:0] FF_SUM_MAX = (FF_SUM_W + 1)'(64'h7FFF_FFFF);
+  localparam logic signed [FF_SUM_W:0] FF_SUM_MIN = -(FF_SUM_W + 1)'(64'h8000_0000);
+
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
   // the fourth clock of the first sample, when its u[n] reads them.
@@ -461,6 +473,99 @@ module fg_vloop
   assign low_sum[0] = low_pair[0] + low_third[0];
   assign low_sum[1] = low_pair[1] + low_third[1];
 
+  // Duty per reference code, 64 floor(VREF_SCALE * 2^16 / VIN), from a serial divider that
+  // takes new operands every 32 clocks. A missing or zero Vin gives no feed-forward.
+  logic [FF_COUNT_W-1:0] ff_count;
+  logic [FF_NUM_W-1:0] ff_num;
+  logic [VIN_W-1:0] ff_den;
+  logic ff_den_ok;
+  logic [VIN_W-1:0] ff_rem;
+  logic [FF_NUM_W-1:0] ff_quot;
+  logic [VIN_W+1:0] ff_trial;
+  logic [FF_STEP_W-1:0] ff_step;
+
+  assign ff_trial = {1'b0, ff_rem, ff_num[FF_NUM_W-1]} - (VIN_W + 2)'(ff_den);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ff_count  <= '0;
+      ff_den_ok <= 1'b0;
+      ff_step   <= '0;
+    end else begin
+      ff_count <= ff_count + 1'b1;
+      if (ff_count == '0) begin
+        ff_den_ok <= (vin_seen || vin_valid_q) && (vin_valid_q ? vin_code_q : vin_held) != '0;
+        if (!ff_den_ok) begin
+          ff_step <= '0;
+        end else if (ff_quot[FF_NUM_W-1:FF_QUOT_W] != '0) begin
+          ff_step <= {{FF_QUOT_W{1'b1}}, {FF_STEP_SHIFT{1'b0}}};
+        end else begin
+          ff_step <= {ff_quot[FF_QUOT_W-1:0], {FF_STEP_SHIFT{1'b0}}};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ff_count == '0) begin
+      ff_num  <= {cfg.active.vref_scale, 16'h0000};
+      ff_den  <= vin_valid_q ? vin_code_q : vin_held;
+      ff_rem  <= '0;
+      ff_quot <= '0;
+    end else if (ff_count <= FF_DIVIDE_LAST) begin
+      ff_num  <= ff_num << 1;
+      ff_rem  <= ff_trial[VIN_W+1] ? {ff_rem[VIN_W-2:0], ff_num[FF_NUM_W-1]} : ff_trial[VIN_W-1:0];
+      ff_quot <= {ff_quot[FF_NUM_W-2:0], !ff_trial[VIN_W+1]};
+    end
+  end
+
+  // Reference steps since the last sample. The first soft-start clock is left out, because
+  // the preload already holds its reference.
+  logic [VREF_W-1:0] vref_last;
+  logic ramp_up;
+  logic ramp_down;
+  logic signed [FF_SUM_W:0] ff_next;
+  logic signed [FF_SUM_W-1:0] ff_pending;
+  logic signed [FF_SUM_W-1:0] ff_taken;
+
+  assign ramp_up   = cfg.active.ff_en && running && !preload_begin && seq.vref > vref_last;
+  assign ramp_down = cfg.active.ff_en && running && !preload_begin && seq.vref < vref_last;
+
+  always_comb begin
+    ff_next = start ? '0 : (FF_SUM_W + 1)'(ff_pending);
+    if (ramp_up) begin
+      ff_next = ff_next + (FF_SUM_W + 1)'(ff_step);
+    end else if (ramp_down) begin
+      ff_next = ff_next - (FF_SUM_W + 1)'(ff_step);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vref_last <= '0;
+    end else begin
+      vref_last <= seq.vref;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running) begin
+      ff_pending <= '0;
+    end else if (ff_next > FF_SUM_MAX) begin
+      ff_pending <= FF_SUM_W'(FF_SUM_MAX);
+    end else if (ff_next < FF_SUM_MIN) begin
+      ff_pending <= FF_SUM_W'(FF_SUM_MIN);
+    end else begin
+      ff_pending <= FF_SUM_W'(ff_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      ff_taken <= ff_pending;
+    end
+  end
+
   // Each phase keeps the reciprocal of the period it started its cycle with, so a report
   // that comes after a period commit is still converted with its own period
   logic [CYCLE_RECIP_W-1:0] cycle_recip[NUM_PHASES];
@@ -712,6 +817,26 @@ module fg_vloop
   assign last_lowered = lower(v_last, sf);
   assign prev_lowered = lower(v_prev, sf);
 
+  // The feed-forward raises the two older values as the sample is taken, after the shift that
+  // may land on the same edge, and v[n] once its clamp is known
+  function automatic logic signed [V_W-1:0] raise(input logic signed [V_W-1:0] value,
+                                                  input logic signed [FF_SUM_W-1:0] amount);
+    logic signed [V_W-1:0] sum;
+    sum = value + V_W'(amount);
+    if (sum < V_MIN) return V_MIN;
+    if (sum > V_MAX) return V_MAX;
+    return sum;
+  endfunction
+
+  logic shift_now;
+  logic signed [V_W-1:0] last_raised;
+  logic signed [V_W-1:0] prev_raised;
+  logic signed [V_W-1:0] u_raised;
+
+  assign shift_now   = busy && step == STEP_SHIFT;
+  assign last_raised = raise(shift_now ? v_now : v_last, ff_pending);
+  assign prev_raised = raise(shift_now ? v_last : v_prev, ff_pending);
+
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin
       hist_a   <= '0;
@@ -752,6 +877,10 @@ module fg_vloop
       if (start && first_pending) begin
         err_last <= code;
       end
+      if (start) begin
+        v_last <= last_raised;
+        v_prev <= prev_raised;
+      end
     end
   end
 
@@ -772,8 +901,11 @@ module fg_vloop
     if (prod_tag.kind == PROD_SF) begin
       sf <= sf_raw > (PROD_W - SF_SHIFT)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
     end
+    if (busy && step == STEP_CLAMP + 1'b1) begin
+      u_raised <= $signed(V_W'(u_clamped)) + V_W'(ff_taken);
+    end
     if (busy && step == STEP_LOWER) begin
-      v_now <= $signed(V_W'(u_clamped)) - $signed(V_W'(sf));
+      v_now <= lower(u_raised, sf);
     end
   end
 

@@ -66,6 +66,7 @@ module tb_vloop;
   int lost_max;
   int start_per_10k;
   bit aw_random;
+  bit ff_mode;
   bit bound_low;
   bit period_hop;
   int period_gap;
@@ -295,6 +296,7 @@ module tb_vloop;
     end
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
+    active.ff_en = ff_mode && chance(8000);
     cfg_bus.active = active;
     cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
   endfunction
@@ -370,7 +372,11 @@ module tb_vloop;
     end else begin
       seq_bus.state = SEQ_RUN;
     end
-    if ($urandom_range(99) < vref_change_pct) seq_bus.vref = VREF_W'($urandom);
+    if ($urandom_range(99) < vref_change_pct) begin
+      // Ramps move one code at a time; a few jumps check the sign of larger moves
+      if (ff_mode && !chance(500)) seq_bus.vref = seq_bus.vref + (chance(5000) ? 1'b1 : -1'b1);
+      else seq_bus.vref = VREF_W'($urandom);
+    end
 
     // Vin telemetry; the code moves in every clock and counts only with its valid
     vin_code  = VIN_W'(chance(300) ? 0 : $urandom);
@@ -442,6 +448,7 @@ module tb_vloop;
     in.min_off = int'(active.min_off);
     in.max_on = int'(active.max_on);
     in.aw_shift = int'(active.aw_shift);
+    in.ff_en = active.ff_en;
 
     if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
     state_last = seq_bus.state;
@@ -609,6 +616,7 @@ module tb_vloop;
     lost_max = 0;
     start_per_10k = 50;
     aw_random = 0;
+    ff_mode = 0;
     bound_low = 0;
     period_hop = 0;
     case (test_name)
@@ -660,6 +668,19 @@ module tb_vloop;
         coef_mode = COEF_MODERATE;
         cfg_change_per_10k = 20;
         bound_low = 1;
+      end
+      "feed_forward": begin
+        // Reference ramps with the feed-forward on, Vin moving and sometimes zero
+        want_samples = 4000;
+        ff_mode = 1;
+        vref_change_pct = 20;
+        vin_pct = 3;
+        cfg_change_per_10k = 20;
+        scale_random = 1;
+        report_pct = 2;
+        lost_max = 20;
+        stop_per_10k = 5;
+        restart_per_10k = 3;
       end
       "aw_shift": begin
         want_samples = 3000;
@@ -824,6 +845,16 @@ module tb_vloop;
       end
       "aw_shift": begin
         if (model.aw_shifted < 100 || model.sf_used < 100) return "shifted losses not reached";
+      end
+      "feed_forward": begin
+        if (model.ff_used < 500 || model.ff_no_vin < 5 || model.ff_capped < 5) begin
+          return $sformatf(
+              "feed-forward used by %0d samples, %0d divisions without Vin, %0d capped",
+              model.ff_used,
+              model.ff_no_vin,
+              model.ff_capped
+          );
+        end
       end
       "nl_shortfall": begin
         if (model.sf_dropped < 100 || model.sf_after_drop < 50 || model.sf_used < 100) begin

@@ -7,6 +7,10 @@ package vloop_ref_pkg;
   localparam int REF_PRELOAD_LAT = 20;
   localparam int REF_LOSS_LAT = 2;
   localparam int REF_PHASES = 8;
+  localparam longint FF_QUOT_MAX = (1 << 20) - 1;
+  localparam longint FF_SUM_MAX = 64'h7FFF_FFFF;
+  localparam longint FF_SUM_MIN = -64'h8000_0000;
+  localparam longint HISTORY_MAX = 64'hFFFF_FFFF;
   localparam longint SF_LIMIT = 64'h1_0000_0000;
   localparam longint HISTORY_MIN = -SF_LIMIT;
 
@@ -36,6 +40,7 @@ package vloop_ref_pkg;
     int         min_off;
     int         max_on;
     int         aw_shift;
+    bit         ff_en;
     bit         start[REF_PHASES];
     bit         report[REF_PHASES];
     longint     lost[REF_PHASES];
@@ -131,6 +136,14 @@ package vloop_ref_pkg;
     longint    pending_loss           [REF_PHASES];
     bit        pending_old            [REF_PHASES];
     loss_t     flight                 [         $];
+    int        ff_count;
+    longint    ff_step;
+    bit        ff_den_ok;
+    longint    ff_num;
+    longint    ff_den;
+    int        vref_last;
+    longint    ff_pending;
+    longint    ff_taken;
     longint    err_last;
     longint    v_last;
     longint    v_prev;
@@ -160,6 +173,10 @@ package vloop_ref_pkg;
     int        loss_replaced;
     int        bound_clamps;
     int        aw_shifted;
+    int        ff_used;
+    int        ff_capped;
+    int        ff_no_vin;
+    int        ff_sat;
     int        sf_dropped;
     int        sf_after_drop;
     bit        dropped_last;
@@ -190,6 +207,10 @@ package vloop_ref_pkg;
       vin_seen = 0;
       vin_newest = 0;
       for (int p = 0; p < REF_PHASES; p++) cycle_recip[p] = 0;
+      ff_count  = 0;
+      ff_step   = 0;
+      ff_den_ok = 0;
+      vref_last = 0;
       clear_history();
     endfunction
 
@@ -198,6 +219,7 @@ package vloop_ref_pkg;
       dropped_last = 0;
       first_due = 0;
       preload_due = -1;
+      ff_pending = 0;
       flight.delete();
       for (int p = 0; p < REF_PHASES; p++) begin
         pending_loss[p] = 0;
@@ -214,6 +236,7 @@ package vloop_ref_pkg;
     function ref_out_t step(ref_in_t in);
       ref_out_t next;
       bit accept;
+      bit first_soft;
       next = out;
       next.duty_update = 0;
       next.add_all = 0;
@@ -236,7 +259,8 @@ package vloop_ref_pkg;
         next.nl_active = 0;
         next.ready = 0;
       end else begin
-        if (in.state == SEQ_SOFT_START && !soft_start_last) begin_preload(in);
+        first_soft = in.state == SEQ_SOFT_START && !soft_start_last;
+        if (first_soft) begin_preload(in);
         if (preload_due == now) apply_preload();
         if (pending.size() != 0 && pending[0].due == now + 1) begin
           next.duty = pending[0].duty;
@@ -252,11 +276,20 @@ package vloop_ref_pkg;
           commands++;
           void'(pending.pop_front());
         end
+        ff_taken = ff_pending;
         if (accept && loaded) begin
           sample (in);
+          ff_pending = 0;
         end else begin
           if (accept) samples_before_preload++;
           land_losses();
+        end
+
+        // Reference steps after the first soft-start clock
+        if (in.ff_en && !first_soft && in.vref != vref_last) begin
+          ff_pending += (in.vref > vref_last) ? ff_step : -ff_step;
+          if (ff_pending > FF_SUM_MAX || ff_pending < FF_SUM_MIN) ff_sat++;
+          ff_pending = clamp(ff_pending, FF_SUM_MIN, FF_SUM_MAX);
         end
 
         // Reports of this clock, with the period of the cycle that each one ends
@@ -274,7 +307,9 @@ package vloop_ref_pkg;
 
       if (accept) quiet = 1;
       else if (quiet < REF_GAP) quiet++;
+      feed_forward_divider(in);
       soft_start_last = in.state == SEQ_SOFT_START;
+      vref_last = in.vref;
       if (in.vin_valid) begin
         vin_seen   = 1;
         vin_newest = in.vin_code;
@@ -314,6 +349,26 @@ package vloop_ref_pkg;
     // Whether a sample accepted in the coming clock reaches the compensator
     function bit compensating();
       return loaded || preload_due == now;
+    endfunction
+
+    // Every 32 clocks from reset the loop starts a division with the VREF_SCALE of this clock
+    // and the newest Vin code of earlier clocks; its result is FF_STEP from 32 clocks later
+    function void feed_forward_divider(ref_in_t in);
+      if (ff_count == 0) begin
+        if (!ff_den_ok) begin
+          ff_step = 0;
+        end else if ((ff_num / ff_den) > FF_QUOT_MAX) begin
+          ff_step = FF_QUOT_MAX * 64;
+          ff_capped++;
+        end else begin
+          ff_step = (ff_num / ff_den) * 64;
+        end
+        ff_den_ok = vin_seen && vin_newest != 0;
+        if (!ff_den_ok) ff_no_vin++;
+        ff_num = longint'(in.vref_scale) * 65536;
+        ff_den = vin_newest;
+      end
+      ff_count = (ff_count + 1) % 32;
     endfunction
 
     // Losses whose report came REF_LOSS_LAT clocks ago replace their phase's pending one
@@ -415,14 +470,17 @@ package vloop_ref_pkg;
         dropped_last = 0;
       end
       if (sf != 0) sf_used++;
-      v = u_clamped - sf;
+      v = u_clamped + ff_taken - sf;
+      if (v < HISTORY_MIN) v = HISTORY_MIN;
+      if (ff_taken != 0) ff_used++;
 
-      // The older values move down with v[n] and stop at -2^32
-      last = v_last;
-      prev = v_prev;
+      // The older values move up with the feed-forward, stopping at -2^32 and 2^32 - 1, then
+      // down with v[n], stopping at -2^32
+      last = clamp(v_last + ff_taken, HISTORY_MIN, HISTORY_MAX);
+      prev = clamp(v_prev + ff_taken, HISTORY_MIN, HISTORY_MAX);
       if (!newest_only) begin
-        last = lower(v_last, sf);
-        prev = lower(v_prev, sf);
+        last = lower(last, sf);
+        prev = lower(prev, sf);
       end
 
       // History sums of both sets for the next sample
