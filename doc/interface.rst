@@ -436,6 +436,8 @@ In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs 
 
 and each of the two older values is first raised by FF[n], stopping at -2^32 and 2^32 - 1, and then lowered by sf[n] as above. Like the shortfall, FF[n] acts on the command of sample n + 1. A sample on which the nonlinear path is engaged still takes FF[n].
 
+On the reference board of the load-step section under a 12 A load, with FF_EN set, DVFS_INTERVAL 48 (about 4.7 mV/us), DT_LH and DT_HL 4 and the compensator sets of the start bounds at 5 V and 12 V in, a ramp of VREF_TARGET from 0.55 V to 0.9 V and back keeps Vout within 32 mV of the reference DAC voltage at PERIOD 1500, 450 and 112, during the ramp and for 60,000 clocks after the target is committed, and ``pgood`` stays high. Without FF_EN the same ramps lag by up to 44 mV and ``pgood`` falls.
+
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
