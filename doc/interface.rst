@@ -147,8 +147,8 @@ offset   name          fields                                                   
 0x05C    KNEE_MARGIN   [13:0] current                                              0
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
-0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [15:8] NL_THRESH,    0, 0, 0, 64, 0
-                       [18:16] AW_SHIFT
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 64, 0
+                       [15:8] NL_THRESH, [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -419,6 +419,25 @@ where CR is the active-count reciprocal ``round(65536 / n_active)`` with the cou
 
 AW_SHIFT sets how fast the history follows the delivered duty. With zero, one truncation lowers the next command by the whole mean loss of that pulse. A command that a phase cannot deliver for many cycles then follows the delivered duty within a sample or two. A slow integrator needs a larger AW_SHIFT, because every loss moves the command at once while the integrator needs many samples to restore it. For example, with the vin12 set of the top-level testbench the integrator adds about 0.05 command LSB per sample and error LSB. Three cuts of one phase right after a commit from 300 kHz to 4 MHz then lower the command by 0.018 at AW_SHIFT 0, and the rail falls into UVP under a 22.7 A load. At AW_SHIFT 3 the same run stays above 0.68 V and regulates. The history then follows a persistent loss over about 2^AW_SHIFT samples.
 
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+A type III set with its zeros near the output filter has a small integral gain, so on its own the loop follows a DVFS ramp with a lag of several tens of millivolts. With FF_EN set, the loop moves its history by the duty that each reference step needs, and the compensator only has to correct what is left.
+
+Every 32 clocks, in the clocks c whose count since reset is a multiple of 32 (the first clock with ``rst_n`` high has count 0), the loop takes VIN, the newest Vin code whose valid came before clock c, and the VREF_SCALE of clock c. From clock c + 33 to c + 64 it uses
+
+``FF_STEP = 64 * min(2^20 - 1, floor(VREF_SCALE * 65536 / VIN))``,
+
+in units of 2^-32 duty per reference code, and zero when no Vin valid has come or VIN is zero. Before the first result FF_STEP is zero. For example, VREF_SCALE 0x400 and a Vin code of 3000 give 22369 * 64, which is 0.00033 duty per code.
+
+In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs from its value in clock F - 1, FF_STEP is added to a pending sum FF when the code rose and subtracted when it fell, except in the first clock of soft start, whose reference the preload already holds. FF stops at -2^31 and 2^31 - 1. A step in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. That sample takes FF[n] and clears it, and FF is cleared in every clock in which the loop does not run. The history then becomes
+
+``v[n] = max(-2^32, clamp(u[n], 0, 65536 * DH) + FF[n] - sf[n])``,
+
+and each of the two older values is first raised by FF[n], stopping at -2^32 and 2^32 - 1, and then lowered by sf[n] as above. Like the shortfall, FF[n] acts on the command of sample n + 1. A sample on which the nonlinear path is engaged still takes FF[n].
+
+On the reference board of the load-step section under a 12 A load, with FF_EN set, DVFS_INTERVAL 48 (about 4.7 mV/us), DT_LH and DT_HL 4 and the compensator sets of the start bounds at 5 V and 12 V in, a ramp of VREF_TARGET from 0.55 V to 0.9 V and back keeps Vout within 32 mV of the reference DAC voltage at PERIOD 1500, 450 and 112, during the ramp and for 60,000 clocks after the target is committed, and ``pgood`` stays high. Without FF_EN the same ramps lag by up to 44 mV and ``pgood`` falls.
+
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -426,7 +445,7 @@ The history, the error samples and the pending losses are cleared in every clock
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)`` and ``LEAD = floor(DT_LH * RECIP / 65536)``,
 
-the duty that holds the reference on an unloaded rail, with DT_LH and RECIP of clock S. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
+the duty that holds the reference on an unloaded rail, with DT_LH and RECIP of clock S. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -492,7 +511,9 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). A load that is already on at soft start sees the first commands low by up to LEAD, which the loop makes up during the ramp. An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). A load that is already on at soft start sees the first commands low by up to LEAD, which the loop makes up during the ramp. An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
+
+On the reference board of the load-step section, with no load until RUN, PERIOD 450, SS_INTERVAL 48, the compensator set of that section at 12 V in or B0 2609911, B1 -5188772, B2 2578948 with the same A1 to A3 at 5 V in, and the reset values otherwise, a start from any precharge between 0 V and VREF_TARGET + 70 mV keeps Vout below max(precharge, VREF_TARGET) + 40 mV and above min(precharge, VREF_TARGET) - 15 mV up to RUN, at 5 V and at 12 V in, and trips no protection. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
 The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 
