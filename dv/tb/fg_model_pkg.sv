@@ -93,6 +93,7 @@ package fg_model_pkg;
     int nl_gain = 0;
     int duty_max = 'hE000;
     int aw_shift = 0;
+    bit ff_en = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
     int drop_th = 0;
@@ -159,6 +160,7 @@ package fg_model_pkg;
       c.nl_gain = nl_gain;
       c.duty_max = duty_max;
       c.aw_shift = aw_shift;
+      c.ff_en = ff_en;
       c.coef = coef;
       c.add_th = add_th;
       c.drop_th = drop_th;
@@ -263,7 +265,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'h7FF07;
+        ADDR_VLOOP_CFG: return 32'h7FF0F;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -397,6 +399,7 @@ package fg_model_pkg;
       s.nl_use_b = w[2];
       s.nl_thresh = w[15:8];
       s.aw_shift = w[18:16];
+      s.ff_en = w[3];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
       for (int i = 0; i < 6; i++) begin
@@ -677,7 +680,12 @@ package fg_model_pkg;
     longint loss_report_q[$];
     int loss_phase_q[$];
     longint loss_value_q[$];
-    bit run_hist[3];
+    longint nl_req_q[$];
+    longint ff_sum;
+    longint ff_step;
+    longint ff_step_at_q[$];
+    longint ff_step_val_q[$];
+    int seq_before_clock;
     bit nl_request;
     bit loop_ready;
 
@@ -688,6 +696,7 @@ package fg_model_pkg;
     longint sf_largest;
     longint sf_last;
     longint sf_last_clock = -1;
+    longint ff_samples;
     longint bound_samples;
     longint last_stop = -1;
     bit nl_keep_shortfall;
@@ -868,6 +877,11 @@ package fg_model_pkg;
       loss_value_q.delete();
       loss_clocks_q.delete();
       last_stop = -1;
+      nl_req_q.delete();
+      ff_step = 0;
+      ff_step_at_q.delete();
+      ff_step_val_q.delete();
+      seq_before_clock = SEQ_OFF;
       nl_request = 0;
       trim_at_q.delete();
       trim_val_q.delete();
@@ -900,6 +914,7 @@ package fg_model_pkg;
       duty_val_q.delete();
       foreach (loss[p]) loss[p] = 0;
       foreach (loss_clocks[p]) loss_clocks[p] = 0;
+      ff_sum = 0;
       preload_pending = 0;
       first_after_preload = 0;
       loop_ready = 0;
@@ -1881,7 +1896,7 @@ package fg_model_pkg;
         if (engaged) begin
           g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
           if (e < 0) g = -g;
-          nl_request = 1;
+          nl_req_q.push_back(now + vloop_lat);
         end
         d = clamp((u + g + 32768) >>> 16, 0, act.duty_max);
 
@@ -1930,15 +1945,19 @@ package fg_model_pkg;
              sf,
              dh
              ));
-        v = clamp(u, 0, 65536 * dh) - sf;
+        v = clamp(u, 0, 65536 * dh) + ff_sum - sf;
+        if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
         e_hist[1] = e_hist[0];
         e_hist[0] = e;
 
-        // The shortfall lowers the whole history, not only the newest value
-        v_hist[2] = v_hist[1] - sf;
-        v_hist[1] = v_hist[0] - sf;
+        // Reference feed-forward raises and the shortfall lowers the whole
+        // history, not only the newest value
+        v_hist[2] = clamp(v_hist[1] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+        v_hist[1] = clamp(v_hist[0] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
         v_hist[0] = v;
         foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
+        if (ff_sum != 0) ff_samples++;
+        ff_sum = 0;
         if (sf > sf_largest) sf_largest = sf;
         duty_at_q.push_back(now + vloop_lat);
         duty_val_q.push_back(int'(d));
@@ -1966,6 +1985,52 @@ package fg_model_pkg;
           end
         end
       end
+    endfunction
+
+    // Nonlinear-path requests are raised with the command and count for the
+    // next frame if the sequencer runs when they are raised
+    function void nl_request_step();
+      while (nl_req_q.size() > 0 && nl_req_q[0] <= now) begin
+        void'(nl_req_q.pop_front());
+        if (run_clock) nl_request = 1;
+      end
+    endfunction
+
+    // Feed-forward step per reference code, worked out every 32 clocks, and
+    // the reference steps of this clock
+    function void ff_step_update();
+      longint vin = -1;
+      while (ff_step_at_q.size() > 0 && ff_step_at_q[0] <= now) begin
+        void'(ff_step_at_q.pop_front());
+        ff_step = ff_step_val_q.pop_front();
+      end
+      if ((now - first_clock) % 32 == 0) begin
+        longint value = 0;
+        for (int i = vin_at.size() - 1; i >= 0; i--) begin
+          if (vin_at[i] < now) begin
+            vin = vin_val[i];
+            break;
+          end
+        end
+        if (vin > 0) begin
+          value = (longint'(act.vref_scale) * 65536) / vin;
+          if (value > (1 << 20) - 1) value = (1 << 20) - 1;
+          value = 64 * value;
+        end
+        ff_step_at_q.push_back(now + 33);
+        ff_step_val_q.push_back(value);
+      end
+    endfunction
+
+    function void ff_accumulate();
+      int size = vref_hist.size();
+      bit first_soft = seq == SEQ_SOFT_START && seq_before_clock != SEQ_SOFT_START;
+      if (run_clock && act.ff_en && !first_soft && size >= 2 && vref_hist[size-1] != vref_hist[size-2]) begin
+        if (vref_hist[size-1] > vref_hist[size-2]) ff_sum += ff_step;
+        else ff_sum -= ff_step;
+        ff_sum = clamp(ff_sum, -(longint'(1) << 31), (longint'(1) << 31) - 1);
+      end
+      seq_before_clock = seq;
     endfunction
 
     // The duty that holds the reference, from the state of the first soft-start
@@ -2364,7 +2429,10 @@ package fg_model_pkg;
       request_step();
       kill_step();
       loss_step();
+      ff_step_update();
       verr_step(s);
+      ff_accumulate();
+      nl_request_step();
       report_step();
       start_step();
       sense_step(s);
