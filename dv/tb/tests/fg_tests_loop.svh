@@ -952,33 +952,42 @@
     endtask
   endclass
 
-  // DVFS ramps between 0.55 V and 0.9 V under load at 300 kHz and 4 MHz. Vout
-  // follows the reference code and pgood stays high from before the first
-  // ramp to after the last.
+  // DVFS ramps between 0.55 V and 0.9 V under 12 A with the reference
+  // feed-forward on, at 5 V and 12 V in and at every period corner. Vout stays
+  // within the specified distance of the reference and pgood stays high for
+  // the 60,000 clocks after each target commit.
   class fg_test_dvfs_track extends fg_loop_test;
+    real track_limit = 0.032;
+    int window_clocks = 60000;
+
     function new(string name = "dvfs_track");
       super.new(name);
-      budget_clocks = 400000;
+      budget_clocks = 1400000;
     endfunction
 
     task ramp(real volts, string label);
+      watch_clear();
+      watching = 1;
       cfg.vref_target = dac_code(volts);
       regs.write("VREF_TARGET", cfg.vref_target);
       regs.commit();
-      wait_clocks(48 * 700 + 8000);
-      note($sformatf("%s: Vout %.4f to %.4f, worst distance from the reference %.1f mV, pgood low %0d clocks",
-                     label, vmin, vmax, 1000.0 * track_worst, pgood_low));
+      wait_clocks(window_clocks);
+      watching = 0;
+      note($sformatf(
+           "%s: Vout %.4f to %.4f, worst distance from the reference %.1f mV, pgood low %0d clocks",
+           label, vmin, vmax, 1000.0 * track_worst, pgood_low));
+      check(track_worst <= track_limit, $sformatf("%s: Vout %.1f mV from the reference", label,
+                                                  1000.0 * track_worst));
       check(pgood_low == 0, $sformatf("%s: pgood low for %0d clocks", label, pgood_low));
     endtask
 
-    task run_at(int period, string label);
+    task run_at(real vin, int period);
       bit ok;
-      rail_defaults(12.0, 0.55, 450, 150e-9, "vin12");
+      string label = $sformatf("%.0f V in, PERIOD %0d", vin, period);
+      rail_defaults(vin, 0.55, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
       slow_timing(450);
-      cfg.aw_shift = 3;
       cfg.ff_en = 1;
       env.plant.iload = 12.0;
-      env.adc.noise_lsb = 1;
       reset_dut();
       apply_settings();
       start_up(0.55, 0.0, 80000, ok);
@@ -988,21 +997,19 @@
       apply_settings();
       wait_clocks(30000);
       check(vif.pgood === 1'b1, {label, ": pgood low before the ramps"});
-      watch_clear();
-      watching = 1;
       ramp(0.9, {label, ", up"});
-      watch_clear();
       ramp(0.55, {label, ", down"});
-      watching = 0;
-      check_regulation(0.55, 0.010, 5000, label);
       check_no_faults(label);
       regs.write("CTRL", 0);
     endtask
 
     task body();
+      int periods[3] = '{1500, 450, 112};
       start_watch();
-      run_at(1500, "300 kHz");
-      run_at(112, "4 MHz");
+      foreach (periods[k]) begin
+        run_at(5.0, periods[k]);
+        run_at(12.0, periods[k]);
+      end
     endtask
   endclass
 
