@@ -217,6 +217,13 @@ start_offsets         start positions against the interleave offsets for several
 dvfs_ramp             reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
 freq_change           PERIOD changed by commit in both directions while the detector is cutting
 freq_change_pending   the same with a detection pending at the activation
+freq_change_commit    300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
+nl_step_300k          3 A to 21 A and back with the nonlinear path on the reference board, against the specified bounds (also ``_1m`` and ``_4m``)
+nl_shortfall          samples with the nonlinear path engaged that find a loss pending drop it
+sf_gap                a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
+windup_min_off        at 4 MHz with MIN_OFF 80 the history stops at the on-time bound, and the rail returns without overshoot
+precharge_levels      starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
+dvfs_track            DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
 adc_lat_4mhz          PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph         two phases saturating together take a saturation fault and latch (two phases)
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
@@ -324,6 +331,62 @@ The missed points are all in the saturation detector and need tests that do not 
 - ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
 
 Two tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both. ``sample_gaps`` also failed under Verilator in this run with 13 scoreboard mismatches; they came from the detector teaching the baseline from a cycle whose first post-blanking sample was dropped, which is now fixed.
+
+Voltage loop and sequencing results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make test TESTS='top.nl_step_300k$ top.nl_step_1m$ top.nl_step_4m$ top.dvfs_track$ top.precharge_levels$ top.freq_change_commit$ top.sf_gap$'`` with the seeds of ``dv/tb/tests_loop.txt``. The same tests pass under Verilator in ``make coverage`` with the same selection. The bounds are those of the interface specification.
+
+Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``):
+
+======  ==========  ==========  =========  ===============  ================  ======================
+PERIOD  step        undershoot  overshoot  recovery         bounds            all phases active
+======  ==========  ==========  =========  ===============  ================  ======================
+1500    3 to 21 A   70.9 mV     61.0 mV    10,502 clocks    80, 80, 12,000    2,993 clocks after
+1500    21 to 3 A   15.8 mV     49.1 mV    58,015 clocks    30, 60, none
+450     3 to 21 A   63.2 mV     3.9 mV     19,725 clocks    80, 20, 25,000    1,193 clocks after
+450     21 to 3 A   3.9 mV      46.2 mV    17,287 clocks    30, 60, 25,000
+112     3 to 21 A   48.6 mV     13.6 mV    5,487 clocks     65, 20, 10,000    697 clocks after
+112     21 to 3 A   23.5 mV     40.8 mV    14,676 clocks    30, 60, 25,000
+======  ==========  ==========  =========  ===============  ================  ======================
+
+The nonlinear path engaged 40 to 125 times on each step up. On the step down at PERIOD 112 the overshoot stays at 20.4 error LSB, which does not pass NL_THRESH 20, so the path does not engage there. The specification asks for it only on the step up.
+
+DVFS ramps of 0.55 V to 0.9 V and back under 12 A with FF_EN (``dvfs_track``), worst distance of Vout from the reference over the 60,000 clocks after each commit, against 32 mV. ``pgood`` stayed high in every window.
+
+======  ======  ========  ==========
+input   PERIOD  ramp up   ramp down
+======  ======  ========  ==========
+5 V     1500    9.7 mV    9.3 mV
+12 V    1500    10.2 mV   10.6 mV
+5 V     450     17.4 mV   18.4 mV
+12 V    450     30.6 mV   26.4 mV
+5 V     112     7.2 mV    6.5 mV
+12 V    112     7.6 mV    6.6 mV
+======  ======  ========  ==========
+
+Precharged starts at PERIOD 450 with no load up to RUN (``precharge_levels``), against the bounds min(precharge, target) - 15 mV and max(precharge, target) + 40 mV. No start tripped a protection, and every start regulated within 10 mV once the 3 A load came on.
+
+=========  ======  ==================  ======================
+precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
+=========  ======  ==================  ======================
+0 V        5 V     0 to 0.7102 V       0.7101 to 0.7453 V
+0 V        12 V    0 to 0.7173 V       0.7170 to 0.7469 V
+0.40 V     5 V     0.4000 to 0.7105 V  0.7104 to 0.7453 V
+0.40 V     12 V    0.4000 to 0.7169 V  0.7165 to 0.7466 V
+0.72 V     5 V     0.7200 to 0.7459 V  0.7344 to 0.7473 V
+0.72 V     12 V    0.7200 to 0.7436 V  0.7398 to 0.7485 V
+0.82 V     5 V     0.8200 V            0.7546 to 0.8327 V
+0.82 V     12 V    0.8200 V            0.7540 to 0.8276 V
+=========  ======  ==================  ======================
+
+A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
+
+``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation. The lowest Vout after the activation is 0.6862 V from 300 kHz to 4 MHz and 0.7227 V from 1 MHz to 4 MHz, and the highest is 0.7983 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by about one cycle's mean loss per phase.
+
+``windup_min_off`` fails in both simulators and is listed in ``dv/known_issues.txt``. After the commit that lowers the on-time bound below the present history, the clamp of the newest history value alone makes the history fall far below the bound, and the rail ends in UVP.
+
+The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERIOD`` converts a loss with the period active at the sample, ``+FG_LOSS_SUM`` adds a phase's losses instead of keeping the newest one, ``+FG_NL_KEEP_SHORTFALL`` keeps the loss on samples with the nonlinear path engaged, and ``+FG_BOUND_DUTY_MAX`` stops the history at DUTY_MAX. Against the design, ``freq_change_commit`` then fails with 7,064 scoreboard mismatches, ``sf_gap`` with 38 and its own check, and ``nl_shortfall`` with 372, so each of these tests tells its rule apart. ``nl_shortfall`` sees 28 engaged samples that find a loss pending.
 
 Not run
 -------

@@ -487,7 +487,8 @@
     endfunction
 
     task commit_pending(int old_period, string label);
-      longint activation, start, cut_from;
+      longint activation, start, taken_clock;
+      real taken;
       int p = num_phases - 1;
       bit [31:0] value;
       int pending;
@@ -512,13 +513,14 @@
             "%s: activation at %0d, predicted %0d", label, last_activation() - 1, activation));
 
       pending = truncated_between(start, activation);
+      taken_clock = sb.model.sf_last_clock;
+      taken = real'(sb.model.sf_last) / 4294967296.0;
       wait_clocks(60);
       note($sformatf(
            "%s: activation at %0d, %0d pulse cut before it, first loss taken at %0d (%.5f duty)",
-           label, activation, pending, sb.model.sf_last_clock,
-           real'(sb.model.sf_last) / 4294967296.0));
+           label, activation, pending, taken_clock, taken));
       check(pending > 0, {label, ": no truncation pending at the activation"});
-      check(sb.model.sf_last_clock > activation && sb.model.sf_last_clock < activation + 40,
+      check(taken_clock > activation && taken_clock < activation + 16,
             {label, ": the pending loss was not taken by the first sample after the activation"});
       check(inside_protection(vref, vmin, vmax), $sformatf(
             "%s: Vout %.4f to %.4f around the activation", label, vmin, vmax));
@@ -609,6 +611,10 @@
       gap_to = sb.model.now;
       env.eadc.enabled = 1;
       env.eadc.next_valid = env.clock + 1;
+      wait_clocks(8);
+      seen = real'(sb.model.sf_last) / 4294967296.0;
+      check(sb.model.sf_last_clock > gap_to && sb.model.sf_last_clock < gap_to + 8,
+            "the first sample after the gap took no loss");
 
       // Every pulse is cut at the knee here, so the command shows only in the
       // DUTY reads, which the scoreboard compares
@@ -629,12 +635,10 @@
         end
       end
       expected = lost / real'(cycles) / real'(1 << cfg.aw_shift);
-      seen = real'(sb.model.sf_last) / 4294967296.0;
       note($sformatf(
            "%0d of %0d cycles cut in the gap, mean loss per cycle %.5f duty, first sample after it lowers the history by %.5f",
            cut, cycles, expected, seen));
       check(cut > num_phases, "the slope test did not cut through the gap");
-      check(sb.model.sf_last_clock > gap_to, "the sample after the gap took no loss");
       check(seen < 2.0 * expected, $sformatf(
             "the sample after the gap lowered the history by %.5f, more than twice one cycle's loss %.5f",
             seen, expected));
