@@ -402,9 +402,11 @@ The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is 
 
 The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is on the duty output from clock ``t + VLOOP_LAT`` (6) for a valid in clock t, so a phase that starts in that clock uses it.
 
-The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DH) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n].
+The history is the delivered duty, ``v[n] = max(0, u[n]) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n].
 
-DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. The command itself is still clamped with DUTY_MAX. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so the history stops at 0.32 even when DUTY_MAX is 0xE000.
+A sample whose ``u[n]`` is above ``65536 * DH`` holds the history instead. DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. Such a sample still gives its command, but v, the error history and the history part all stay as they were, so sample n + 1 uses the history part of sample n. The pending losses and FF that it took are dropped, and if it is the first sample after a preload, the next sample is treated as the first. The command itself is still clamped with DUTY_MAX only. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so a sample with u above 0.32 holds the history even when DUTY_MAX is 0xE000.
+
+We hold rather than clamp, because clamping only v[n] lets the fast poles turn the clamp into a drop several times its size, and clamping all three values rectifies the kicks of the lead network into a drift down. In a run that brought DH from above the command to 0.143, the first made the command fall from 0.160 to 0.077 within five samples and the second walked it to zero within 30,000 clocks.
 
 Shortfall
 ~~~~~~~~~
@@ -432,7 +434,7 @@ in units of 2^-32 duty per reference code, and zero when no Vin valid has come o
 
 In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs from its value in clock F - 1, FF_STEP is added to a pending sum FF when the code rose and subtracted when it fell, except in the first clock of soft start, whose reference the preload already holds. FF stops at -2^31 and 2^31 - 1. A step in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. That sample takes FF[n] and clears it, and FF is cleared in every clock in which the loop does not run. The history then becomes
 
-``v[n] = max(-2^32, clamp(u[n], 0, 65536 * DH) + FF[n] - sf[n])``,
+``v[n] = max(-2^32, max(0, u[n]) + FF[n] - sf[n])``,
 
 and each of the two older values is first raised by FF[n], stopping at -2^32 and 2^32 - 1, and then lowered by sf[n] as above. Like the shortfall, FF[n] acts on the command of sample n + 1. A sample on which the nonlinear path is engaged still takes FF[n].
 
@@ -445,7 +447,7 @@ The history, the error samples and the pending losses are cleared in every clock
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)`` and ``LEAD = floor(DT_LH * RECIP / 65536)``,
 
-the duty that holds the reference on an unloaded rail, with DT_LH and RECIP of clock S. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
+the duty that holds the reference on an unloaded rail, with DT_LH and RECIP of clock S. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
