@@ -114,6 +114,7 @@ module fg_vloop
   localparam logic [STEP_W-1:0] STEP_A1_B = 5'd15;
   localparam logic [STEP_W-1:0] STEP_SHIFT = 5'd16;
   localparam logic [STEP_W-1:0] STEP_CLAMP = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_RAISE = 5'd6;
   localparam logic [STEP_W-1:0] STEP_LOWER = 5'd9;
 
   typedef enum logic [2:0] {
@@ -170,6 +171,8 @@ module fg_vloop
   logic start;
   logic busy;
   logic [STEP_W-1:0] step;
+  logic freeze_now;
+  logic hold_history;
 
   assign running = (seq.state == SEQ_SOFT_START || seq.state == SEQ_RUN) && !seq.restart;
   assign start   = accept && running && loaded;
@@ -332,7 +335,7 @@ module fg_vloop
   logic signed [FIRST_COEF_W-1:0] first_coef[2];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !running || start) begin
+    if (!rst_n || !running || (busy && step == STEP_CLAMP && !freeze_now)) begin
       first_pending <= 1'b0;
     end else if (preloading && pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
       first_pending <= 1'b1;
@@ -695,7 +698,7 @@ module fg_vloop
       mul_x = MUL_X_W'(high_sum[pre_step==PRE_ISSUE_B]) <<< LOW_COEF_W;
       mul_y = MUL_Y_W'(preload_v);
       issue_tag = '{kind: PROD_A, set_b: pre_step == PRE_ISSUE_B};
-    end else if (busy) begin
+    end else if (busy && !hold_history && !(step == STEP_CLAMP && freeze_now)) begin
       case (step)
         STEP_NL: begin
           mul_x = MUL_X_W'(nl_gain);
@@ -817,8 +820,8 @@ module fg_vloop
   assign last_lowered = lower(v_last, sf);
   assign prev_lowered = lower(v_prev, sf);
 
-  // The feed-forward raises the two older values as the sample is taken, after the shift that
-  // may land on the same edge, and v[n] once its clamp is known
+  // The feed-forward raises the two older values and v[n] once the sample is known to update
+  // the history
   function automatic logic signed [V_W-1:0] raise(input logic signed [V_W-1:0] value,
                                                   input logic signed [FF_SUM_W-1:0] amount);
     logic signed [V_W-1:0] sum;
@@ -828,14 +831,20 @@ module fg_vloop
     return sum;
   endfunction
 
-  logic shift_now;
-  logic signed [V_W-1:0] last_raised;
-  logic signed [V_W-1:0] prev_raised;
   logic signed [V_W-1:0] u_raised;
 
-  assign shift_now   = busy && step == STEP_SHIFT;
-  assign last_raised = raise(shift_now ? v_now : v_last, ff_pending);
-  assign prev_raised = raise(shift_now ? v_last : v_prev, ff_pending);
+  // A sample whose u[n] is above the bound holds the whole history, so that neither the
+  // error that drove it there winds the integrator up nor the clamp rectifies the lead
+  // network's kicks into a drift down
+  assign freeze_now = u_sum > duty_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || start) begin
+      hold_history <= 1'b0;
+    end else if (busy && step == STEP_CLAMP) begin
+      hold_history <= freeze_now;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin
@@ -847,24 +856,28 @@ module fg_vloop
     end else begin
       // The sums were read for u[n] one clock earlier, and the first history product lands
       // one clock later
-      if (busy && step == STEP_CLAMP) begin
+      if (busy && step == STEP_CLAMP && !freeze_now) begin
         hist_a <= '0;
         hist_b <= '0;
       end else if (preloading && pre_step == PRE_LOW_SUM) begin
         hist_a <= SUM_W'(low_sum[0]);
         hist_b <= SUM_W'(low_sum[1]);
-      end else if (prod_tag.kind == PROD_B || prod_tag.kind == PROD_A) begin
+      end else if ((prod_tag.kind == PROD_B || prod_tag.kind == PROD_A) && !hold_history) begin
         if (prod_tag.set_b) begin
           hist_b <= hist_b + (prod_tag.kind == PROD_B ? b_term : a_term);
         end else begin
           hist_a <= hist_a + (prod_tag.kind == PROD_B ? b_term : a_term);
         end
       end
-      if (busy && step == STEP_LOWER) begin
+      if (busy && step == STEP_RAISE && !hold_history) begin
+        v_last <= raise(v_last, ff_taken);
+        v_prev <= raise(v_prev, ff_taken);
+      end
+      if (busy && step == STEP_LOWER && !hold_history) begin
         v_last <= last_lowered;
         v_prev <= prev_lowered;
       end
-      if (busy && step == STEP_SHIFT) begin
+      if (busy && step == STEP_SHIFT && !hold_history) begin
         err_last <= err_now;
         v_prev   <= v_last;
         v_last   <= v_now;
@@ -877,10 +890,6 @@ module fg_vloop
       if (start && first_pending) begin
         err_last <= code;
       end
-      if (start) begin
-        v_last <= last_raised;
-        v_prev <= prev_raised;
-      end
     end
   end
 
@@ -889,19 +898,13 @@ module fg_vloop
       u_sum <= (prod_tag.set_b ? hist_b : hist_a) + b_term;
     end
     if (busy && step == STEP_CLAMP) begin
-      if (u_sum < 0) begin
-        u_clamped <= '0;
-      end else if (u_sum > duty_limit) begin
-        u_clamped <= CLAMP_W'(duty_limit);
-      end else begin
-        u_clamped <= CLAMP_W'(u_sum);
-      end
+      u_clamped <= (u_sum < 0) ? '0 : CLAMP_W'(u_sum);
     end
     // sf stops at one whole period of duty (2^32), which keeps v[n] within 34 bits
     if (prod_tag.kind == PROD_SF) begin
       sf <= sf_raw > (PROD_W - SF_SHIFT)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
     end
-    if (busy && step == STEP_CLAMP + 1'b1) begin
+    if (busy && step == STEP_RAISE) begin
       u_raised <= $signed(V_W'(u_clamped)) + V_W'(ff_taken);
     end
     if (busy && step == STEP_LOWER) begin

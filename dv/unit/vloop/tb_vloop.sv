@@ -842,6 +842,7 @@ module tb_vloop;
         if (model.bound_clamps < 100) begin
           return $sformatf("history held at the on-time bound only %0d times", model.bound_clamps);
         end
+        if (model.history_held < 100) return "history never held above the bound";
       end
       "aw_shift": begin
         if (model.aw_shifted < 100 || model.sf_used < 100) return "shifted losses not reached";

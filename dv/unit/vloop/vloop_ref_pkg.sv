@@ -174,6 +174,8 @@ package vloop_ref_pkg;
     int        bound_clamps;
     int        aw_shifted;
     int        ff_used;
+    int        history_held;
+    bit        first_history;
     int        ff_capped;
     int        ff_no_vin;
     int        ff_sat;
@@ -218,6 +220,7 @@ package vloop_ref_pkg;
       loaded = 0;
       dropped_last = 0;
       first_due = 0;
+      first_history = 0;
       preload_due = -1;
       ff_pending = 0;
       flight.delete();
@@ -343,6 +346,7 @@ package vloop_ref_pkg;
       end
       loaded = 1;
       first_due = 1;
+      first_history = 1;
       preloads_applied++;
     endfunction
 
@@ -404,6 +408,7 @@ package vloop_ref_pkg;
       longint on_bound;
       longint history_max;
       bit old_period;
+      bit frozen;
       longint v;
       longint last;
       longint prev;
@@ -421,9 +426,8 @@ package vloop_ref_pkg;
 
       // Command. The first sample after a preload stands in for the two older errors.
       u = hist[use_b] + 16 * coef(set, 0) * e;
-      if (first_due) begin
+      if (first_history) begin
         u += 16 * (coef(preload_set[use_b], 1) + coef(preload_set[use_b], 2)) * e;
-        err_last = e;
         first_errors++;
       end
       g = 0;
@@ -439,6 +443,7 @@ package vloop_ref_pkg;
       history_max = (on_bound * in.recip) / 65536;
       if (history_max > in.duty_max) history_max = in.duty_max;
       if (history_max < in.duty_max && u > 65536 * history_max) bound_clamps++;
+      frozen = u > 65536 * history_max;
       u_clamped = clamp(u, 0, 65536 * history_max);
 
       // The losses that land in this clock count, and every pending one is taken
@@ -469,6 +474,23 @@ package vloop_ref_pkg;
         if (sf != 0 && dropped_last) sf_after_drop++;
         dropped_last = 0;
       end
+      p.due = now + REF_LAT;
+      p.duty = int'(d);
+      p.nl = engage;
+      p.err = int'(e);
+      p.u = u;
+      p.first = first_due;
+      first_due = 0;
+      pending.push_back(p);
+
+      // Above the bound the whole history holds, and the losses and FF taken are dropped
+      if (frozen) begin
+        history_held++;
+        return;
+      end
+      if (first_history) err_last = e;
+      first_history = 0;
+
       if (sf != 0) sf_used++;
       v = u_clamped + ff_taken - sf;
       if (v < HISTORY_MIN) v = HISTORY_MIN;
@@ -490,18 +512,9 @@ package vloop_ref_pkg;
             floor_div(coef(set, 5) * prev, 1 << 22) +
             16 * (coef(set, 1) * e + coef(set, 2) * err_last);
       end
-      v_prev = last;
-      v_last = v;
+      v_prev   = last;
+      v_last   = v;
       err_last = e;
-
-      p.due = now + REF_LAT;
-      p.duty = int'(d);
-      p.nl = engage;
-      p.err = int'(e);
-      p.u = u;
-      p.first = first_due;
-      first_due = 0;
-      pending.push_back(p);
     endfunction
   endclass
 
