@@ -204,7 +204,7 @@ Review of the later changes
    * - DR-30
      - The reported on-time is the one after the UB and MAX_ON clamp, so the history can wind above the delivered duty when UB is below DUTY_MAX.
      - low
-     - A sample with u above DH, the lower of DUTY_MAX and the on-time bound in duty, holds the whole history. Clamping v[n] alone let the fast poles drop the command from 0.160 to 0.077 when a commit brought DH to 0.143, and clamping all three values rectified the lead network's kicks into a drift to zero.
+     - A sample with u above DH, the lower of DUTY_MAX and the on-time bound in duty, holds the whole history. Clamping v[n] alone let the fast poles drop the command from 0.160 to 0.080 when a commit brought DH to 0.143, and clamping all three values rectified the lead network's kicks into a drift to zero.
      - Loop tests ``on_bound`` and ``clamp``.
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.

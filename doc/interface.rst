@@ -406,7 +406,7 @@ The history is the delivered duty, ``v[n] = max(0, u[n]) - sf[n]``, and the two 
 
 A sample whose ``u[n]`` is above ``65536 * DH`` holds the history instead. DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. Such a sample still gives its command, but v, the error history and the history part all stay as they were, so sample n + 1 uses the history part of sample n. The pending losses and FF that it took are dropped, and if it is the first sample after a preload, the next sample is treated as the first. The command itself is still clamped with DUTY_MAX only. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so a sample with u above 0.32 holds the history even when DUTY_MAX is 0xE000.
 
-We hold rather than clamp, because clamping only v[n] lets the fast poles turn the clamp into a drop several times its size, and clamping all three values rectifies the kicks of the lead network into a drift down. In a run that brought DH from above the command to 0.143, the first made the command fall from 0.160 to 0.077 within five samples and the second walked it to zero within 30,000 clocks.
+We hold rather than clamp, because clamping only v[n] lets the fast poles turn the clamp into a drop several times its size, and clamping all three values rectifies the kicks of the lead network into a drift down. In a run that brought DH from above the command to 0.143, the first made the command fall from 0.160 to 0.080 within six samples and the second walked it to zero within 30,000 clocks.
 
 Shortfall
 ~~~~~~~~~
