@@ -147,8 +147,8 @@ offset   name          fields                                                   
 0x05C    KNEE_MARGIN   [13:0] current                                              0
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
-0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 64, 0
-                       [15:8] NL_THRESH, [18:16] AW_SHIFT
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 64,
+                       [4] LEAD_EN, [15:8] NL_THRESH, [18:16] AW_SHIFT             0
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -445,9 +445,9 @@ Stops and soft start
 
 The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
 
-``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)`` and ``LEAD = floor(DT_LH * RECIP / 65536)``,
+``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
-the duty that holds the reference on an unloaded rail, with DT_LH and RECIP of clock S. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
+where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. Software sets LEAD_EN when the rail starts unloaded (the load waits for ``pgood``). A rail that carries its load through soft start needs LEAD_EN clear, because a preload low by LEAD makes the loop catch up from below, and the catch-up of a slow integrator can overshoot. For example, a start from 0.4 V with 6 A on during pre-bias tripped OVP in soft start with LEAD_EN set. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -513,9 +513,9 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). A load that is already on at soft start sees the first commands low by up to LEAD, which the loop makes up during the ramp. An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
+A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
 
-On the reference board of the load-step section, with no load until RUN, PERIOD 450, SS_INTERVAL 48, the compensator set of that section at 12 V in or B0 2609911, B1 -5188772, B2 2578948 with the same A1 to A3 at 5 V in, and the reset values otherwise, a start from any precharge between 0 V and VREF_TARGET + 70 mV keeps Vout below max(precharge, VREF_TARGET) + 40 mV and above min(precharge, VREF_TARGET) - 15 mV up to RUN, at 5 V and at 12 V in, and trips no protection. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+On the reference board of the load-step section, with no load until RUN, LEAD_EN set, PERIOD 450, SS_INTERVAL 48, the compensator set of that section at 12 V in or B0 2609911, B1 -5188772, B2 2578948 with the same A1 to A3 at 5 V in, and the reset values otherwise, a start from any precharge between 0 V and VREF_TARGET + 70 mV keeps Vout below max(precharge, VREF_TARGET) + 40 mV and above min(precharge, VREF_TARGET) - 15 mV up to RUN, at 5 V and at 12 V in, and trips no protection. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
 The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 
