@@ -219,7 +219,7 @@ Review of the later changes
    * - DR-33
      - A start from 0.72 V to 0.75 V at 12 V in overshot to 0.805 V before RUN. The preload R / VIN is right for a loaded rail, but on an unloaded one the negative valley current runs through the high side's body diode during DT_LH, which adds DT_LH / PERIOD of duty (0.018 at PERIOD 450). The integrator of the test set took thousands of clocks to remove it.
      - high
-     - The preload takes floor(DT_LH * RECIP / 65536) off the quotient, but at most half of it, because at short periods the diode conducts for about one on-time only. The same start now peaks at 0.7435 V and does not dip below 0.72 V.
+     - With LEAD_EN set, the preload takes floor(DT_LH * RECIP / 65536) off the quotient, but at most half of it, because at short periods the diode conducts for about one on-time only. The same start now peaks at 0.7435 V and does not dip below 0.72 V. The lead is a setting because a start that carries a 6 A load through soft start overshot into OVP with it.
      - Loop test ``preload``, top-level test ``precharge_start``.
    * - DR-34
      - A start into 0.78 V with a 0.75 V target handed over at an error of -14 against a zero error history. The type III zeros turned that step into a kick, the clamp at zero cut off its negative half, and the command rose to 0.1 and tripped OVP.

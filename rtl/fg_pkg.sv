@@ -259,6 +259,7 @@ package fg_pkg;
     coef_set_t             coef_b;
     logic [AW_SHIFT_W-1:0] aw_shift;
     logic                  ff_en;
+    logic                  lead_en;
     // Phase management
     logic [CUR_MAX_W-1:0]  add_th;
     logic [CUR_MAX_W-1:0]  drop_th;

@@ -310,6 +310,7 @@ module fg_regs
           prog_d.nl_thresh = word[15:8];
           prog_d.aw_shift  = word[18:16];
           prog_d.ff_en     = word[3];
+          prog_d.lead_en   = word[4];
         end
         W_NL_GAIN: begin
           word = merge(global_view[W_NL_GAIN], pwdata, byte_mask);
@@ -632,7 +633,8 @@ module fg_regs
       13'h0,
       prog_q.aw_shift,
       prog_q.nl_thresh,
-      4'h0,
+      3'h0,
+      prog_q.lead_en,
       prog_q.ff_en,
       prog_q.nl_use_b,
       prog_q.nl_en,

@@ -368,7 +368,7 @@ module fg_vloop
       divisor     <= vin_valid_q ? vin_code_q : vin_held;
       vin_known   <= vin_seen || vin_valid_q;
       preload_max <= cfg.active.duty_max;
-      lead_clocks <= cfg.active.dt_lh;
+      lead_clocks <= cfg.active.lead_en ? cfg.active.dt_lh : '0;
       lead_recip  <= cfg.period_recip;
     end
   end

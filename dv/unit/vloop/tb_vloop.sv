@@ -297,6 +297,7 @@ module tb_vloop;
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     active.ff_en = ff_mode && chance(8000);
+    active.lead_en = chance(7000);
     cfg_bus.active = active;
     cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
   endfunction
@@ -449,6 +450,7 @@ module tb_vloop;
     in.max_on = int'(active.max_on);
     in.aw_shift = int'(active.aw_shift);
     in.ff_en = active.ff_en;
+    in.lead_en = active.lead_en;
 
     if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
     state_last = seq_bus.state;
@@ -491,7 +493,7 @@ module tb_vloop;
     longint r;
     longint lead;
     r = (longint'(in.vref) * longint'(in.vref_scale)) >> 10;
-    lead = (longint'(in.dt_lh) * in.recip) >> 16;
+    lead = in.lead_en ? (longint'(in.dt_lh) * in.recip) >> 16 : 0;
     hold_vin_before = vin_valid_last;
     hold_vin_at = vin_valid;
     hold_equal = tb_vin_seen && r != 0 && tb_vin == r;

@@ -41,6 +41,7 @@ package vloop_ref_pkg;
     int         max_on;
     int         aw_shift;
     bit         ff_en;
+    bit         lead_en;
     bit         start[REF_PHASES];
     bit         report[REF_PHASES];
     longint     lost[REF_PHASES];
@@ -325,8 +326,15 @@ package vloop_ref_pkg;
     // First clock of soft start: the operands of this clock and the Vin of earlier clocks
     function void begin_preload(ref_in_t in);
       clear_history();
-      preload_duty =
-          hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max, in.dt_lh, in.recip);
+      preload_duty = hold_duty(
+          vin_seen,
+          vin_newest,
+          in.vref,
+          in.vref_scale,
+          in.duty_max,
+          in.lead_en ? in.dt_lh : 0,
+          in.recip
+      );
       preload_due = now + REF_PRELOAD_LAT;
       preload_set[0] = in.coef_a;
       preload_set[1] = in.coef_b;
