@@ -94,6 +94,7 @@ package fg_model_pkg;
     int duty_max = 'hE000;
     int aw_shift = 0;
     bit ff_en = 0;
+    bit lead_en = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
     int drop_th = 0;
@@ -161,6 +162,7 @@ package fg_model_pkg;
       c.duty_max = duty_max;
       c.aw_shift = aw_shift;
       c.ff_en = ff_en;
+      c.lead_en = lead_en;
       c.coef = coef;
       c.add_th = add_th;
       c.drop_th = drop_th;
@@ -265,7 +267,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'h7FF0F;
+        ADDR_VLOOP_CFG: return 32'h7FF1F;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -400,6 +402,7 @@ package fg_model_pkg;
       s.nl_thresh = w[15:8];
       s.aw_shift = w[18:16];
       s.ff_en = w[3];
+      s.lead_en = w[4];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
       for (int i = 0; i < 6; i++) begin
@@ -716,6 +719,8 @@ package fg_model_pkg;
     int preload_duty;
     longint preload_coef[2][6];
     bit first_after_preload;
+    bit history_held;
+    longint held_part[2];
 
     // Phase management
     longint avg[8];
@@ -917,6 +922,7 @@ package fg_model_pkg;
       ff_sum = 0;
       preload_pending = 0;
       first_after_preload = 0;
+      history_held = 0;
       loop_ready = 0;
     endfunction
 
@@ -1863,8 +1869,10 @@ package fg_model_pkg;
     // coefficients of the previous accepted sample's clock.
     function void verr_step(ref fg_port_snap_t s);
       longint e, u, g, d, v, sf, recip, cr, mag, losses, ub, dh;
+      longint part[2];
+      longint e_kept[3];
       int set;
-      bit engaged, lossy;
+      bit engaged, lossy, hold;
       if (!s.verr_valid) return;
       if (last_accept >= 0 && now - last_accept < 16) begin
         bump(5);
@@ -1881,17 +1889,22 @@ package fg_model_pkg;
       if (preload_pending && preload_at <= now) preload_apply();
       if (running() && now >= gate_until) begin
         // The first sample after a preload stands in for the older errors
+        e_kept = e_hist;
         if (first_after_preload) begin
           e_hist[0] = e;
           e_hist[1] = e;
-          first_after_preload = 0;
         end
         mag = e < 0 ? -e : e;
         engaged = act.nl_en && mag > act.nl_thresh;
         set = (act.coef_sel || (engaged && act.nl_use_b)) ? 1 : 0;
-        u = 16 * act.coef[set][0] * e + 16 * coef_prev[set][1] * e_hist[0]
-            + 16 * coef_prev[set][2] * e_hist[1];
-        for (int k = 0; k < 3; k++) u += (coef_prev[set][3+k] * v_hist[k]) >>> 22;
+
+        // History part of both sets, or the one a held sample left
+        for (int c = 0; c < 2; c++) begin
+          part[c] = 16 * coef_prev[c][1] * e_hist[0] + 16 * coef_prev[c][2] * e_hist[1];
+          for (int k = 0; k < 3; k++) part[c] += (coef_prev[c][3+k] * v_hist[k]) >>> 22;
+        end
+        if (history_held) part = held_part;
+        u = 16 * act.coef[set][0] * e + part[set];
         g = 0;
         if (engaged) begin
           g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
@@ -1921,11 +1934,6 @@ package fg_model_pkg;
           if (lossy) nl_discards++;
           if (!nl_keep_shortfall) sf = 0;
         end
-        if (sf > 0) begin
-          sf_samples++;
-          sf_last = sf;
-          sf_last_clock = now;
-        end
 
         // History bound: the highest duty the PWM can deliver
         recip = (longint'(1) << 32) / act.period;
@@ -1934,7 +1942,7 @@ package fg_model_pkg;
           ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
         dh = (ub * recip) >>> 16;
         if (dh > act.duty_max || probe_duty_max_bound) dh = act.duty_max;
-        if (u > 65536 * dh) bound_samples++;
+        hold = u > 65536 * dh;
         note($sformatf(
              "loop sample e %0d u %0d g %0d duty %0d losses %0d sf %0d bound %0d",
              e,
@@ -1945,20 +1953,37 @@ package fg_model_pkg;
              sf,
              dh
              ));
-        v = clamp(u, 0, 65536 * dh) + ff_sum - sf;
-        if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
-        e_hist[1] = e_hist[0];
-        e_hist[0] = e;
+        // A sample above the bound holds the whole history and drops what it
+        // took; a held first sample leaves the next one as the first
+        if (hold) begin
+          bound_samples++;
+          e_hist = e_kept;
+          held_part = part;
+          history_held = 1;
+          ff_sum = 0;
+        end else begin
+          first_after_preload = 0;
+          history_held = 0;
+          v = (u > 0 ? u : 0) + ff_sum - sf;
+          if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
+          e_hist[1] = e_hist[0];
+          e_hist[0] = e;
 
-        // Reference feed-forward raises and the shortfall lowers the whole
-        // history, not only the newest value
-        v_hist[2] = clamp(v_hist[1] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
-        v_hist[1] = clamp(v_hist[0] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
-        v_hist[0] = v;
-        foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
-        if (ff_sum != 0) ff_samples++;
-        ff_sum = 0;
-        if (sf > sf_largest) sf_largest = sf;
+          // Reference feed-forward raises and the shortfall lowers the whole
+          // history, not only the newest value
+          v_hist[2] = clamp(v_hist[1] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+          v_hist[1] = clamp(v_hist[0] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+          v_hist[0] = v;
+          foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
+          if (ff_sum != 0) ff_samples++;
+          ff_sum = 0;
+          if (sf > sf_largest) sf_largest = sf;
+          if (sf > 0) begin
+            sf_samples++;
+            sf_last = sf;
+            sf_last_clock = now;
+          end
+        end
         duty_at_q.push_back(now + vloop_lat);
         duty_val_q.push_back(int'(d));
       end
@@ -2051,7 +2076,8 @@ package fg_model_pkg;
         else begin
           // The dead-time lead comes off, but never more than half
           q = (65536 * r) / vin;
-          lead = (longint'(act.dt_lh) * ((longint'(1) << 32) / act.period)) >>> 16;
+          lead = 0;
+          if (act.lead_en) lead = (longint'(act.dt_lh) * ((longint'(1) << 32) / act.period)) >>> 16;
           d0 = q - lead;
           if (d0 < q / 2) d0 = q / 2;
           if (d0 > act.duty_max) d0 = act.duty_max;

@@ -343,6 +343,7 @@
 
     task body();
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.lead_en = 1;
       leg(0.5);
       leg(0.72);
     endtask
@@ -649,10 +650,12 @@
     endtask
   endclass
 
-  // The history stops at the duty the PWM can deliver. At 4 MHz with MIN_OFF
-  // 80 the on-time bound is 16 clocks, below the duty that 0.8 V at 5 V in
-  // needs, so the command sits at the bound instead of winding towards
-  // DUTY_MAX, and the rail returns without overshoot when MIN_OFF is lowered.
+  // A sample whose command the PWM cannot deliver holds the history. At
+  // 4 MHz with MIN_OFF 87 the on-time bound is 17 clocks, below the duty that
+  // 0.8 V at 5 V in needs, so the rail sags inside UVP with its history held,
+  // and comes back without overshoot when MIN_OFF is lowered. DUTY is only
+  // printed: with the history part held, b0 alone turns the growing error
+  // into command.
   class fg_test_windup_min_off extends fg_loop_test;
     real vref = 0.80;
 
@@ -680,10 +683,10 @@
     task body();
       bit ok;
       real bound, mean, high, early_mean, early_high;
+      longint held_before;
       rail_defaults(5.0, vref, 450, 150e-9, "vin5");
       slow_timing(450);
-      env.plant.iload = 12.0;
-      start_watch();
+      env.plant.iload = 3.0;
       reset_dut();
       apply_settings();
       start_up(vref, 0.3, 120000, ok);
@@ -692,32 +695,37 @@
 
       // 4 MHz with an on-time bound below the needed duty
       fast_timing();
-      cfg.dt_lh = 8;
-      cfg.dt_hl = 8;
-      cfg.min_off = 80;
-      apply_settings();
-      bound = real'(((longint'(112 - 8 - 8 - 80) * ((longint'(1) << 32) / 112)) >>> 16)) / 65536.0;
+      cfg.min_off = 87;
+      bound = real'(((longint'(112 - 4 - 4 - 87) * ((longint'(1) << 32) / 112)) >>> 16)) / 65536.0;
+      held_before = sb.model.bound_samples;
+      start_watch();
       watching = 1;
-      watch_clear();
+      apply_settings();
       wait_clocks(2000);
       read_duty(8000, early_mean, early_high);
       wait_clocks(20000);
       read_duty(8000, mean, high);
+      watching = 0;
       note($sformatf(
-           "bound %.4f: DUTY mean %.4f (highest %.4f) early in the limit, %.4f (highest %.4f) 30000 clocks on, %0d samples above the bound, Vout %.4f to %.4f",
-           bound, early_mean, early_high, mean, high, sb.model.bound_samples, vmin, vmax));
-      check(sb.model.bound_samples > 100, "the history bound never acted");
-      check(mean < bound + 0.01, $sformatf("DUTY mean %.4f above the bound %.4f", mean, bound));
-      check(mean < early_mean + 0.005, $sformatf(
-            "DUTY wound from %.4f to %.4f in the limit", early_mean, mean));
+           "bound %.4f: DUTY mean %.4f (highest %.4f) early in the limit, %.4f (highest %.4f) 30000 clocks on, %0d held samples, Vout %.4f to %.4f",
+           bound, early_mean, early_high, mean, high, sb.model.bound_samples - held_before, vmin,
+           vmax));
+      check(sb.model.bound_samples - held_before > 1000, "the history was not held at the bound");
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "Vout %.4f to %.4f in the limit left the OVP/UVP thresholds", vmin, vmax));
 
-      // Release the bound: the rail comes back without overshoot
+      // Release the bound
       cfg.min_off = 8;
       watch_clear();
+      watching = 1;
       apply_settings();
       wait_clocks(30000);
+      watching = 0;
       note($sformatf("after the release: Vout %.4f to %.4f", vmin, vmax));
-      check(vmax < vref + 0.020, $sformatf("Vout overshot to %.4f after the release", vmax));
+      check(vmax < vref + real'(cfg.pg_win) * VERR_LSB, $sformatf(
+            "Vout overshot to %.4f after the release, outside the pgood window", vmax));
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "Vout %.4f to %.4f after the release left the OVP/UVP thresholds", vmin, vmax));
       check_regulation(vref, 0.010, 8000, "after the release");
       check_no_faults("end of run");
     endtask
@@ -906,6 +914,7 @@
       string label = $sformatf("%.0f V in, precharge %.2f V", vin, precharge);
 
       rail_defaults(vin, target, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
+      cfg.lead_en = 1;
       env.plant.iload = 0.0;
       env.plant.gload = 0.0;
       reset_dut();
