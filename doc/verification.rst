@@ -350,7 +350,7 @@ PERIOD  step        undershoot  overshoot  recovery         bounds            al
 112     21 to 3 A   23.3 mV     40.9 mV    14,678 clocks    30, 60, 25,000
 ======  ==========  ==========  =========  ===============  ================  ======================
 
-Under Verilator the same six steps give the same figures within 2 mV, except the recovery of the step up at PERIOD 1500, which is 14,007 clocks against the bound of 12,000. That miss is listed in ``dv/known_issues.txt``. The nonlinear path engaged 41 to 117 times on each step up. On the step down at PERIOD 112 the overshoot stays at 20.4 error LSB, which does not pass NL_THRESH 20, so the path does not engage there. The specification asks for it only on the step up.
+Under Verilator the same six steps give figures within 2 mV and 1,000 clocks of these, except the recovery of the step up at PERIOD 1500, which is 14,007 clocks against the bound of 12,000. That miss is listed in ``dv/known_issues.txt``. The nonlinear path engaged 41 to 117 times on each step up. On the step down at PERIOD 112 the overshoot stays at 20.4 error LSB, which does not pass NL_THRESH 20, so the path does not engage there. The specification asks for it only on the step up.
 
 DVFS ramps of 0.55 V to 0.9 V and back under 12 A with FF_EN (``dvfs_track``), worst distance of Vout from the reference over the 60,000 clocks after each commit, against 32 mV. ``pgood`` stayed high in every window.
 
