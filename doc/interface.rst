@@ -352,10 +352,11 @@ Phase p starts in the clock in which the master counter equals its offset, the p
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
 1. ``y = floor((D + T) * PERIOD / 4096)``, a Q.4 count of clocks. When ``D + T <= 0`` the pulse is skipped.
-2. ``y`` is clamped to ``[16 MIN_ON, 16 UB]`` with ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``. When MIN_ON exceeds UB, TON is UB.
-3. A four-bit accumulator per phase, zero after reset, adds ``y mod 16``. TON is ``floor(y / 16)`` plus its carry. Skipped and clamped pulses leave it unchanged.
+2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
+3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
+4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
 
-Over 16 consecutive cycles with one command, the average of TON equals ``y / 16`` exactly.
+Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
 A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL.
 
