@@ -58,6 +58,7 @@ module fg_dpwm_phase
   localparam int Y_W = PRODUCT_W - Q4_SHIFT;
   localparam int TIMER_W = TON_W;
   localparam int ROOM_W = PERIOD_W + 2;
+  localparam int LOW_W = MIN_ON_W + TON_FRAC_W;
 
   typedef enum logic [2:0] {
     S_IDLE    = 3'd0,
@@ -92,6 +93,7 @@ module fg_dpwm_phase
   logic skip;
   logic [Y_W-1:0] y;
   logic [DITHER_W-1:0] dither;
+  logic [LOW_W-1:0] low_acc;
   logic [TON_W-1:0] dlv;
   logic report_trunc;
 
@@ -147,6 +149,8 @@ module fg_dpwm_phase
   logic [DITHER_W:0] dither_sum;
   logic [TON_W-1:0] ton_next;
   logic [DITHER_W-1:0] dither_next;
+  logic [LOW_W:0] low_sum;
+  logic [LOW_W-1:0] low_next;
 
   always_comb begin
     y_low = Y_W'({min_on_l, 4'b0000});
@@ -156,12 +160,22 @@ module fg_dpwm_phase
     dither_sum = {1'b0, dither} + {1'b0, y[TON_FRAC_W-1:0]};
     ton_next = TON_W'(y[Y_W-1:TON_FRAC_W]) + TON_W'(dither_sum[DITHER_W]);
     dither_next = dither;
+    low_sum = (LOW_W + 1)'(low_acc) + (LOW_W + 1)'(y);
+    low_next = low_acc;
     if (skip) begin
       ton_next = '0;
     end else if (clamp_high) begin
       ton_next = ub_l;
     end else if (clamp_low) begin
-      ton_next = TON_W'(min_on_l);
+      // Below MIN_ON the phase gives MIN_ON pulses at the density that averages y, so a
+      // short period does not turn a small command into MIN_ON every cycle
+      if (low_sum >= (LOW_W + 1)'(y_low)) begin
+        ton_next = TON_W'(min_on_l);
+        low_next = LOW_W'(low_sum - (LOW_W + 1)'(y_low));
+      end else begin
+        ton_next = '0;
+        low_next = LOW_W'(low_sum);
+      end
     end else begin
       dither_next = dither_sum[DITHER_W-1:0];
     end
@@ -287,6 +301,7 @@ module fg_dpwm_phase
       y <= '0;
       ton <= '0;
       dither <= '0;
+      low_acc <= '0;
     end else begin
       stage1 <= start;
       stage2 <= stage1;
@@ -298,6 +313,7 @@ module fg_dpwm_phase
       if (stage2) begin
         ton <= ton_next;
         dither <= dither_next;
+        low_acc <= low_next;
       end
     end
   end

@@ -54,6 +54,7 @@ package dpwm_ref_pkg;
     bit pend[];
     int cyc[];
     int dither[];
+    int low_acc[];
     longint s[];
     longint r[];
     longint hs_end[];
@@ -82,6 +83,7 @@ package dpwm_ref_pkg;
     int n_starts;
     int n_skip;
     int n_clamp_low;
+    int n_low_skip;
     int n_clamp_high;
     int n_free;
     int n_trunc;
@@ -107,6 +109,7 @@ package dpwm_ref_pkg;
       pend = new[n];
       cyc = new[n];
       dither = new[n];
+      low_acc = new[n];
       s = new[n];
       r = new[n];
       hs_end = new[n];
@@ -136,6 +139,7 @@ package dpwm_ref_pkg;
         pend[p] = 0;
         cyc[p] = 0;
         dither[p] = 0;
+        low_acc[p] = 0;
         s[p] = -100;
         r[p] = NEVER;
         hs_end[p] = NEVER;
@@ -225,8 +229,16 @@ package dpwm_ref_pkg;
         ton[p] = ub[p];
         n_clamp_high++;
       end else if (y < low) begin
-        ton[p] = tm.min_on;
-        n_clamp_low++;
+        // MIN_ON pulses at the density of y
+        low_acc[p] += int'(y);
+        if (low_acc[p] >= low) begin
+          low_acc[p] -= low;
+          ton[p] = tm.min_on;
+          n_clamp_low++;
+        end else begin
+          ton[p] = 0;
+          n_low_skip++;
+        end
       end else begin
         frac   = int'(y % 16);
         ton[p] = int'(y / 16);

@@ -417,6 +417,55 @@ module tb_dpwm;
     end
   endtask
 
+  // Commands below MIN_ON at short periods give MIN_ON pulses at the density of the command
+  task automatic test_low_duty();
+    int min_ons[4] = '{4, 5, 9, 12};
+    budget = 900_000;
+    set_now(make_cfg(112, 4, 4, 4, 8, 112), 6'b001111);
+    run = 1'b1;
+    foreach (min_ons[i]) begin
+      for (int trial = 0; trial < 3; trial++) begin
+        cfg_t c;
+        longint command;
+        longint y;
+        longint sum;
+        int pulses;
+        c = make_cfg(112, 4, 4, min_ons[i], 8, 112);
+        trim[0] = '0;
+        y = $urandom_range(1, 16 * min_ons[i] - 1);
+        command = (y * 4096 + 111) / 112;
+        duty = DUTY_W'(command);
+        y = (command * 112) / 4096;
+        stage_frame(c, 6'b001111);
+        wait_frame_applied();
+        frames_wait(2);
+        ton_log.delete();
+        while (ton_log.size() < 128) @(negedge clk);
+        sum = 0;
+        pulses = 0;
+        foreach (ton_log[k]) begin
+          sum += ton_log[k];
+          if (ton_log[k] != 0) pulses++;
+          if (ton_log[k] != 0 && ton_log[k] != min_ons[i]) begin
+            fail($sformatf("MIN_ON %0d y %0d: on-time %0d", min_ons[i], y, ton_log[k]));
+          end
+        end
+        if (16 * sum > 128 * y + 16 * min_ons[i] || 16 * sum + 16 * min_ons[i] < 128 * y) begin
+          fail($sformatf(
+               "MIN_ON %0d y %0d/16: 128 on-times add to %0d clocks, expected %0d/16 within one pulse",
+               min_ons[i],
+               y,
+               sum,
+               128 * y
+               ));
+        end
+        if (pulses == 0 || pulses == 128) begin
+          fail($sformatf("MIN_ON %0d y %0d: %0d pulses of 128", min_ons[i], y, pulses));
+        end
+      end
+    end
+  endtask
+
   task automatic test_duty_res();
     int periods[10] = '{112, 113, 200, 333, 450, 451, 777, 1000, 1499, 1500};
     budget = 600_000;
@@ -911,6 +960,7 @@ module tb_dpwm;
     case (test_name)
       "ton_arith": test_ton_arith();
       "duty_res": test_duty_res();
+      "low_duty": test_low_duty();
       "max_duty": test_max_duty();
       "period_change": test_period_change();
       "trunc_sweep": test_trunc_sweep();
