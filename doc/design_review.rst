@@ -226,3 +226,18 @@ Review of the later changes
      - high
      - The first sample after a preload takes its own error as the two older ones.
      - Loop tests ``preload``, ``comp_random`` and ``comp_const`` (offline filter started from the same history).
+   * - DR-35
+     - DVFS ramps of 0.55 V to 0.9 V at DVFS_INTERVAL 48 under 12 A lagged the reference by up to 44 mV, so ``pgood`` fell for 14,000 to 19,000 clocks per ramp. The integral gain of a type III set with its zeros near the output filter is too small to follow a ramp.
+     - medium
+     - FF_EN feeds each reference step forward into the history, with the duty per code from a serial divider of VREF_SCALE by the Vin code. The worst tracking error is now 30.8 mV at PERIOD 450 and 12 V, and ``pgood`` holds.
+     - Loop test ``feed_forward``, top-level test ``dvfs_track``.
+   * - DR-36
+     - At PERIOD 112 every positive command below MIN_ON gave a MIN_ON pulse, 3.6 % of duty at MIN_ON 4, so a soft start from 0 V at 12 V in was pushed above the early reference and tripped OVP.
+     - high
+     - Below MIN_ON each phase gives MIN_ON pulses at the density of its command from a per-phase accumulator. The same start now peaks at 0.7266 V before RUN with no fault.
+     - PWM test ``low_duty``, top-level test ``precharge_levels``.
+   * - DR-37
+     - At 5 V in and PERIOD 1500, with NL_THRESH 20 and NL_GAIN 300, a step from 3 A to 21 A leaves the rail about 40 mV low for more than 200,000 clocks. The path engages and releases around its threshold while the vin5 integrator does not restore the level, and each engagement kicks the phases apart (phase currents from -16 A to +22 A).
+     - medium
+     - Not fixed. The specified load-step bounds are for 12 V in, where the same steps recover. Listed as a known issue.
+     - none yet
