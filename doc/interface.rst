@@ -147,8 +147,9 @@ offset   name          fields                                                   
 0x05C    KNEE_MARGIN   [13:0] current                                              0
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
-0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 64,
-                       [4] LEAD_EN, [15:8] NL_THRESH, [18:16] AW_SHIFT             0
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 0,
+                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 0
+                       [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -395,9 +396,11 @@ Compensator
 
 The loop works in duty, so a change of period leaves the output voltage undisturbed. Values are fixed point in units of 2^-32 duty. For accepted sample n with code e[n]:
 
-``u[n] = sum_{k=0..2} 16 * b_k * e[n-k] + sum_{k=1..3} floor(a_k * v[n-k] / 2^22)``
+``u[n] = sum_{k=0..2} b_k * m[n-k] + sum_{k=1..3} floor(a_k * v[n-k] / 2^22)``
 
-with b_k and a_k the signed 24-bit coefficients of the selected set. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise. The settings are those active in clock t. The history part of u[n] (every term but ``b_0 e[n]``) is summed during the interval before sample n with the coefficients of sample n - 1's clock, for both sets, so a new coefficient set acts fully from the second accepted sample after its activation.
+with b_k and a_k the signed 24-bit coefficients of the selected set, and ``m[n] = (16 / 2^K) * sum_{j=0..2^K-1} e[n-j]`` the mean of the last 2^K errors in units of 1/16 LSB, with ``K = min(4, ERR_AVG)`` of clock t. Only samples that reached the compensator since the loop last started count, and missing older ones are zero. With ERR_AVG zero, m[n] is 16 e[n]. The nonlinear path, the set choice and the protection always use e[n] itself.
+
+The mean is there for current balance. The output ripple moves e by an LSB or so within a switching period, and b0 turns each LSB into a step of 266 command LSB (for the vin12 set). Each phase latches the command at its own start, so with ERR_AVG zero the phases see systematically different commands. With ERR_AVG 4, in steady state under 24 A at 12 V in, the command's standard deviation falls from 286 to 91 LSB at PERIOD 1500, from 119 to 16 LSB at PERIOD 450 and from 88 to 27 LSB at PERIOD 112, and the output ripple from 21.6 to 12.1 mV at PERIOD 1500. The price is a delay of about 2^(K-1) samples in the proportional path. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise. The settings are those active in clock t. The history part of u[n] (every term but ``b_0 m[n]``) is summed during the interval before sample n with the coefficients of sample n - 1's clock, for both sets, so a new coefficient set acts fully from the second accepted sample after its activation.
 
 The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is ``g[n] = sign(e[n]) * NL_GAIN * (|e[n]| - NL_THRESH) * 65536``. It acts outside the recursion.
 
@@ -448,7 +451,7 @@ The history, the error samples and the pending losses are cleared in every clock
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
-where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. Software sets LEAD_EN when the rail starts unloaded (the load waits for ``pgood``). A rail that carries its load through soft start needs LEAD_EN clear, because a preload low by LEAD makes the loop catch up from below, and the catch-up of a slow integrator can overshoot. For example, a start from 0.4 V with 6 A on during pre-bias tripped OVP in soft start with LEAD_EN set. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own error as the two older ones, ``e[n-1] = e[n-2] = e[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + 16 * (b_1 + b_2) * e[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``e[n-1] = e[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
+where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. Software sets LEAD_EN when the rail starts unloaded (the load waits for ``pgood``). A rail that carries its load through soft start needs LEAD_EN clear, because a preload low by LEAD makes the loop catch up from below, and the catch-up of a slow integrator can overshoot. For example, a start from 0.4 V with 6 A on during pre-bias tripped OVP in soft start with LEAD_EN set. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame of wrap clock W takes every request raised in clocks W' + 1 to W, where W' is the wrap clock before W. A request counts only if the sequencer runs in the clock it is raised and in W. For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
