@@ -260,6 +260,7 @@ package fg_pkg;
     logic [AW_SHIFT_W-1:0] aw_shift;
     logic                  ff_en;
     logic                  lead_en;
+    logic [2:0]            err_avg;
     // Phase management
     logic [CUR_MAX_W-1:0]  add_th;
     logic [CUR_MAX_W-1:0]  drop_th;

@@ -311,6 +311,7 @@ module fg_regs
           prog_d.aw_shift  = word[18:16];
           prog_d.ff_en     = word[3];
           prog_d.lead_en   = word[4];
+          prog_d.err_avg   = word[7:5];
         end
         W_NL_GAIN: begin
           word = merge(global_view[W_NL_GAIN], pwdata, byte_mask);
@@ -633,7 +634,7 @@ module fg_regs
       13'h0,
       prog_q.aw_shift,
       prog_q.nl_thresh,
-      3'h0,
+      prog_q.err_avg,
       prog_q.lead_en,
       prog_q.ff_en,
       prog_q.nl_use_b,

@@ -209,10 +209,55 @@ module fg_vloop
     end
   end
 
+  // Error window. The compensator's b terms take the mean of the last 2^ERR_AVG errors, in
+  // units of 1/16 LSB, so the ripple of the output does not toggle b0 e between the phase
+  // starts. The nonlinear path and the protection keep the raw sample.
+  localparam int WIN_DEPTH = 16;
+  localparam int AVG_MAX = 4;
+  localparam int WIN_SUM_W = VERR_W + AVG_MAX;
+  localparam int MEAN_W = VERR_W + AVG_MAX;
+
+  logic signed [VERR_W-1:0] window[WIN_DEPTH];
+  logic signed [WIN_SUM_W-1:0] window_sum[AVG_MAX+1];
+  logic signed [WIN_SUM_W-1:0] window_next[AVG_MAX+1];
+  logic [2:0] avg_shift;
+  logic signed [MEAN_W-1:0] mean_now;
+
+  assign avg_shift = (cfg.active.err_avg > 3'(AVG_MAX)) ? 3'(AVG_MAX) : cfg.active.err_avg;
+
+  always_comb begin
+    for (int k = 0; k <= AVG_MAX; k++) begin
+      window_next[k] = window_sum[k] + WIN_SUM_W'(code) - WIN_SUM_W'(window[(1<<k)-1]);
+    end
+    mean_now = '0;
+    for (int k = 0; k <= AVG_MAX; k++) begin
+      if (avg_shift == 3'(k)) begin
+        mean_now = MEAN_W'(window_next[k] <<< (AVG_MAX - k));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running) begin
+      for (int i = 0; i < WIN_DEPTH; i++) begin
+        window[i] <= '0;
+      end
+      for (int k = 0; k <= AVG_MAX; k++) begin
+        window_sum[k] <= '0;
+      end
+    end else if (start) begin
+      window[0] <= code;
+      for (int i = 1; i < WIN_DEPTH; i++) begin
+        window[i] <= window[i-1];
+      end
+      window_sum <= window_next;
+    end
+  end
+
   // Settings and coefficients of the accepted clock. The history products of sample n use
   // these, and u[n+1] adds them to the b0 of its own clock, so a new set acts fully from the
   // second sample after its activation.
-  logic signed [VERR_W-1:0] err_now;
+  logic signed [MEAN_W-1:0] err_now;
   logic set_b;
   logic nl_on;
   logic signed [VERR_W:0] nl_err;
@@ -235,7 +280,7 @@ module fg_vloop
 
   always_ff @(posedge clk) begin
     if (start) begin
-      err_now <= code;
+      err_now <= mean_now;
       set_b <= set_b_now;
       nl_on <= engage;
       nl_err <= nl_err_now;
@@ -680,7 +725,7 @@ module fg_vloop
   logic signed [V_W-1:0] v_now;
   logic signed [V_W-1:0] v_last;
   logic signed [V_W-1:0] v_prev;
-  logic signed [VERR_W-1:0] err_last;
+  logic signed [MEAN_W-1:0] err_last;
 
   always_comb begin
     mul_x     = '0;
@@ -692,7 +737,7 @@ module fg_vloop
       end else begin
         mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
       end
-      mul_y = MUL_Y_W'(code);
+      mul_y = MUL_Y_W'(mean_now);
       issue_tag = '{kind: PROD_U, set_b: set_b_now};
     end else if (preloading && (pre_step == PRE_ISSUE_A || pre_step == PRE_ISSUE_B)) begin
       mul_x = MUL_X_W'(high_sum[pre_step==PRE_ISSUE_B]) <<< LOW_COEF_W;
@@ -772,7 +817,7 @@ module fg_vloop
   logic signed [SUM_W-1:0] hist_b;
   logic signed [SUM_W-1:0] u_sum;
 
-  assign b_term = SUM_W'(product) <<< B_SHIFT;
+  assign b_term = SUM_W'(product) <<< (B_SHIFT - AVG_MAX);
   assign a_term = SUM_W'(product >>> A_COEF_FRAC);
 
   // Command: D = clamp(floor((u + g + 2^15) / 2^16)), taken as (floor(u / 2^15) + 2g + 1) / 2
@@ -888,7 +933,7 @@ module fg_vloop
         v_last   <= preload_v;
       end
       if (start && first_pending) begin
-        err_last <= code;
+        err_last <= mean_now;
       end
     end
   end

@@ -210,6 +210,8 @@
 #define FG_NL_USE_B             (1u << 2)
 #define FG_FF_EN                (1u << 3)
 #define FG_LEAD_EN              (1u << 4)
+#define FG_ERR_AVG_SHIFT        5
+#define FG_ERR_AVG_MASK         0x7u
 #define FG_NL_THRESH_SHIFT      8
 #define FG_NL_THRESH_MASK       0xFFu
 #define FG_AW_SHIFT_SHIFT       16

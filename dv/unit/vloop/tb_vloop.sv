@@ -67,6 +67,7 @@ module tb_vloop;
   int start_per_10k;
   bit aw_random;
   bit ff_mode;
+  bit avg_random;
   bit bound_low;
   bit period_hop;
   int period_gap;
@@ -298,6 +299,7 @@ module tb_vloop;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     active.ff_en = ff_mode && chance(8000);
     active.lead_en = chance(7000);
+    active.err_avg = avg_random ? 3'($urandom) : 3'd0;
     cfg_bus.active = active;
     cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
   endfunction
@@ -451,6 +453,7 @@ module tb_vloop;
     in.aw_shift = int'(active.aw_shift);
     in.ff_en = active.ff_en;
     in.lead_en = active.lead_en;
+    in.err_avg = int'(active.err_avg);
 
     if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
     state_last = seq_bus.state;
@@ -619,6 +622,7 @@ module tb_vloop;
     start_per_10k = 50;
     aw_random = 0;
     ff_mode = 0;
+    avg_random = 0;
     bound_low = 0;
     period_hop = 0;
     case (test_name)
@@ -670,6 +674,17 @@ module tb_vloop;
         coef_mode = COEF_MODERATE;
         cfg_change_per_10k = 20;
         bound_low = 1;
+      end
+      "err_avg": begin
+        // The b terms on the mean of the last 2^ERR_AVG errors, with stops and restarts
+        want_samples = 4000;
+        err_mode = ERR_FULL;
+        avg_random = 1;
+        nl_random = 1;
+        cfg_change_per_10k = 40;
+        stop_per_10k = 10;
+        restart_per_10k = 5;
+        report_pct = 2;
       end
       "feed_forward": begin
         // Reference ramps with the feed-forward on, Vin moving and sometimes zero
@@ -848,6 +863,9 @@ module tb_vloop;
       end
       "aw_shift": begin
         if (model.aw_shifted < 100 || model.sf_used < 100) return "shifted losses not reached";
+      end
+      "err_avg": begin
+        if (model.averaged < 1000 || model.aborted == 0) return "averaged errors not reached";
       end
       "feed_forward": begin
         if (model.ff_used < 500 || model.ff_no_vin < 5 || model.ff_capped < 5) begin

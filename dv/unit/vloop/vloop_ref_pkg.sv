@@ -42,6 +42,7 @@ package vloop_ref_pkg;
     int         aw_shift;
     bit         ff_en;
     bit         lead_en;
+    int         err_avg;
     bit         start[REF_PHASES];
     bit         report[REF_PHASES];
     longint     lost[REF_PHASES];
@@ -176,6 +177,8 @@ package vloop_ref_pkg;
     int        aw_shifted;
     int        ff_used;
     int        history_held;
+    int        averaged;
+    longint    window                 [         $];
     bit        first_history;
     int        ff_capped;
     int        ff_no_vin;
@@ -230,10 +233,12 @@ package vloop_ref_pkg;
         pending_old[p]  = 0;
       end
       err_last = 0;
-      v_last   = 0;
-      v_prev   = 0;
-      hist[0]  = 0;
-      hist[1]  = 0;
+      window.delete();
+      for (int q = 0; q < 16; q++) window.push_back(0);
+      v_last  = 0;
+      v_prev  = 0;
+      hist[0] = 0;
+      hist[1] = 0;
     endfunction
 
     // One clock: in holds the inputs of clock now; returns the outputs of clock now + 1
@@ -417,6 +422,8 @@ package vloop_ref_pkg;
       longint history_max;
       bit old_period;
       bit frozen;
+      int k;
+      longint mean;
       longint v;
       longint last;
       longint prev;
@@ -433,9 +440,17 @@ package vloop_ref_pkg;
       if (use_b) set_b_used++;
 
       // Command. The first sample after a preload stands in for the two older errors.
-      u = hist[use_b] + 16 * coef(set, 0) * e;
+      // The b terms take the mean of the last 2^k errors in 1/16 LSB
+      k = in.err_avg > 4 ? 4 : in.err_avg;
+      window.push_front(e);
+      void'(window.pop_back());
+      mean = 0;
+      for (int j = 0; j < (1 << k); j++) mean += window[j];
+      mean = mean * (16 >> k);
+      if (k != 0) averaged++;
+      u = hist[use_b] + coef(set, 0) * mean;
       if (first_history) begin
-        u += 16 * (coef(preload_set[use_b], 1) + coef(preload_set[use_b], 2)) * e;
+        u += (coef(preload_set[use_b], 1) + coef(preload_set[use_b], 2)) * mean;
         first_errors++;
       end
       g = 0;
@@ -496,7 +511,7 @@ package vloop_ref_pkg;
         history_held++;
         return;
       end
-      if (first_history) err_last = e;
+      if (first_history) err_last = mean;
       first_history = 0;
 
       if (sf != 0) sf_used++;
@@ -517,12 +532,11 @@ package vloop_ref_pkg;
       for (int s = 0; s < 2; s++) begin
         set = s ? in.coef_b : in.coef_a;
         hist[s] = floor_div(coef(set, 3) * v, 1 << 22) + floor_div(coef(set, 4) * last, 1 << 22) +
-            floor_div(coef(set, 5) * prev, 1 << 22) +
-            16 * (coef(set, 1) * e + coef(set, 2) * err_last);
+            floor_div(coef(set, 5) * prev, 1 << 22) + coef(set, 1) * mean + coef(set, 2) * err_last;
       end
       v_prev   = last;
       v_last   = v;
-      err_last = e;
+      err_last = mean;
     endfunction
   endclass
 
