@@ -241,3 +241,8 @@ Review of the later changes
      - medium
      - Not fixed. The specified load-step bounds are for 12 V in, where the same steps recover. Listed as a known issue.
      - none yet
+   * - DR-38
+     - The output ripple toggles the error by an LSB within a switching period, and b0 of the vin12 set turns each LSB into 266 command LSB, so each phase latched a systematically different command at its own start. Balance off, the phase on-times at 1 MHz differed by 1.2 clocks where the resistance spread needs 0.2.
+     - high
+     - ERR_AVG makes the b terms use the mean of the last 2^ERR_AVG errors. At ERR_AVG 4 the command's standard deviation under 24 A falls from 119 to 16 LSB at 1 MHz.
+     - Loop test ``err_avg``.
