@@ -15,7 +15,12 @@ module fg_vloop_checker
     input logic              loaded,
     input logic              preload_ready,
     input logic [DUTY_W-1:0] preload_duty,
-    input logic [DUTY_W-1:0] preload_max
+    input logic [DUTY_W-1:0] preload_max,
+    input logic              busy,
+    input logic              hold_history,
+    input logic [      33:0] v_last,
+    input logic [      33:0] v_prev,
+    input logic              ff_waiting
 );
 
   localparam int GAP = 16;
@@ -78,7 +83,26 @@ module fg_vloop_checker
   )))
   else $error("a sample taken before the preload reached the duty");
 
+  // A held sample leaves the history alone
+  history_held :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && hold_history && running |=> $stable(
+      v_last
+  ) && $stable(
+      v_prev
+  ))
+  else $error("history changed on a held sample");
+
+  ff_cleared_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |=> !ff_waiting)
+  else $error("feed-forward pending while the loop is stopped");
+
   // Cover points
+  c_history_held :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && !$past(hold_history) && hold_history);
+
+  c_ff_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && running && loaded && ff_waiting);
+
   c_duty_at_max :
   cover property (@(posedge clk) disable iff (!rst_n) duty_update && duty == $past(
       duty_max_now, VLOOP_LAT
@@ -116,5 +140,10 @@ bind fg_vloop fg_vloop_checker u_vloop_checker (
     .loaded(loaded),
     .preload_ready(preloading && pre_step == PRE_ISSUE_A),
     .preload_duty(preload_duty),
-    .preload_max(preload_max)
+    .preload_max(preload_max),
+    .busy(busy),
+    .hold_history(hold_history),
+    .v_last(v_last),
+    .v_prev(v_prev),
+    .ff_waiting(ff_pending != '0)
 );
