@@ -68,6 +68,7 @@ module tb_vloop;
   bit aw_random;
   bit ff_mode;
   bit avg_random;
+  bit ramp_down;
   bit bound_low;
   bit period_hop;
   int period_gap;
@@ -377,7 +378,8 @@ module tb_vloop;
     end
     if ($urandom_range(99) < vref_change_pct) begin
       // Ramps move one code at a time; a few jumps check the sign of larger moves
-      if (ff_mode && !chance(500)) seq_bus.vref = seq_bus.vref + (chance(5000) ? 1'b1 : -1'b1);
+      if (chance(200)) ramp_down = !ramp_down;
+      if (ff_mode && !chance(500)) seq_bus.vref = seq_bus.vref + (ramp_down ? -1'b1 : 1'b1);
       else seq_bus.vref = VREF_W'($urandom);
     end
 
@@ -688,9 +690,13 @@ module tb_vloop;
       end
       "feed_forward": begin
         // Reference ramps with the feed-forward on, Vin moving and sometimes zero
-        want_samples = 4000;
+        budget = 600_000;
+        want_samples = 3000;
         ff_mode = 1;
-        vref_change_pct = 20;
+        vref_change_pct = 40;
+        gap_max = 300;
+        duty_max_random = 1;
+        err_mode = ERR_BIASED;
         vin_pct = 3;
         cfg_change_per_10k = 20;
         scale_random = 1;
@@ -868,12 +874,15 @@ module tb_vloop;
         if (model.averaged < 1000 || model.aborted == 0) return "averaged errors not reached";
       end
       "feed_forward": begin
-        if (model.ff_used < 500 || model.ff_no_vin < 5 || model.ff_capped < 5) begin
+        if (model.ff_used < 500 || model.ff_no_vin < 5 || model.ff_capped < 5 || model.ff_sat < 5
+            || model.ff_clamped < 1) begin
           return $sformatf(
-              "feed-forward used by %0d samples, %0d divisions without Vin, %0d capped",
+              "feed-forward used by %0d samples, %0d divisions without Vin, %0d capped, %0d sums stopped, %0d raised values stopped",
               model.ff_used,
               model.ff_no_vin,
-              model.ff_capped
+              model.ff_capped,
+              model.ff_sat,
+              model.ff_clamped
           );
         end
       end

@@ -183,6 +183,7 @@ package vloop_ref_pkg;
     int        ff_capped;
     int        ff_no_vin;
     int        ff_sat;
+    int        ff_clamped;
     int        sf_dropped;
     int        sf_after_drop;
     bit        dropped_last;
@@ -521,6 +522,7 @@ package vloop_ref_pkg;
 
       // The older values move up with the feed-forward, stopping at -2^32 and 2^32 - 1, then
       // down with v[n], stopping at -2^32
+      if (v_last + ff_taken > HISTORY_MAX || v_last + ff_taken < HISTORY_MIN) ff_clamped++;
       last = clamp(v_last + ff_taken, HISTORY_MIN, HISTORY_MAX);
       prev = clamp(v_prev + ff_taken, HISTORY_MIN, HISTORY_MAX);
       if (!newest_only) begin
