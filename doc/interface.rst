@@ -408,7 +408,7 @@ The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` 
 
 The history is the delivered duty, ``v[n] = max(0, u[n]) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n].
 
-A sample whose ``u[n]`` is above ``65536 * DH`` holds the history instead. DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. Such a sample still gives its command, but v, the error history and the history part all stay as they were, so sample n + 1 uses the history part of sample n. The pending losses and FF that it took are dropped, and if it is the first sample after a preload, the next sample is treated as the first. The command itself is still clamped with DUTY_MAX only. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so a sample with u above 0.32 holds the history even when DUTY_MAX is 0xE000.
+A sample whose ``u[n]`` is above ``65536 * DH`` holds the history instead. DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. Such a sample still gives its command, but v, the error history (m[n-1] and m[n-2]) and the history part all stay as they were, so sample n + 1 uses the history part of sample n. Its raw error still enters the window of the mean, so it counts in m of the samples after it. The pending losses and FF that it took are dropped, and if it is the first sample after a preload, the next sample is treated as the first. The command itself is still clamped with DUTY_MAX only. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so a sample with u above 0.32 holds the history even when DUTY_MAX is 0xE000.
 
 We hold rather than clamp, because clamping only v[n] lets the fast poles turn the clamp into a drop several times its size, and clamping all three values rectifies the kicks of the lead network into a drift down. In a run that brought DH from above the command to 0.143, the first made the command fall from 0.160 to 0.080 within six samples and the second walked it to zero within 30,000 clocks.
 
@@ -436,7 +436,7 @@ Every 32 clocks, in the clocks c whose count since reset is a multiple of 32 (th
 
 in units of 2^-32 duty per reference code, and zero when no Vin valid has come or VIN is zero. Before the first result FF_STEP is zero. For example, VREF_SCALE 0x400 and a Vin code of 3000 give 22369 * 64, which is 0.00033 duty per code.
 
-In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs from its value in clock F - 1, FF_STEP is added to a pending sum FF when the code rose and subtracted when it fell, except in the first clock of soft start, whose reference the preload already holds. FF stops at -2^31 and 2^31 - 1. A step in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. That sample takes FF[n] and clears it, and FF is cleared in every clock in which the loop does not run. The history then becomes
+In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs from its value in clock F - 1, FF_STEP is added to a pending sum FF when the code rose and subtracted when it fell, except in the first clock of soft start, whose reference the preload already holds. FF stops at -2^31 and 2^31 - 1. A step in clock F counts towards the first sample that reaches the compensator with its valid in clock F + 1 or later, so samples taken before the preload is in place leave FF pending. That sample takes FF[n] and clears it, and FF is cleared in every clock in which the loop does not run. The history then becomes
 
 ``v[n] = max(-2^32, max(0, u[n]) + FF[n] - sf[n])``,
 
