@@ -223,6 +223,7 @@ nl_shortfall          samples with the nonlinear path engaged that find a loss p
 sf_gap                a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
 windup_min_off        at 4 MHz with MIN_OFF 87 samples above the on-time bound hold the history, and the rail returns inside the pgood window
 precharge_levels      starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
+precharge_4mhz        starts from 0 V at PERIOD 112 and 5 V and 12 V in, no dip or protection, regulation once loaded
 dvfs_track            DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
 adc_lat_4mhz          PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph         two phases saturating together take a saturation fault and latch (two phases)
@@ -381,6 +382,8 @@ precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 0.82 V     5 V     0.8200 V            0.7546 to 0.8327 V
 0.82 V     12 V    0.8200 V            0.7540 to 0.8276 V
 =========  ======  ==================  ======================
+
+``precharge_4mhz`` starts from 0 V at PERIOD 112 and stays within 0.7233 V up to RUN, but it fails and is listed in ``dv/known_issues.txt``. Unloaded in RUN the output rises to 0.8098 V at 12 V in, and under 3 A it settles 68 mV low within the test's 15,000 clocks.
 
 A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
 

@@ -631,6 +631,7 @@ package fg_model_pkg;
     fg_cycle by_id[8][16];
     int cyc_id[8];
     int dither[8];
+    longint low_duty[8];
     bit defer_pending[8];
     bit idle_pending[8];
     longint cycle_serial;
@@ -838,6 +839,7 @@ package fg_model_pkg;
         for (int k = 0; k < 16; k++) by_id[p][k] = null;
         cyc_id[p] = 0;
         dither[p] = 0;
+        low_duty[p] = 0;
         defer_pending[p] = 0;
         idle_pending[p] = 0;
         on_strobes[p] = 0;
@@ -1753,11 +1755,23 @@ package fg_model_pkg;
         ub = act.max_on;
         if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
           ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
-        y = clamp(y, 16 * act.min_on, 16 * ub);
         c.y = int'(y);
-        acc = dither[p] + int'(y % 16);
-        c.ton = int'(y / 16) + (acc >= 16 ? 1 : 0);
-        dither[p] = acc % 16;
+        if (y >= 16 * ub || act.min_on > ub) c.ton = int'(ub);
+        else if (y < 16 * act.min_on) begin
+          // Below MIN_ON the pulses come at the density of the command
+          low_duty[p] += y;
+          if (low_duty[p] >= 16 * act.min_on) begin
+            c.ton = act.min_on;
+            low_duty[p] -= 16 * act.min_on;
+          end else begin
+            c.skipped = 1;
+            c.ton = 0;
+          end
+        end else begin
+          acc = dither[p] + int'(y % 16);
+          c.ton = int'(y / 16) + (acc >= 16 ? 1 : 0);
+          dither[p] = acc % 16;
+        end
       end
       c.fall = c.skipped ? c.rise : c.rise + c.ton;
       c.ls_rise = c.fall + c.dt_hl;

@@ -894,26 +894,28 @@
   endclass
 
   // Enable into outputs charged to several levels below and above the target,
-  // at both ends of the input range. Up to RUN the output is never pulled
-  // more than 15 mV below where it started (or the target), never rises more
-  // than 40 mV above it, and no protection trips.
+  // at both ends of the input range, or from 0 V at 4 MHz with +START_4MHZ.
+  // Up to RUN the output is never pulled more than 15 mV below where it
+  // started (or the target), at PERIOD 450 never rises more than 40 mV above
+  // it, and no protection trips.
   class fg_test_precharge_levels extends fg_loop_test;
     real target = 0.75;
     real overshoot_limit = 0.040;
 
     function new(string name = "precharge_levels");
       super.new(name);
-      budget_clocks = 1200000;
+      budget_clocks = 1500000;
     endfunction
 
-    task leg(real vin, real precharge);
+    task leg(real vin, real precharge, int period = 450);
       bit [31:0] raw;
       int state, last = SEQ_OFF;
       bit switched_early = 0;
       real floor_volts, top_volts;
-      string label = $sformatf("%.0f V in, precharge %.2f V", vin, precharge);
+      string label = $sformatf("%.0f V in, PERIOD %0d, precharge %.2f V", vin, period, precharge);
 
       rail_defaults(vin, target, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
+      if (period == 112) fast_timing();
       cfg.lead_en = 1;
       env.plant.iload = 0.0;
       env.plant.gload = 0.0;
@@ -940,7 +942,10 @@
       note($sformatf("%s: Vout %.4f to %.4f up to RUN, lowest phase current %.2f A", label, vmin,
                      vmax, il_low));
       check(vmin > floor_volts, $sformatf("%s: Vout pulled down to %.4f", label, vmin));
-      check(vmax < top_volts, $sformatf("%s: Vout overshot to %.4f", label, vmax));
+
+      // The specification bounds the overshoot of starts at PERIOD 450
+      if (period == 450)
+        check(vmax < top_volts, $sformatf("%s: Vout overshot to %.4f", label, vmax));
       // The output settles unloaded, then takes a load
       watch_clear();
       watching = 1;
@@ -958,6 +963,12 @@
     task body();
       real levels[4] = '{0.0, 0.40, 0.72, 0.82};
       start_watch();
+      if ($test$plusargs("START_4MHZ")) begin
+        // From 0 V at 4 MHz, where MIN_ON pulses used to lift the early ramp
+        leg(5.0, 0.0, 112);
+        leg(12.0, 0.0, 112);
+        return;
+      end
       foreach (levels[k]) begin
         leg(5.0, levels[k]);
         leg(12.0, levels[k]);
