@@ -358,7 +358,6 @@
     real track_worst;
     real il_low;
     longint pgood_low;
-    longint watched;
 
     function new(string name);
       super.new(name);
@@ -370,7 +369,6 @@
       track_worst = 0.0;
       il_low = 1.0e9;
       pgood_low = 0;
-      watched = 0;
     endfunction
 
     function void watch_sample();
@@ -382,7 +380,6 @@
       if (deviation > track_worst) track_worst = deviation;
       for (int p = 0; p < num_phases; p++) if (env.plant.il[p] < il_low) il_low = env.plant.il[p];
       if (vif.pgood !== 1'b1) pgood_low++;
-      watched++;
     endfunction
 
     task start_watch();
@@ -418,10 +415,6 @@
       cfg.dt_hl   = 4;
       cfg.blank   = 12;
       cfg.adc_lat = 4;
-    endfunction
-
-    function void clear_phase_counts();
-      for (int p = 0; p < num_phases; p++) env.mon.n_truncated[p] = 0;
     endfunction
 
     task zero_counts();
