@@ -387,11 +387,11 @@ precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 
 A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
 
-``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation. The lowest Vout after the activation is 0.6870 V from 300 kHz to 4 MHz and 0.7238 V from 1 MHz to 4 MHz, and the highest is 0.7980 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00192 duty, against a mean loss of 0.00184 per cycle and phase (at AW_SHIFT 3).
+``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00192 duty, against a mean loss of 0.00184 per cycle and phase (at AW_SHIFT 3).
 
 ``windup_min_off`` lowers the on-time bound to 17 clocks at 4 MHz and 5 V in, where 0.8 V needs more. 2,037 samples hold the history over 30,000 clocks, Vout sags to 0.7042 V, and after MIN_OFF is lowered again it peaks at 0.8001 V. DUTY climbs from 0.232 to 0.568 in the limit, because with the history part held b0 alone turns the growing error into command, so the test prints it and does not check it.
 
-The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERIOD`` converts a loss with the period active at the sample, ``+FG_LOSS_SUM`` adds a phase's losses instead of keeping the newest one, ``+FG_NL_KEEP_SHORTFALL`` keeps the loss on samples with the nonlinear path engaged, and ``+FG_BOUND_DUTY_MAX`` holds the history only above DUTY_MAX. Against the design, ``freq_change_commit`` then fails with 7,064 scoreboard mismatches, ``sf_gap`` with 38 and its own check, ``nl_shortfall`` with 372 and ``windup_min_off`` with 2,745 and its own check, so each of these tests tells its rule apart. ``nl_shortfall`` sees 24 engaged samples that find a loss pending.
+The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERIOD`` converts a loss with the period active at the sample, ``+FG_LOSS_SUM`` adds a phase's losses instead of keeping the newest one, ``+FG_NL_KEEP_SHORTFALL`` keeps the loss on samples with the nonlinear path engaged, and ``+FG_BOUND_DUTY_MAX`` holds the history only above DUTY_MAX. Against the design, ``freq_change_commit`` then fails with 7,908 scoreboard mismatches, ``sf_gap`` with 38 and its own check, ``nl_shortfall`` with 372 and ``windup_min_off`` with 2,745 and its own check, so each of these tests tells its rule apart. ``nl_shortfall`` sees 24 engaged samples that find a loss pending.
 
 Not run
 -------

@@ -527,7 +527,6 @@
 
       rail_defaults(12.0, vref, from_period, 150e-9, "vin12");
       slow_timing(from_period);
-      cfg.aw_shift = 3;
       cfg.peak_backstop = 1;
       for (int p = 0; p < num_phases; p++) begin
         env.plant.isat_nominal[p] = 12.0;
