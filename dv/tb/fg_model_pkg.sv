@@ -95,6 +95,7 @@ package fg_model_pkg;
     int aw_shift = 0;
     bit ff_en = 0;
     bit lead_en = 0;
+    int err_avg = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
     int drop_th = 0;
@@ -163,6 +164,7 @@ package fg_model_pkg;
       c.aw_shift = aw_shift;
       c.ff_en = ff_en;
       c.lead_en = lead_en;
+      c.err_avg = err_avg;
       c.coef = coef;
       c.add_th = add_th;
       c.drop_th = drop_th;
@@ -267,7 +269,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'h7FF1F;
+        ADDR_VLOOP_CFG: return 32'h7FFFF;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -403,6 +405,7 @@ package fg_model_pkg;
       s.aw_shift = w[18:16];
       s.ff_en = w[3];
       s.lead_en = w[4];
+      s.err_avg = w[7:5];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
       for (int i = 0; i < 6; i++) begin
@@ -721,6 +724,7 @@ package fg_model_pkg;
     longint preload_coef[2][6];
     bit first_after_preload;
     bit history_held;
+    longint e_win[$];
     longint held_part[2];
 
     // Phase management
@@ -925,6 +929,7 @@ package fg_model_pkg;
       preload_pending = 0;
       first_after_preload = 0;
       history_held = 0;
+      e_win.delete();
       loop_ready = 0;
     endfunction
 
@@ -1885,6 +1890,8 @@ package fg_model_pkg;
       longint e, u, g, d, v, sf, recip, cr, mag, losses, ub, dh;
       longint part[2];
       longint e_kept[3];
+      longint m;
+      int shift;
       int set;
       bit engaged, lossy, hold;
       if (!s.verr_valid) return;
@@ -1902,11 +1909,18 @@ package fg_model_pkg;
 
       if (preload_pending && preload_at <= now) preload_apply();
       if (running() && now >= gate_until) begin
-        // The first sample after a preload stands in for the older errors
+        // Mean of the newest errors for the b terms; the first sample after
+        // a preload stands in for the older ones
         e_kept = e_hist;
+        e_win.push_front(e);
+        if (e_win.size() > 16) void'(e_win.pop_back());
+        shift = act.err_avg > 4 ? 4 : act.err_avg;
+        m = 0;
+        for (int j = 0; j < (1 << shift) && j < e_win.size(); j++) m += e_win[j];
+        m = m * (16 >>> shift);
         if (first_after_preload) begin
-          e_hist[0] = e;
-          e_hist[1] = e;
+          e_hist[0] = m;
+          e_hist[1] = m;
         end
         mag = e < 0 ? -e : e;
         engaged = act.nl_en && mag > act.nl_thresh;
@@ -1914,11 +1928,11 @@ package fg_model_pkg;
 
         // History part of both sets, or the one a held sample left
         for (int c = 0; c < 2; c++) begin
-          part[c] = 16 * coef_prev[c][1] * e_hist[0] + 16 * coef_prev[c][2] * e_hist[1];
+          part[c] = coef_prev[c][1] * e_hist[0] + coef_prev[c][2] * e_hist[1];
           for (int k = 0; k < 3; k++) part[c] += (coef_prev[c][3+k] * v_hist[k]) >>> 22;
         end
         if (history_held) part = held_part;
-        u = 16 * act.coef[set][0] * e + part[set];
+        u = act.coef[set][0] * m + part[set];
         g = 0;
         if (engaged) begin
           g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
@@ -1972,6 +1986,7 @@ package fg_model_pkg;
         if (hold) begin
           bound_samples++;
           e_hist = e_kept;
+          void'(e_win.pop_front());
           held_part = part;
           history_held = 1;
           ff_sum = 0;
@@ -1981,7 +1996,7 @@ package fg_model_pkg;
           v = (u > 0 ? u : 0) + ff_sum - sf;
           if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
           e_hist[1] = e_hist[0];
-          e_hist[0] = e;
+          e_hist[0] = m;
 
           // Reference feed-forward raises and the shortfall lowers the whole
           // history, not only the newest value

@@ -1172,6 +1172,7 @@ package fg_tb_pkg;
     int aw_shift = 0;
     bit ff_en = 0;
     bit lead_en = 0;
+    int err_avg = 0;
     int duty_max = 'hE000;
     int coef_a[6];
     int coef_b[6];
@@ -1228,8 +1229,8 @@ package fg_tb_pkg;
         "BASE_BOUND": return 32'(base_bound & 'hFFFF);
         "VREF_SCALE": return 32'(vref_scale);
         "VLOOP_CFG":
-        return 32'((aw_shift << 16) | (nl_thresh << 8) | (int'(lead_en) << 4) | (int'(ff_en) << 3) |
-                   (int'(nl_use_b) << 2) | (int'(nl_en) << 1) | int'(coef_sel));
+        return 32'((aw_shift << 16) | (nl_thresh << 8) | (err_avg << 5) | (int'(lead_en) << 4) |
+                   (int'(ff_en) << 3) | (int'(nl_use_b) << 2) | (int'(nl_en) << 1) | int'(coef_sel));
         "NL_GAIN": return 32'(nl_gain);
         "DUTY_MAX": return 32'(duty_max);
         "ADD_TH": return 32'(add_th & 'h3FFF);
