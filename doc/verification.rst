@@ -370,9 +370,9 @@ Under Verilator the worst distance is 30.8 mV (12 V, PERIOD 450, ramp up).
 
 Precharged starts at PERIOD 450 with no load up to RUN (``precharge_levels``), against the bounds min(precharge, target) - 15 mV and max(precharge, target) + 40 mV. No start tripped a protection, and every start regulated within 10 mV once the 3 A load came on.
 
-=========  ======  ==================  ======================
+=========  ======  ==================  ======================================
 precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
-=========  ======  ==================  ======================
+=========  ======  ==================  ======================================
 0 V        5 V     0 to 0.7102 V       0.7101 to 0.7453 V
 0 V        12 V    0 to 0.7173 V       0.7170 to 0.7469 V
 0.40 V     5 V     0.4000 to 0.7105 V  0.7104 to 0.7453 V
@@ -381,7 +381,7 @@ precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 0.72 V     12 V    0.7200 to 0.7436 V  0.7398 to 0.7485 V
 0.82 V     5 V     0.8200 V            0.7546 to 0.8327 V
 0.82 V     12 V    0.8200 V            0.7540 to 0.8276 V
-=========  ======  ==================  ======================
+=========  ======  ==================  ======================================
 
 ``precharge_4mhz`` starts from 0 V at PERIOD 112 and stays within 0.7233 V up to RUN, but it fails and is listed in ``dv/known_issues.txt``. Unloaded in RUN the output rises to 0.8098 V at 12 V in, and under 3 A it settles 68 mV low within the test's 15,000 clocks.
 
