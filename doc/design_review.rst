@@ -194,20 +194,55 @@ Review of the later changes
    * - DR-28
      - After a period commit, the lost clocks of cycles started with the old period are converted with the new period's reciprocal, so a commit from 1500 to 112 clocks with a truncation pending lowers the integrator by about 0.04 duty instead of 0.003.
      - medium
-     - Not fixed. The fix is to convert each report with the reciprocal latched at that phase's start. Listed as a known issue.
-     - none yet
+     - Each phase keeps the reciprocal of the period it started its cycle with, and its report is converted with it.
+     - Loop test ``period_report``.
    * - DR-29
      - The pending shortfall sums every report since the last error sample, so a ten-period gap in the error samples can lower the history by a full duty.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - Each phase keeps one pending loss, and a newer report replaces it, so a gap lowers the history by at most the newest cycle of each phase.
+     - Loop test ``sample_gap``.
    * - DR-30
      - The reported on-time is the one after the UB and MAX_ON clamp, so the history can wind above the delivered duty when UB is below DUTY_MAX.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - A sample with u above DH, the lower of DUTY_MAX and the on-time bound in duty, holds the whole history. Clamping v[n] alone let the fast poles drop the command from 0.160 to 0.080 when a commit brought DH to 0.143, and clamping all three values rectified the lead network's kicks into a drift to zero.
+     - Loop tests ``on_bound`` and ``clamp``.
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
      - low
      - Not fixed. Listed as a known issue.
      - none yet
+   * - DR-32
+     - A commit from 300 kHz to 4 MHz under 22.7 A collapsed into UVP. No report of an old-period cycle arrived after the activation, so DR-28 was not the cause. Phases that still carried the 300 kHz ripple above the new knee were cut in the first cycles, and each cut lowered the history by its whole mean loss. With an integrator of 0.05 command LSB per sample and error LSB, three cuts took 0.018 duty that the loop could not restore before UVP.
+     - high
+     - AW_SHIFT divides every pending loss by 2^AW_SHIFT, so the history follows the delivered duty over about 2^AW_SHIFT samples. Zero keeps the old behaviour.
+     - Loop test ``aw_shift``.
+   * - DR-33
+     - A start from 0.72 V to 0.75 V at 12 V in overshot to 0.805 V before RUN. The preload R / VIN is right for a loaded rail, but on an unloaded one the negative valley current runs through the high side's body diode during DT_LH, which adds DT_LH / PERIOD of duty (0.018 at PERIOD 450). The integrator of the test set took thousands of clocks to remove it.
+     - high
+     - With LEAD_EN set, the preload takes floor(DT_LH * RECIP / 65536) off the quotient, but at most half of it, because at short periods the diode conducts for about one on-time only. The same start now peaks at 0.7435 V and does not dip below 0.72 V. The lead is a setting because a start that carries a 6 A load through soft start overshot into OVP with it.
+     - Loop test ``preload``, top-level test ``precharge_start``.
+   * - DR-34
+     - A start into 0.78 V with a 0.75 V target handed over at an error of -14 against a zero error history. The type III zeros turned that step into a kick, the clamp at zero cut off its negative half, and the command rose to 0.1 and tripped OVP.
+     - high
+     - The first sample after a preload takes its own error as the two older ones.
+     - Loop tests ``preload``, ``comp_random`` and ``comp_const`` (offline filter started from the same history).
+   * - DR-35
+     - DVFS ramps of 0.55 V to 0.9 V at DVFS_INTERVAL 48 under 12 A lagged the reference by up to 44 mV, so ``pgood`` fell for 14,000 to 19,000 clocks per ramp. The integral gain of a type III set with its zeros near the output filter is too small to follow a ramp.
+     - medium
+     - FF_EN feeds each reference step forward into the history, with the duty per code from a serial divider of VREF_SCALE by the Vin code. The worst tracking error is now 30.8 mV at PERIOD 450 and 12 V, and ``pgood`` holds.
+     - Loop test ``feed_forward``, top-level test ``dvfs_track``.
+   * - DR-36
+     - At PERIOD 112 every positive command below MIN_ON gave a MIN_ON pulse, 3.6 % of duty at MIN_ON 4, so a soft start from 0 V at 12 V in was pushed above the early reference and tripped OVP.
+     - high
+     - Below MIN_ON each phase gives MIN_ON pulses at the density of its command from a per-phase accumulator. The same start now peaks at 0.7266 V before RUN with no fault.
+     - PWM test ``low_duty``, top-level test ``precharge_levels``.
+   * - DR-37
+     - At 5 V in and PERIOD 1500, with NL_THRESH 20 and NL_GAIN 300, a step from 3 A to 21 A leaves the rail about 40 mV low for more than 200,000 clocks. The path engages and releases around its threshold while the vin5 integrator does not restore the level, and each engagement kicks the phases apart (phase currents from -16 A to +22 A).
+     - medium
+     - Not fixed. The specified load-step bounds are for 12 V in, where the same steps recover. Listed as a known issue.
+     - none yet
+   * - DR-38
+     - The output ripple toggles the error by an LSB within a switching period, and b0 of the vin12 set turns each LSB into 266 command LSB, so each phase latched a systematically different command at its own start. Balance off, the phase on-times at 1 MHz differed by 1.2 clocks where the resistance spread needs 0.2.
+     - high
+     - ERR_AVG makes the b terms use the mean of the last 2^ERR_AVG errors. At ERR_AVG 4 the command's standard deviation under 24 A falls from 119 to 16 LSB at 1 MHz.
+     - Loop test ``err_avg``.

@@ -208,8 +208,14 @@
 #define FG_COEF_SEL             (1u << 0)
 #define FG_NL_EN                (1u << 1)
 #define FG_NL_USE_B             (1u << 2)
+#define FG_FF_EN                (1u << 3)
+#define FG_LEAD_EN              (1u << 4)
+#define FG_ERR_AVG_SHIFT        5
+#define FG_ERR_AVG_MASK         0x7u
 #define FG_NL_THRESH_SHIFT      8
 #define FG_NL_THRESH_MASK       0xFFu
+#define FG_AW_SHIFT_SHIFT       16
+#define FG_AW_SHIFT_MASK        0x7u
 
 /* NL_GAIN, DUTY_MAX, DUTY: Q0.16 */
 #define FG_DUTY_MASK            0xFFFFu

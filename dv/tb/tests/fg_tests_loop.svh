@@ -343,8 +343,689 @@
 
     task body();
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.lead_en = 1;
       leg(0.5);
       leg(0.72);
+    endtask
+  endclass
+
+
+  // Rail watch for the loop tests, sampled every clock in the background
+  class fg_loop_test extends fg_test_base;
+    bit watching;
+    real vmin;
+    real vmax;
+    real track_worst;
+    real il_low;
+    longint pgood_low;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    function void watch_clear();
+      vmin = 1.0e9;
+      vmax = -1.0e9;
+      track_worst = 0.0;
+      il_low = 1.0e9;
+      pgood_low = 0;
+    endfunction
+
+    function void watch_sample();
+      real v = env.plant.vout;
+      real deviation = v - real'(vif.vref_code) * DAC_LSB;
+      if (deviation < 0.0) deviation = -deviation;
+      if (v < vmin) vmin = v;
+      if (v > vmax) vmax = v;
+      if (deviation > track_worst) track_worst = deviation;
+      for (int p = 0; p < num_phases; p++) if (env.plant.il[p] < il_low) il_low = env.plant.il[p];
+      if (vif.pgood !== 1'b1) pgood_low++;
+    endfunction
+
+    task start_watch();
+      watch_clear();
+      fork
+        forever begin
+          @(negedge vif.clk);
+          #3;
+          if (watching) watch_sample();
+        end
+      join_none
+    endtask
+
+    // OVP and UVP thresholds around a reference, in volts
+    function bit inside_protection(real vref, real low, real high);
+      return low > vref - real'(cfg.uvp_th) * VERR_LSB && high < vref + real'(cfg.ovp_th) * VERR_LSB;
+    endfunction
+
+    // 4 MHz timing: short dead times, blanking and ADC latency
+    function void fast_timing();
+      cfg.period  = 112;
+      cfg.max_on  = 112;
+      cfg.dt_lh   = 4;
+      cfg.dt_hl   = 4;
+      cfg.blank   = 4;
+      cfg.adc_lat = 1;
+    endfunction
+
+    function void slow_timing(int period);
+      cfg.period  = period;
+      cfg.max_on  = period;
+      cfg.dt_lh   = 4;
+      cfg.dt_hl   = 4;
+      cfg.blank   = 12;
+      cfg.adc_lat = 4;
+    endfunction
+
+    task zero_counts();
+      for (int p = 0; p < num_phases; p++) regs.write_phase(p, PH_COUNT, 32'h0000_00FF);
+    endtask
+
+    task read_truncations(output int total);
+      bit [31:0] raw;
+      total = 0;
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_COUNT, raw);
+        total += int'(raw[15:0]);
+      end
+    endtask
+
+    function longint last_activation();
+      return sb.model.act_from[$];
+    endfunction
+
+    // Truncated pulses the model reported in the given clocks
+    function int truncated_between(longint first, longint last);
+      int count = 0;
+      foreach (sb.cycles[k])
+      if (sb.cycles[k].truncated && sb.cycles[k].report_clock >= first &&
+          sb.cycles[k].report_clock <= last)
+        count++;
+      return count;
+    endfunction
+  endclass
+
+  // Frequency change by commit with a detection pending at the activation,
+  // under a load that every phase carries below its knee at both periods.
+  // One phase's codes are forced to full scale over its last old-period pulse,
+  // so the peak test (or the pre-check at 4 MHz) cuts it, and the error
+  // samples are held off from the cut to the activation. The loss of that
+  // old-period pulse is then taken by the first sample under the new period.
+  class fg_test_freq_change_commit extends fg_loop_test;
+    real vref = 0.75;
+    real load = 22.7;
+
+    function new(string name = "freq_change_commit");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    task settle(int clocks, string label);
+      watch_clear();
+      wait_clocks(clocks);
+      note($sformatf("%s: Vout %.4f to %.4f", label, vmin, vmax));
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f left the OVP/UVP thresholds", label, vmin, vmax));
+    endtask
+
+    // Activation clock of the commit just copied, in model clocks
+    function longint next_activation();
+      longint t = sb.model.now + 1;
+      int m = sb.model.master;
+      int period = sb.model.act.period;
+      while (!(m == period - 1 && t - sb.model.copy_clock >= PREP_CLOCKS)) begin
+        t++;
+        m = (m == period - 1) ? 0 : m + 1;
+      end
+      return t;
+    endfunction
+
+    task commit_pending(int old_period, string label);
+      longint activation, start, taken_clock;
+      real taken;
+      int p = num_phases - 1;
+      bit [31:0] value;
+      int pending;
+
+      watch_clear();
+      regs.write("COMMIT", 1);
+      activation = next_activation();
+      start = activation - (old_period - 1 - sb.model.offset[p]);
+      check(start > sb.model.now + 8, {label, ": commit written too late for the forced cut"});
+      env.adc.force_phase = p;
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start + MODEL_CLOCK_OFFSET - 4;
+      env.adc.force_until = activation + MODEL_CLOCK_OFFSET;
+      wait_until_clock(start + MODEL_CLOCK_OFFSET);
+      env.eadc.next_valid = activation + MODEL_CLOCK_OFFSET + 2;
+      wait_until_clock(activation + MODEL_CLOCK_OFFSET + 2);
+      env.adc.force_phase = -1;
+      regs.read("COMMIT", value);
+      check(!value[0], {label, ": commit still in flight after its activation"});
+      sync_models();
+      check(last_activation() == activation + 1, $sformatf(
+            "%s: activation at %0d, predicted %0d", label, last_activation() - 1, activation));
+
+      pending = truncated_between(start, activation);
+      taken_clock = sb.model.sf_last_clock;
+      taken = real'(sb.model.sf_last) / 4294967296.0;
+      wait_clocks(60);
+      note($sformatf(
+           "%s: activation at %0d, %0d pulse cut before it, first loss taken at %0d (%.5f duty)",
+           label, activation, pending, taken_clock, taken));
+      check(pending > 0, {label, ": no truncation pending at the activation"});
+      check(taken_clock > activation && taken_clock < activation + 16,
+            {label, ": the pending loss was not taken by the first sample after the activation"});
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f around the activation", label, vmin, vmax));
+    endtask
+
+    task leg(int from_period, string label);
+      bit ok;
+      string up = $sformatf("%s to 4 MHz", label);
+      string down = $sformatf("4 MHz to %s", label);
+
+      rail_defaults(12.0, vref, from_period, 150e-9, "vin12");
+      slow_timing(from_period);
+      cfg.peak_backstop = 1;
+      for (int p = 0; p < num_phases; p++) begin
+        env.plant.isat_nominal[p] = 12.0;
+        cfg.knee_init[p] = current_code(13.5, sample_width);
+      end
+      env.plant.iload = load;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      settle(30000, label);
+
+      fast_timing();
+      program_settings();
+      commit_pending(from_period, up);
+      settle(30000, {up, ", after the activation"});
+      check_regulation(vref, 0.010, 8000, up);
+
+      slow_timing(from_period);
+      program_settings();
+      commit_pending(112, down);
+      settle(30000, {down, ", after the activation"});
+      check_regulation(vref, 0.010, 8000, down);
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      start_watch();
+      watching = 1;
+      leg(1500, "300 kHz");
+      leg(450, "1 MHz");
+    endtask
+  endclass
+
+  // Error samples stop for four periods while the slope test cuts every
+  // cycle. Each phase keeps only its newest loss, so the first sample after
+  // the gap lowers the history by about one cycle's loss per phase, not by
+  // every loss of the gap.
+  class fg_test_sf_gap extends fg_loop_test;
+    real vref = 0.75;
+
+    function new(string name = "sf_gap");
+      super.new(name);
+      budget_clocks = 220000;
+    endfunction
+
+    task body();
+      bit ok;
+      longint gap_from, gap_to;
+      real lost = 0.0, expected, seen;
+      int cut = 0, cycles = 0;
+
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      slow_timing(1500);
+      cfg.aw_shift = 3;
+      for (int p = 0; p < num_phases; p++) begin
+        env.plant.isat_nominal[p] = 7.0;
+        cfg.knee_init[p] = current_code(9.0, sample_width);
+      end
+      env.plant.iload = 24.0;
+      start_watch();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(30000);
+      watching = 1;
+      watch_clear();
+
+      // The gap, then one sample
+      gap_from = sb.model.now;
+      env.eadc.enabled = 0;
+      wait_clocks(4 * 1500);
+      gap_to = sb.model.now;
+      env.eadc.enabled = 1;
+      env.eadc.next_valid = env.clock + 1;
+      wait_clocks(8);
+      seen = real'(sb.model.sf_last) / 4294967296.0;
+      check(sb.model.sf_last_clock > gap_to && sb.model.sf_last_clock < gap_to + 8,
+            "the first sample after the gap took no loss");
+
+      // Every pulse is cut at the knee here, so the command shows only in the
+      // DUTY reads, which the scoreboard compares
+      repeat (40) begin
+        bit [31:0] raw;
+        regs.read("DUTY", raw);
+        wait_clocks(7);
+      end
+
+      // Mean loss of one cycle per phase over the gap, from the predicted cycles
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        if (c.report_clock < gap_from || c.report_clock > gap_to) continue;
+        cycles++;
+        if (c.ton > c.delivered) begin
+          cut++;
+          lost += real'(c.ton - c.delivered) / real'(c.period);
+        end
+      end
+      expected = lost / real'(cycles) / real'(1 << cfg.aw_shift);
+      note($sformatf(
+           "%0d of %0d cycles cut in the gap, mean loss per cycle %.5f duty, first sample after it lowers the history by %.5f",
+           cut, cycles, expected, seen));
+      check(cut > num_phases, "the slope test did not cut through the gap");
+      check(seen < 2.0 * expected, $sformatf(
+            "the sample after the gap lowered the history by %.5f, more than twice one cycle's loss %.5f",
+            seen, expected));
+      wait_clocks(20000);
+      note($sformatf("Vout %.4f to %.4f from the gap on", vmin, vmax));
+      check(inside_protection(vref, vmin, vmax), "Vout left the OVP/UVP thresholds");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // A sample whose command the PWM cannot deliver holds the history. At
+  // 4 MHz with MIN_OFF 87 the on-time bound is 17 clocks, below the duty that
+  // 0.8 V at 5 V in needs, so the rail sags inside UVP with its history held,
+  // and comes back without overshoot when MIN_OFF is lowered. DUTY is only
+  // printed: with the history part held, b0 alone turns the growing error
+  // into command.
+  class fg_test_windup_min_off extends fg_loop_test;
+    real vref = 0.80;
+
+    function new(string name = "windup_min_off");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task read_duty(int clocks, output real mean, output real high);
+      bit [31:0] raw;
+      longint stop = env.clock + clocks;
+      int count = 0;
+      mean = 0.0;
+      high = 0.0;
+      while (env.clock < stop) begin
+        regs.read("DUTY", raw);
+        mean += real'(raw[15:0]) / 65536.0;
+        if (real'(raw[15:0]) / 65536.0 > high) high = real'(raw[15:0]) / 65536.0;
+        count++;
+        wait_clocks(20);
+      end
+      mean /= real'(count);
+    endtask
+
+    task body();
+      bit ok;
+      real bound, mean, high, early_mean, early_high;
+      longint held_before;
+      rail_defaults(5.0, vref, 450, 150e-9, "vin5");
+      slow_timing(450);
+      env.plant.iload = 3.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+
+      // 4 MHz with an on-time bound below the needed duty
+      fast_timing();
+      cfg.min_off = 87;
+      bound = real'(((longint'(112 - 4 - 4 - 87) * ((longint'(1) << 32) / 112)) >>> 16)) / 65536.0;
+      held_before = sb.model.bound_samples;
+      start_watch();
+      watching = 1;
+      apply_settings();
+      wait_clocks(2000);
+      read_duty(8000, early_mean, early_high);
+      wait_clocks(20000);
+      read_duty(8000, mean, high);
+      watching = 0;
+      note($sformatf(
+           "bound %.4f: DUTY mean %.4f (highest %.4f) early in the limit, %.4f (highest %.4f) 30000 clocks on, %0d held samples, Vout %.4f to %.4f",
+           bound, early_mean, early_high, mean, high, sb.model.bound_samples - held_before, vmin,
+           vmax));
+      check(sb.model.bound_samples - held_before > 1000, "the history was not held at the bound");
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "Vout %.4f to %.4f in the limit left the OVP/UVP thresholds", vmin, vmax));
+
+      // Release the bound
+      cfg.min_off = 8;
+      watch_clear();
+      watching = 1;
+      apply_settings();
+      wait_clocks(30000);
+      watching = 0;
+      note($sformatf("after the release: Vout %.4f to %.4f", vmin, vmax));
+      check(vmax < vref + real'(cfg.pg_win) * VERR_LSB, $sformatf(
+            "Vout overshot to %.4f after the release, outside the pgood window", vmax));
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "Vout %.4f to %.4f after the release left the OVP/UVP thresholds", vmin, vmax));
+      check_regulation(vref, 0.010, 8000, "after the release");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Nonlinear load-step path on the reference board of the interface
+  // specification: 3 A to 21 A and back after 60,000 clocks on two phases.
+  // The path engages, every enabled phase comes back, and undershoot,
+  // overshoot and recovery stay inside the specified bounds.
+  class fg_test_nl_step extends fg_loop_test;
+    real vref = 0.75;
+    real light = 3.0;
+    real heavy = 21.0;
+    int step_period = 1500;
+    int window_clocks = 60000;
+
+    function new(string name = "nl_step");
+      super.new(name);
+      budget_clocks = 320000;
+      void'($value$plusargs("STEP_PERIOD=%d", step_period));
+    endfunction
+
+    // Specified bounds in volts and clocks; a recovery bound of zero is none
+    function void bounds(bit up, output real under, output real over, output int recovery);
+      under = up ? 0.080 : 0.030;
+      over = up ? 0.020 : 0.060;
+      recovery = 25000;
+      if (step_period == 1500 && up) begin
+        over = 0.080;
+        recovery = 12000;
+      end
+      if (step_period == 1500 && !up) recovery = 0;
+      if (step_period == 112 && up) begin
+        under = 0.065;
+        recovery = 10000;
+      end
+    endfunction
+
+    // One step, followed for the measuring window
+    task step(bit up, string label);
+      real under, over, under_max, over_max;
+      int recovery, recovery_max;
+      longint last_out = -1;
+      longint nl_before = sb.model.nl_samples;
+      longint all_active = -1;
+      bit [31:0] raw;
+      real v;
+
+      env.plant.iload = up ? heavy : light;
+      under = 0.0;
+      over  = 0.0;
+      for (int k = 0; k < window_clocks; k++) begin
+        @(negedge vif.clk);
+        #3;
+        v = env.plant.vout;
+        if (vref - v > under) under = vref - v;
+        if (v - vref > over) over = v - vref;
+        if (v < vref - 0.010 || v > vref + 0.010) last_out = k;
+        if (all_active < 0 && popcount8(sb.model.mask) == num_phases) all_active = k;
+      end
+      recovery = int'(last_out + 1);
+      bounds(up, under_max, over_max, recovery_max);
+      note($sformatf(
+           "%s: undershoot %.1f mV, overshoot %.1f mV, recovery %0d clocks (bounds %.0f, %.0f, %0d), %0d engaged samples, all phases from clock %0d",
+           label, 1000.0 * under, 1000.0 * over, recovery, 1000.0 * under_max, 1000.0 * over_max,
+           recovery_max, sb.model.nl_samples - nl_before, all_active));
+      if (up) check(sb.model.nl_samples > nl_before, {label, ": the nonlinear path never engaged"});
+      check(under <= under_max, $sformatf("%s: undershoot %.1f mV above %.0f mV", label,
+                                          1000.0 * under, 1000.0 * under_max));
+      check(over <= over_max, $sformatf("%s: overshoot %.1f mV above %.0f mV", label,
+                                        1000.0 * over, 1000.0 * over_max));
+      check(recovery_max == 0 || recovery <= recovery_max, $sformatf(
+            "%s: recovery %0d clocks above %0d", label, recovery, recovery_max));
+      if (up) begin
+        regs.read("STATE", raw);
+        check(raw[15:8] == 8'((1 << num_phases) - 1), $sformatf(
+              "%s: phase mask 0x%02h after the step", label, raw[15:8]));
+      end
+    endtask
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      string label = $sformatf("PERIOD %0d", step_period);
+
+      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      slow_timing(450);
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 20;
+      cfg.nl_gain = 300;
+      cfg.auto_phase = 1;
+      cfg.min_phases = 2;
+      cfg.drop_th = 40;
+      cfg.add_th = 120;
+      env.plant.iload = light;
+      env.plant.gload = 1.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+
+      // The period under test, then 60,000 clocks at the light load
+      if (step_period == 112) fast_timing();
+      else slow_timing(step_period);
+      apply_settings();
+      wait_clocks(window_clocks);
+      regs.read("STATE", raw);
+      note($sformatf("%s: %0d active phases at %.1f A", label, popcount8(int'(raw[15:8])), light));
+      check(raw[15:8] == 8'h03, $sformatf("%s: phase mask 0x%02h before the step, expected two phases",
+                                          label, raw[15:8]));
+
+      step(1, $sformatf("%s, %.0f to %.0f A", label, light, heavy));
+      step(0, $sformatf("%s, %.0f to %.0f A", label, heavy, light));
+      check_no_faults(label);
+    endtask
+  endclass
+
+  // A sample with the nonlinear path engaged drops the pending shortfall. Load
+  // steps on saturating inductors make the slope test cut pulses while the
+  // path is engaged, so such samples find reports pending. A design that kept
+  // the shortfall would lower its history there and its on-times would leave
+  // the model's.
+  class fg_test_nl_shortfall extends fg_loop_test;
+    real vref = 0.75;
+
+    function new(string name = "nl_shortfall");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      int truncations;
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      slow_timing(1500);
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 8;
+      cfg.nl_gain = 'h0100;
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = 10.0;
+      env.plant.iload = 6.0;
+      start_watch();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+      zero_counts();
+      watching = 1;
+      watch_clear();
+      for (int k = 0; k < 4; k++) begin
+        env.plant.iload = 24.0;
+        wait_clocks(12000);
+        env.plant.iload = 6.0;
+        wait_clocks(12000);
+      end
+      read_truncations(truncations);
+      note($sformatf(
+           "%0d truncations, %0d nonlinear samples, %0d of them dropped a pending shortfall, Vout %.4f to %.4f",
+           truncations, sb.model.nl_samples, sb.model.nl_discards, vmin, vmax));
+      check(truncations > 0, "no pulse was cut");
+      check(sb.model.nl_discards >= 3, $sformatf(
+            "only %0d nonlinear samples found a shortfall pending", sb.model.nl_discards));
+      check(inside_protection(vref, vmin, vmax), "Vout left the OVP/UVP thresholds");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Enable into outputs charged to several levels below and above the target,
+  // at both ends of the input range, or from 0 V at 4 MHz with +START_4MHZ.
+  // Up to RUN the output is never pulled more than 15 mV below where it
+  // started (or the target), at PERIOD 450 never rises more than 40 mV above
+  // it, and no protection trips.
+  class fg_test_precharge_levels extends fg_loop_test;
+    real target = 0.75;
+    real overshoot_limit = 0.040;
+
+    function new(string name = "precharge_levels");
+      super.new(name);
+      budget_clocks = 1500000;
+    endfunction
+
+    task leg(real vin, real precharge, int period = 450);
+      bit [31:0] raw;
+      int state, last = SEQ_OFF;
+      bit switched_early = 0;
+      real floor_volts, top_volts;
+      string label = $sformatf("%.0f V in, PERIOD %0d, precharge %.2f V", vin, period, precharge);
+
+      rail_defaults(vin, target, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
+      if (period == 112) fast_timing();
+      cfg.lead_en = 1;
+      env.plant.iload = 0.0;
+      env.plant.gload = 0.0;
+      reset_dut();
+      apply_settings();
+      env.plant.precharge(precharge);
+      watch_clear();
+      watching = 1;
+      enable_rail();
+      while (env.clock < budget_clocks) begin
+        read_state(state, raw);
+        if (state == SEQ_PREBIAS && (vif.hs_on !== '0 || vif.ls_on !== '0)) switched_early = 1;
+        check(state >= last && state <= SEQ_RUN, $sformatf(
+              "%s: state %0d after %0d", label, state, last));
+        last = state;
+        if (state == SEQ_RUN) break;
+        wait_clocks(5);
+      end
+      watching = 0;
+      check(last == SEQ_RUN, $sformatf("%s: no RUN, last state %0d", label, last));
+      check(!switched_early, {label, ": gates on in PREBIAS"});
+      floor_volts = (precharge < target ? precharge : target) - 0.015;
+      top_volts = (precharge > target ? precharge : target) + overshoot_limit;
+      note($sformatf("%s: Vout %.4f to %.4f up to RUN, lowest phase current %.2f A", label, vmin,
+                     vmax, il_low));
+      check(vmin > floor_volts, $sformatf("%s: Vout pulled down to %.4f", label, vmin));
+
+      // The specification bounds the overshoot of starts at PERIOD 450
+      if (period == 450)
+        check(vmax < top_volts, $sformatf("%s: Vout overshot to %.4f", label, vmax));
+      // The output settles unloaded, then takes a load
+      watch_clear();
+      watching = 1;
+      wait_clocks(20000);
+      watching = 0;
+      note($sformatf("%s: Vout %.4f to %.4f over 20000 clocks of RUN", label, vmin, vmax));
+      env.plant.iload = 3.0;
+      env.plant.gload = 1.0;
+      wait_clocks(15000);
+      check_regulation(target, 0.010, 5000, label);
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      real levels[4] = '{0.0, 0.40, 0.72, 0.82};
+      start_watch();
+      if ($test$plusargs("START_4MHZ")) begin
+        // From 0 V at 4 MHz, where MIN_ON pulses used to lift the early ramp
+        leg(5.0, 0.0, 112);
+        leg(12.0, 0.0, 112);
+        return;
+      end
+      foreach (levels[k]) begin
+        leg(5.0, levels[k]);
+        leg(12.0, levels[k]);
+      end
+    endtask
+  endclass
+
+  // DVFS ramps between 0.55 V and 0.9 V under 12 A with the reference
+  // feed-forward on, at 5 V and 12 V in and at every period corner. Vout stays
+  // within the specified distance of the reference and pgood stays high for
+  // the 60,000 clocks after each target commit.
+  class fg_test_dvfs_track extends fg_loop_test;
+    real track_limit = 0.032;
+    int window_clocks = 60000;
+
+    function new(string name = "dvfs_track");
+      super.new(name);
+      budget_clocks = 1400000;
+    endfunction
+
+    task ramp(real volts, string label);
+      watch_clear();
+      watching = 1;
+      cfg.vref_target = dac_code(volts);
+      regs.write("VREF_TARGET", cfg.vref_target);
+      regs.commit();
+      wait_clocks(window_clocks);
+      watching = 0;
+      note($sformatf(
+           "%s: Vout %.4f to %.4f, worst distance from the reference %.1f mV, pgood low %0d clocks",
+           label, vmin, vmax, 1000.0 * track_worst, pgood_low));
+      check(track_worst <= track_limit, $sformatf("%s: Vout %.1f mV from the reference", label,
+                                                  1000.0 * track_worst));
+      check(pgood_low == 0, $sformatf("%s: pgood low for %0d clocks", label, pgood_low));
+    endtask
+
+    task run_at(real vin, int period);
+      bit ok;
+      string label = $sformatf("%.0f V in, PERIOD %0d", vin, period);
+      rail_defaults(vin, 0.55, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
+      slow_timing(450);
+      cfg.ff_en = 1;
+      env.plant.iload = 12.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 80000, ok);
+      if (!ok) return;
+      if (period == 112) fast_timing();
+      else slow_timing(period);
+      apply_settings();
+      wait_clocks(30000);
+      check(vif.pgood === 1'b1, {label, ": pgood low before the ramps"});
+      ramp(0.9, {label, ", up"});
+      ramp(0.55, {label, ", down"});
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      int periods[3] = '{1500, 450, 112};
+      start_watch();
+      foreach (periods[k]) begin
+        run_at(5.0, periods[k]);
+        run_at(12.0, periods[k]);
+      end
     endtask
   endclass
 
@@ -364,6 +1045,34 @@
       end
       "precharge_start": begin
         fg_test_precharge_start t = new();
+        return t;
+      end
+      "freq_change_commit": begin
+        fg_test_freq_change_commit t = new();
+        return t;
+      end
+      "nl_step": begin
+        fg_test_nl_step t = new();
+        return t;
+      end
+      "nl_shortfall": begin
+        fg_test_nl_shortfall t = new();
+        return t;
+      end
+      "precharge_levels": begin
+        fg_test_precharge_levels t = new();
+        return t;
+      end
+      "dvfs_track": begin
+        fg_test_dvfs_track t = new();
+        return t;
+      end
+      "sf_gap": begin
+        fg_test_sf_gap t = new();
+        return t;
+      end
+      "windup_min_off": begin
+        fg_test_windup_min_off t = new();
         return t;
       end
       default: return null;

@@ -64,6 +64,14 @@ module tb_vloop;
   int edge_pct;
   bit nl_mix;
   int lost_max;
+  int start_per_10k;
+  bit aw_random;
+  bit ff_mode;
+  bit avg_random;
+  bit ramp_down;
+  bit bound_low;
+  bit period_hop;
+  int period_gap;
   string dump_name;
   int dump_file;
 
@@ -89,7 +97,8 @@ module tb_vloop;
   localparam int HOLD_NOT_ABOVE = 3;
   localparam int HOLD_LIMITED = 4;
   localparam int HOLD_DIVIDED = 5;
-  localparam int HOLD_KINDS = 6;
+  localparam int HOLD_BELOW_LEAD = 6;
+  localparam int HOLD_KINDS = 7;
 
   // One truncation in the type III run: the sample it lands on, and the clocks it lost
   localparam int KICK_ERROR = 100;
@@ -264,13 +273,34 @@ module tb_vloop;
       active.nl_gain = NL_GAIN_W'($urandom_range(40));
     end
     period = pick(PERIOD_LO, PERIOD_HI);
+    if (period_hop) period = chance(5000) ? PERIOD_LO : PERIOD_HI;
+    if (test_name == "on_bound") period = PERIOD_LO;
     phase_bus.count = 4'($urandom_range(8));
-    phase_bus.mask = NUM_PHASES'($urandom);
+    phase_bus.mask  = NUM_PHASES'($urandom);
     if (coef_mode == COEF_TYPE3) begin
       period = TYPE3_PERIOD;
       phase_bus.count = 4'(TYPE3_COUNT);
       phase_bus.mask = '1;
     end
+
+    // On-time bound fields, legal as the commit leaves them. Only the bound tests bring the
+    // bound below DUTY_MAX, because the offline filter checks know DUTY_MAX alone.
+    active.period  = PERIOD_W'(period);
+    active.dt_lh   = DT_W'(pick(4, 6));
+    active.dt_hl   = DT_W'(4);
+    active.min_off = MIN_OFF_W'(1);
+    active.max_on  = TON_W'(2047);
+    if (bound_low) begin
+      active.dt_lh   = DT_W'(pick(4, 20));
+      active.dt_hl   = DT_W'(pick(4, 20));
+      active.min_off = MIN_OFF_W'(pick(1, 60));
+      active.max_on  = TON_W'(chance(2000) ? pick(1, period) : 2047);
+    end
+    active.aw_shift = '0;
+    if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
+    active.ff_en = ff_mode && chance(8000);
+    active.lead_en = chance(7000);
+    active.err_avg = avg_random ? 3'($urandom) : 3'd0;
     cfg_bus.active = active;
     cfg_bus.period_recip = RECIP_W'((64'd1 << 32) / 64'(period));
   endfunction
@@ -284,7 +314,8 @@ module tb_vloop;
       ERR_PRELOAD: begin
         // Large errors before the preload would move the first command if they got in
         if (!model.compensating()) return pick(-200, 200);
-        return (model.first_due || !model.loaded) ? 0 : pick(-20, 20);
+        if (model.first_due || !model.loaded) return chance(2500) ? pick(-60, 60) : 0;
+        return pick(-20, 20);
       end
       default: return chance(1000) ? (chance(5000) ? -256 : 255) : pick(-256, 255);
     endcase
@@ -345,7 +376,12 @@ module tb_vloop;
     end else begin
       seq_bus.state = SEQ_RUN;
     end
-    if ($urandom_range(99) < vref_change_pct) seq_bus.vref = VREF_W'($urandom);
+    if ($urandom_range(99) < vref_change_pct) begin
+      // Ramps move one code at a time; a few jumps check the sign of larger moves
+      if (chance(200)) ramp_down = !ramp_down;
+      if (ff_mode && !chance(500)) seq_bus.vref = seq_bus.vref + (ramp_down ? -1'b1 : 1'b1);
+      else seq_bus.vref = VREF_W'($urandom);
+    end
 
     // Vin telemetry; the code moves in every clock and counts only with its valid
     vin_code  = VIN_W'(chance(300) ? 0 : $urandom);
@@ -354,9 +390,15 @@ module tb_vloop;
     else vin_valid = $urandom_range(99) < vin_pct;
     if (entering_soft_start && vin_quiet == 0 && $urandom_range(99) < edge_pct) edge_case();
 
-    // Pulse reports
-    in.shortfall = 0;
+    // Starts and pulse reports
+    for (int p = 0; p < 8; p++) begin
+      in.start[p]  = 1'b0;
+      in.report[p] = 1'b0;
+      in.lost[p]   = 0;
+    end
     for (int p = 0; p < NUM_PHASES; p++) begin
+      pwm_bus.start[p] = cycles < 4 || chance(start_per_10k);
+      in.start[p] = pwm_bus.start[p];
       pwm_bus.report_valid[p] = $urandom_range(99) < report_pct;
       pwm_bus.report[p].cyc = CYC_W'($urandom);
       pwm_bus.report[p].trunc = 1'($urandom);
@@ -368,9 +410,9 @@ module tb_vloop;
         pwm_bus.report[p].ton_dlv = (pwm_bus.report[p].ton_dlv > pwm_bus.report[p].ton_cmd) ?
             '0 : pwm_bus.report[p].ton_cmd - pwm_bus.report[p].ton_dlv;
       end
-      if (pwm_bus.report_valid[p] && phase_bus.mask[p]
-          && pwm_bus.report[p].ton_cmd > pwm_bus.report[p].ton_dlv) begin
-        in.shortfall += longint'(pwm_bus.report[p].ton_cmd) - longint'(pwm_bus.report[p].ton_dlv);
+      in.report[p] = pwm_bus.report_valid[p] && phase_bus.mask[p];
+      if (pwm_bus.report[p].ton_cmd > pwm_bus.report[p].ton_dlv) begin
+        in.lost[p] = longint'(pwm_bus.report[p].ton_cmd) - longint'(pwm_bus.report[p].ton_dlv);
       end
     end
 
@@ -381,9 +423,10 @@ module tb_vloop;
       pwm_bus.report[0].trunc = 1'b1;
       pwm_bus.report[0].ton_cmd = TON_W'(200);
       pwm_bus.report[0].ton_dlv = TON_W'(200 - TRUNC_CLOCKS);
-      in.shortfall = TRUNC_CLOCKS;
-      trunc_sf = floor_div(longint'(TRUNC_CLOCKS) * ((64'd1 << 32) / TYPE3_PERIOD) *
-                           active_recip(TYPE3_COUNT), 65536);
+      in.report[0] = 1'b1;
+      in.lost[0] = TRUNC_CLOCKS;
+      trunc_sf = (longint'(TRUNC_CLOCKS) * (((64'd1 << 32) / TYPE3_PERIOD) / 256) *
+                  active_recip(TYPE3_COUNT)) / 256;
     end
 
     in.valid = verr_valid;
@@ -404,6 +447,15 @@ module tb_vloop;
     in.duty_max = longint'(active.duty_max);
     in.recip = (64'd1 << 32) / 64'(period);
     in.count = int'(phase_bus.count);
+    in.period = period;
+    in.dt_lh = int'(active.dt_lh);
+    in.dt_hl = int'(active.dt_hl);
+    in.min_off = int'(active.min_off);
+    in.max_on = int'(active.max_on);
+    in.aw_shift = int'(active.aw_shift);
+    in.ff_en = active.ff_en;
+    in.lead_en = active.lead_en;
+    in.err_avg = int'(active.err_avg);
 
     if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
     state_last = seq_bus.state;
@@ -418,17 +470,22 @@ module tb_vloop;
     return in;
   endfunction
 
-  // In the clock before soft start, a reference of zero, a Vin of zero, or a Vin equal to or
-  // just above the reference
+  // In the clock before soft start, a reference of zero, a Vin of zero, a small reference
+  // under full Vin, or a Vin equal to or just above the reference
   function automatic void edge_case();
     longint r;
     r = (longint'(seq_bus.vref) * longint'(active.vref_scale)) >> 10;
     vin_valid = 1'b1;
     case ($urandom_range(
-        3
+        4
     ))
       0: seq_bus.vref = '0;
       1: vin_code = '0;
+      2: begin
+        // A quotient at or below the dead-time lead
+        seq_bus.vref = VREF_W'(pick(1, 16));
+        vin_code = '1;
+      end
       default: begin
         if (r + 1 >= (1 << VIN_W)) vin_code = '0;
         else vin_code = VIN_W'(r + longint'($urandom_range(1)));
@@ -439,7 +496,9 @@ module tb_vloop;
   // D0 worked out here from the inputs of the first soft-start clock
   function automatic void hold_begin(ref_in_t in);
     longint r;
+    longint lead;
     r = (longint'(in.vref) * longint'(in.vref_scale)) >> 10;
+    lead = in.lead_en ? (longint'(in.dt_lh) * in.recip) >> 16 : 0;
     hold_vin_before = vin_valid_last;
     hold_vin_at = vin_valid;
     hold_equal = tb_vin_seen && r != 0 && tb_vin == r;
@@ -456,12 +515,22 @@ module tb_vloop;
     end else if (tb_vin <= r) begin
       hold_kind = HOLD_NOT_ABOVE;
       hold_expected = 0;
-    end else if ((r << 16) / tb_vin > in.duty_max) begin
-      hold_kind = HOLD_LIMITED;
-      hold_expected = in.duty_max;
     end else begin
+      // The lead takes at most half of the quotient
+      longint q;
+      longint reduced;
+      q = (r << 16) / tb_vin;
+      reduced = q - lead;
       hold_kind = HOLD_DIVIDED;
-      hold_expected = (r << 16) / tb_vin;
+      if (2 * reduced < q) begin
+        hold_kind = HOLD_BELOW_LEAD;
+        reduced   = q >> 1;
+      end
+      if (reduced > in.duty_max) begin
+        hold_kind = HOLD_LIMITED;
+        reduced   = in.duty_max;
+      end
+      hold_expected = reduced;
     end
   endfunction
 
@@ -497,7 +566,8 @@ module tb_vloop;
       $fwrite(dump_file, "%0d %0d %0d\n", expected.sample_err, loop_bus.duty, dut.u_sum);
     end
     if (expected.from_sample) seen_commands.push_back(int'(loop_bus.duty));
-    if (hold_check && expected.from_sample && expected.sample_first) begin
+    if (hold_check && expected.from_sample && expected.sample_first && expected.sample_err == 0)
+    begin
       // The command itself is clamped with the DUTY_MAX of its own sample
       if (loop_bus.duty !== DUTY_W'(clamp(hold_expected, 0, first_duty_max))) begin
         mismatch("first command against D0", loop_bus.duty, clamp(hold_expected, 0, first_duty_max
@@ -551,6 +621,12 @@ module tb_vloop;
     edge_pct = 0;
     nl_mix = 0;
     lost_max = 0;
+    start_per_10k = 50;
+    aw_random = 0;
+    ff_mode = 0;
+    avg_random = 0;
+    bound_low = 0;
+    period_hop = 0;
     case (test_name)
       "smoke": begin
         budget = 50_000;
@@ -570,6 +646,72 @@ module tb_vloop;
         duty_max_random = 1;
         scale_random = 1;
         vin_pct = 2;
+        aw_random = 1;
+        bound_low = 1;
+      end
+      "period_report": begin
+        // Periods hop between 112 and 1500 while reports of older cycles are in flight
+        budget = 400_000;
+        want_samples = 3000;
+        report_pct = 3;
+        start_per_10k = 100;
+        cfg_change_per_10k = 60;
+        period_hop = 1;
+        lost_max = 40;
+      end
+      "sample_gap": begin
+        // Error samples stop for longer than a period while every phase keeps reporting
+        budget = 2_000_000;
+        want_samples = 1500;
+        gap_max = 1200;
+        report_pct = 2;
+        start_per_10k = 200;
+        cfg_change_per_10k = 5;
+        lost_max = 30;
+      end
+      "on_bound": begin
+        // 4 MHz with a large MIN_OFF, so the on-time bound is below DUTY_MAX
+        want_samples = 3000;
+        err_mode = ERR_BIASED;
+        coef_mode = COEF_MODERATE;
+        cfg_change_per_10k = 20;
+        bound_low = 1;
+      end
+      "err_avg": begin
+        // The b terms on the mean of the last 2^ERR_AVG errors, with stops and restarts
+        want_samples = 4000;
+        err_mode = ERR_FULL;
+        avg_random = 1;
+        nl_random = 1;
+        cfg_change_per_10k = 40;
+        stop_per_10k = 10;
+        restart_per_10k = 5;
+        report_pct = 2;
+      end
+      "feed_forward": begin
+        // Reference ramps with the feed-forward on, Vin moving and sometimes zero
+        budget = 600_000;
+        want_samples = 3000;
+        ff_mode = 1;
+        vref_change_pct = 40;
+        gap_max = 300;
+        duty_max_random = 1;
+        err_mode = ERR_BIASED;
+        vin_pct = 3;
+        cfg_change_per_10k = 20;
+        scale_random = 1;
+        report_pct = 2;
+        lost_max = 20;
+        stop_per_10k = 5;
+        restart_per_10k = 3;
+      end
+      "aw_shift": begin
+        want_samples = 3000;
+        gap_max = 60;
+        report_pct = 3;
+        lost_max = 40;
+        cfg_change_per_10k = 30;
+        aw_random = 1;
       end
       "preload": begin
         budget = 400_000;
@@ -587,6 +729,7 @@ module tb_vloop;
         report_pct = 2;
         hold_check = 1;
         edge_pct = 40;
+        bound_low = 1;
       end
       "nl_shortfall": begin
         budget = 400_000;
@@ -704,7 +847,44 @@ module tb_vloop;
         if (model.sf_used == 0) return "no shortfall used";
         if (model.sf_limited == 0) return "shortfall never limited";
         if (model.history_limited == 0) return "lowered history never limited";
-        if (model.shortfall_same_clock == 0) return "no report in a sample clock";
+        if (model.shortfall_same_clock == 0) return "no loss landing in a sample clock";
+      end
+      "period_report": begin
+        if (model.sf_old_period < 20) begin
+          return
+              $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
+        end
+      end
+      "sample_gap": begin
+        if (model.loss_replaced < 100) begin
+          return
+              $sformatf("only %0d pending losses replaced by newer reports", model.loss_replaced);
+        end
+      end
+      "on_bound": begin
+        if (model.bound_clamps < 100) begin
+          return $sformatf("history held at the on-time bound only %0d times", model.bound_clamps);
+        end
+        if (model.history_held < 100) return "history never held above the bound";
+      end
+      "aw_shift": begin
+        if (model.aw_shifted < 100 || model.sf_used < 100) return "shifted losses not reached";
+      end
+      "err_avg": begin
+        if (model.averaged < 1000 || model.aborted == 0) return "averaged errors not reached";
+      end
+      "feed_forward": begin
+        if (model.ff_used < 500 || model.ff_no_vin < 5 || model.ff_capped < 5 || model.ff_sat < 5
+            || model.ff_clamped < 1) begin
+          return $sformatf(
+              "feed-forward used by %0d samples, %0d divisions without Vin, %0d capped, %0d sums stopped, %0d raised values stopped",
+              model.ff_used,
+              model.ff_no_vin,
+              model.ff_capped,
+              model.ff_sat,
+              model.ff_clamped
+          );
+        end
       end
       "nl_shortfall": begin
         if (model.sf_dropped < 100 || model.sf_after_drop < 50 || model.sf_used < 100) begin
@@ -723,19 +903,21 @@ module tb_vloop;
         if (hold_checked[HOLD_NO_VIN] < 5 || hold_checked[HOLD_ZERO_REF] < 5
             || hold_checked[HOLD_ZERO_VIN] < 5 || hold_checked[HOLD_NOT_ABOVE] < 20
             || hold_checked[HOLD_LIMITED] < 5 || hold_checked[HOLD_DIVIDED] < 20
-            || hold_equal_checked < 3) begin
+            || hold_checked[HOLD_BELOW_LEAD] < 5 || hold_equal_checked < 3) begin
           return $sformatf(
-              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d limited, %0d divided",
+              "first commands checked: %0d without Vin, %0d zero reference, %0d zero Vin, %0d Vin not above (%0d equal), %0d within the lead, %0d limited, %0d divided",
               hold_checked[HOLD_NO_VIN],
               hold_checked[HOLD_ZERO_REF],
               hold_checked[HOLD_ZERO_VIN],
               hold_checked[HOLD_NOT_ABOVE],
               hold_equal_checked,
+              hold_checked[HOLD_BELOW_LEAD],
               hold_checked[HOLD_LIMITED],
               hold_checked[HOLD_DIVIDED]
           );
         end
         if (ready_rises_seen < 50) return $sformatf("ready rose only %0d times", ready_rises_seen);
+        if (model.first_errors < 50) return "too few first samples with an error";
         if (hold_vin_edges[0] < 5 || hold_vin_edges[1] < 5) return "no Vin valid next to the start";
       end
       "state_gate": begin

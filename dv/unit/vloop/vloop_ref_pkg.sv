@@ -5,7 +5,12 @@ package vloop_ref_pkg;
   localparam int REF_GAP = 16;
   localparam int REF_LAT = 6;
   localparam int REF_PRELOAD_LAT = 20;
-  localparam longint SHORTFALL_MAX = 65535;
+  localparam int REF_LOSS_LAT = 2;
+  localparam int REF_PHASES = 8;
+  localparam longint FF_QUOT_MAX = (1 << 20) - 1;
+  localparam longint FF_SUM_MAX = 64'h7FFF_FFFF;
+  localparam longint FF_SUM_MIN = -64'h8000_0000;
+  localparam longint HISTORY_MAX = 64'hFFFF_FFFF;
   localparam longint SF_LIMIT = 64'h1_0000_0000;
   localparam longint HISTORY_MIN = -SF_LIMIT;
 
@@ -29,8 +34,27 @@ package vloop_ref_pkg;
     longint     duty_max;
     longint     recip;
     int         count;
-    longint     shortfall;
+    int         period;
+    int         dt_lh;
+    int         dt_hl;
+    int         min_off;
+    int         max_on;
+    int         aw_shift;
+    bit         ff_en;
+    bit         lead_en;
+    int         err_avg;
+    bit         start[REF_PHASES];
+    bit         report[REF_PHASES];
+    longint     lost[REF_PHASES];
   } ref_in_t;
+
+  // A report on its way to the pending losses
+  typedef struct {
+    longint due;
+    int     phase;
+    longint loss;
+    bit     old_period;
+  } loss_t;
 
   // Outputs expected in the following clock
   typedef struct {
@@ -87,15 +111,21 @@ package vloop_ref_pkg;
     endcase
   endfunction
 
-  // D0 = min(DUTY_MAX, floor(65536 R / VIN)), R = floor(VREF * VREF_SCALE / 1024); zero
-  // before any Vin valid, for R = 0 and whenever VIN is not above R
+  // D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2))), Q = floor(65536 R / VIN),
+  // R = floor(VREF * VREF_SCALE / 1024), LEAD = floor(DT_LH * RECIP / 65536); zero before any
+  // Vin valid, for R = 0 and whenever VIN is not above R
   function automatic longint hold_duty(bit vin_seen, longint vin, longint vref, longint vref_scale,
-                                       longint duty_max);
+                                       longint duty_max, longint dt_lh, longint recip);
     longint r;
+    longint q;
+    longint lead;
     if (!vin_seen) return 0;
     r = (vref * vref_scale) / 1024;
     if (r == 0 || vin <= r) return 0;
-    return clamp((65536 * r) / vin, 0, duty_max);
+    q = (65536 * r) / vin;
+    lead = (dt_lh * recip) / 65536;
+    if (q - lead < q / 2) return clamp(q / 2, 0, duty_max);
+    return clamp(q - lead, 0, duty_max);
   endfunction
 
   class vloop_ref;
@@ -104,11 +134,22 @@ package vloop_ref_pkg;
 
     longint    now;
     int        quiet;
-    longint    shortfall;
+    longint    cycle_recip            [REF_PHASES];
+    longint    pending_loss           [REF_PHASES];
+    bit        pending_old            [REF_PHASES];
+    loss_t     flight                 [         $];
+    int        ff_count;
+    longint    ff_step;
+    bit        ff_den_ok;
+    longint    ff_num;
+    longint    ff_den;
+    int        vref_last;
+    longint    ff_pending;
+    longint    ff_taken;
     longint    err_last;
     longint    v_last;
     longint    v_prev;
-    longint    hist                   [ 2];
+    longint    hist                   [         2];
     bit        soft_start_last;
     bit        vin_seen;
     longint    vin_newest;
@@ -116,8 +157,8 @@ package vloop_ref_pkg;
     bit        first_due;
     longint    preload_due;
     longint    preload_duty;
-    coef_set_t preload_set            [ 2];
-    pending_t  pending                [ $];
+    coef_set_t preload_set            [         2];
+    pending_t  pending                [         $];
     ref_out_t  out;
 
     // Scenario counts, so a test can show that it reached what it was meant to
@@ -130,18 +171,32 @@ package vloop_ref_pkg;
     int        early;
     int        sf_used;
     int        sf_limited;
+    int        sf_old_period;
+    int        loss_replaced;
+    int        bound_clamps;
+    int        aw_shifted;
+    int        ff_used;
+    int        history_held;
+    int        averaged;
+    longint    window                 [         $];
+    bit        first_history;
+    int        ff_capped;
+    int        ff_no_vin;
+    int        ff_sat;
+    int        ff_clamped;
     int        sf_dropped;
     int        sf_after_drop;
     bit        dropped_last;
     int        ready_rises;
     int        history_limited;
     int        shortfall_same_clock;
+    int        first_errors;
     int        gated_clocks;
     int        preloads;
     int        preloads_applied;
     int        samples_before_preload;
     int        aborted;
-    bit        abort_step             [32];
+    bit        abort_step             [        32];
     longint    last_start;
 
     function new();
@@ -158,6 +213,11 @@ package vloop_ref_pkg;
       soft_start_last = 0;
       vin_seen = 0;
       vin_newest = 0;
+      for (int p = 0; p < REF_PHASES; p++) cycle_recip[p] = 0;
+      ff_count  = 0;
+      ff_step   = 0;
+      ff_den_ok = 0;
+      vref_last = 0;
       clear_history();
     endfunction
 
@@ -165,11 +225,19 @@ package vloop_ref_pkg;
       loaded = 0;
       dropped_last = 0;
       first_due = 0;
+      first_history = 0;
       preload_due = -1;
-      shortfall = 0;
+      ff_pending = 0;
+      flight.delete();
+      for (int p = 0; p < REF_PHASES; p++) begin
+        pending_loss[p] = 0;
+        pending_old[p]  = 0;
+      end
       err_last = 0;
-      v_last = 0;
-      v_prev = 0;
+      window.delete();
+      for (int q = 0; q < 16; q++) window.push_back(0);
+      v_last  = 0;
+      v_prev  = 0;
       hist[0] = 0;
       hist[1] = 0;
     endfunction
@@ -178,6 +246,7 @@ package vloop_ref_pkg;
     function ref_out_t step(ref_in_t in);
       ref_out_t next;
       bit accept;
+      bit first_soft;
       next = out;
       next.duty_update = 0;
       next.add_all = 0;
@@ -200,7 +269,8 @@ package vloop_ref_pkg;
         next.nl_active = 0;
         next.ready = 0;
       end else begin
-        if (in.state == SEQ_SOFT_START && !soft_start_last) begin_preload(in);
+        first_soft = in.state == SEQ_SOFT_START && !soft_start_last;
+        if (first_soft) begin_preload(in);
         if (preload_due == now) apply_preload();
         if (pending.size() != 0 && pending[0].due == now + 1) begin
           next.duty = pending[0].duty;
@@ -216,19 +286,40 @@ package vloop_ref_pkg;
           commands++;
           void'(pending.pop_front());
         end
+        ff_taken = ff_pending;
         if (accept && loaded) begin
-          if (in.shortfall != 0) shortfall_same_clock++;
           sample (in);
-        end else if (accept) begin
-          samples_before_preload++;
+          ff_pending = 0;
+        end else begin
+          if (accept) samples_before_preload++;
+          land_losses();
         end
-        shortfall = shortfall + in.shortfall;
-        if (shortfall > SHORTFALL_MAX) shortfall = SHORTFALL_MAX;
+
+        // Reference steps after the first soft-start clock
+        if (in.ff_en && !first_soft && in.vref != vref_last) begin
+          ff_pending += (in.vref > vref_last) ? ff_step : -ff_step;
+          if (ff_pending > FF_SUM_MAX || ff_pending < FF_SUM_MIN) ff_sat++;
+          ff_pending = clamp(ff_pending, FF_SUM_MIN, FF_SUM_MAX);
+        end
+
+        // Reports of this clock, with the period of the cycle that each one ends
+        for (int p = 0; p < REF_PHASES; p++) begin
+          loss_t l;
+          if (!in.report[p]) continue;
+          l.due = now + REF_LOSS_LAT;
+          l.phase = p;
+          l.loss = in.lost[p] * cycle_recip[p];
+          l.old_period = cycle_recip[p] != in.recip / 256;
+          flight.push_back(l);
+        end
       end
+      for (int p = 0; p < REF_PHASES; p++) if (in.start[p]) cycle_recip[p] = in.recip / 256;
 
       if (accept) quiet = 1;
       else if (quiet < REF_GAP) quiet++;
+      feed_forward_divider(in);
       soft_start_last = in.state == SEQ_SOFT_START;
+      vref_last = in.vref;
       if (in.vin_valid) begin
         vin_seen   = 1;
         vin_newest = in.vin_code;
@@ -241,7 +332,15 @@ package vloop_ref_pkg;
     // First clock of soft start: the operands of this clock and the Vin of earlier clocks
     function void begin_preload(ref_in_t in);
       clear_history();
-      preload_duty = hold_duty(vin_seen, vin_newest, in.vref, in.vref_scale, in.duty_max);
+      preload_duty = hold_duty(
+          vin_seen,
+          vin_newest,
+          in.vref,
+          in.vref_scale,
+          in.duty_max,
+          in.lead_en ? in.dt_lh : 0,
+          in.recip
+      );
       preload_due = now + REF_PRELOAD_LAT;
       preload_set[0] = in.coef_a;
       preload_set[1] = in.coef_b;
@@ -261,12 +360,43 @@ package vloop_ref_pkg;
       end
       loaded = 1;
       first_due = 1;
+      first_history = 1;
       preloads_applied++;
     endfunction
 
     // Whether a sample accepted in the coming clock reaches the compensator
     function bit compensating();
       return loaded || preload_due == now;
+    endfunction
+
+    // Every 32 clocks from reset the loop starts a division with the VREF_SCALE of this clock
+    // and the newest Vin code of earlier clocks; its result is FF_STEP from 32 clocks later
+    function void feed_forward_divider(ref_in_t in);
+      if (ff_count == 0) begin
+        if (!ff_den_ok) begin
+          ff_step = 0;
+        end else if ((ff_num / ff_den) > FF_QUOT_MAX) begin
+          ff_step = FF_QUOT_MAX * 64;
+          ff_capped++;
+        end else begin
+          ff_step = (ff_num / ff_den) * 64;
+        end
+        ff_den_ok = vin_seen && vin_newest != 0;
+        if (!ff_den_ok) ff_no_vin++;
+        ff_num = longint'(in.vref_scale) * 65536;
+        ff_den = vin_newest;
+      end
+      ff_count = (ff_count + 1) % 32;
+    endfunction
+
+    // Losses whose report came REF_LOSS_LAT clocks ago replace their phase's pending one
+    function void land_losses();
+      while (flight.size() != 0 && flight[0].due == now) begin
+        if (pending_loss[flight[0].phase] != 0) loss_replaced++;
+        pending_loss[flight[0].phase] = flight[0].loss;
+        pending_old[flight[0].phase]  = flight[0].old_period;
+        void'(flight.pop_front());
+      end
     endfunction
 
     function longint lower(longint value, longint sf);
@@ -288,6 +418,13 @@ package vloop_ref_pkg;
       longint d;
       longint u_clamped;
       longint sf;
+      longint total;
+      longint on_bound;
+      longint history_max;
+      bit old_period;
+      bit frozen;
+      int k;
+      longint mean;
       longint v;
       longint last;
       longint prev;
@@ -303,8 +440,20 @@ package vloop_ref_pkg;
       if (engage) engaged++;
       if (use_b) set_b_used++;
 
-      // Command
-      u = hist[use_b] + 16 * coef(set, 0) * e;
+      // Command. The first sample after a preload stands in for the two older errors.
+      // The b terms take the mean of the last 2^k errors in 1/16 LSB
+      k = in.err_avg > 4 ? 4 : in.err_avg;
+      window.push_front(e);
+      void'(window.pop_back());
+      mean = 0;
+      for (int j = 0; j < (1 << k); j++) mean += window[j];
+      mean = mean * (16 >> k);
+      if (k != 0) averaged++;
+      u = hist[use_b] + coef(set, 0) * mean;
+      if (first_history) begin
+        u += (coef(preload_set[use_b], 1) + coef(preload_set[use_b], 2)) * mean;
+        first_errors++;
+      end
       g = 0;
       if (engage) g = (e > 0 ? 1 : -1) * in.nl_gain * (magnitude - in.nl_thresh) * 65536;
       d = floor_div(u + g + 32768, 65536);
@@ -312,9 +461,29 @@ package vloop_ref_pkg;
       if (d < 0) clamp_low++;
       d = clamp(d, 0, in.duty_max);
 
-      // Delivered duty
-      u_clamped = clamp(u, 0, 65536 * in.duty_max);
-      sf = floor_div(shortfall * in.recip * active_recip(in.count), 65536);
+      // Delivered duty, below the on-time bound of this clock's settings
+      on_bound = in.period - in.dt_lh - in.dt_hl - in.min_off;
+      if (in.max_on < on_bound) on_bound = in.max_on;
+      history_max = (on_bound * in.recip) / 65536;
+      if (history_max > in.duty_max) history_max = in.duty_max;
+      if (history_max < in.duty_max && u > 65536 * history_max) bound_clamps++;
+      frozen = u > 65536 * history_max;
+      u_clamped = clamp(u, 0, 65536 * history_max);
+
+      // The losses that land in this clock count, and every pending one is taken
+      if (flight.size() != 0 && flight[0].due == now) shortfall_same_clock++;
+      land_losses();
+      total = 0;
+      old_period = 0;
+      for (int q = 0; q < REF_PHASES; q++) begin
+        total += pending_loss[q] >> in.aw_shift;
+        if (pending_loss[q] != 0 && pending_old[q]) old_period = 1;
+        if (in.aw_shift != 0 && pending_loss[q] != 0) aw_shifted++;
+        pending_loss[q] = 0;
+        pending_old[q]  = 0;
+      end
+      sf = (total * active_recip(in.count)) / 256;
+      if (sf != 0 && old_period && !engage) sf_old_period++;
       if (sf > SF_LIMIT) begin
         sf = SF_LIMIT;
         sf_limited++;
@@ -329,29 +498,6 @@ package vloop_ref_pkg;
         if (sf != 0 && dropped_last) sf_after_drop++;
         dropped_last = 0;
       end
-      if (sf != 0) sf_used++;
-      v = u_clamped - sf;
-
-      // The older values move down with v[n] and stop at -2^32
-      last = v_last;
-      prev = v_prev;
-      if (!newest_only) begin
-        last = lower(v_last, sf);
-        prev = lower(v_prev, sf);
-      end
-
-      // History sums of both sets for the next sample
-      for (int s = 0; s < 2; s++) begin
-        set = s ? in.coef_b : in.coef_a;
-        hist[s] = floor_div(coef(set, 3) * v, 1 << 22) + floor_div(coef(set, 4) * last, 1 << 22) +
-            floor_div(coef(set, 5) * prev, 1 << 22) +
-            16 * (coef(set, 1) * e + coef(set, 2) * err_last);
-      end
-      v_prev = last;
-      v_last = v;
-      err_last = e;
-      shortfall = 0;
-
       p.due = now + REF_LAT;
       p.duty = int'(d);
       p.nl = engage;
@@ -360,6 +506,39 @@ package vloop_ref_pkg;
       p.first = first_due;
       first_due = 0;
       pending.push_back(p);
+
+      // Above the bound the whole history holds, and the losses and FF taken are dropped
+      if (frozen) begin
+        history_held++;
+        return;
+      end
+      if (first_history) err_last = mean;
+      first_history = 0;
+
+      if (sf != 0) sf_used++;
+      v = u_clamped + ff_taken - sf;
+      if (v < HISTORY_MIN) v = HISTORY_MIN;
+      if (ff_taken != 0) ff_used++;
+
+      // The older values move up with the feed-forward, stopping at -2^32 and 2^32 - 1, then
+      // down with v[n], stopping at -2^32
+      if (v_last + ff_taken > HISTORY_MAX || v_last + ff_taken < HISTORY_MIN) ff_clamped++;
+      last = clamp(v_last + ff_taken, HISTORY_MIN, HISTORY_MAX);
+      prev = clamp(v_prev + ff_taken, HISTORY_MIN, HISTORY_MAX);
+      if (!newest_only) begin
+        last = lower(last, sf);
+        prev = lower(prev, sf);
+      end
+
+      // History sums of both sets for the next sample
+      for (int s = 0; s < 2; s++) begin
+        set = s ? in.coef_b : in.coef_a;
+        hist[s] = floor_div(coef(set, 3) * v, 1 << 22) + floor_div(coef(set, 4) * last, 1 << 22) +
+            floor_div(coef(set, 5) * prev, 1 << 22) + coef(set, 1) * mean + coef(set, 2) * err_last;
+      end
+      v_prev   = last;
+      v_last   = v;
+      err_last = mean;
     endfunction
   endclass
 
