@@ -100,6 +100,23 @@
     endtask
   endclass
 
+  // Phase tests whose plant never saturates. The inductors are spread against
+  // one nominal INV_L, so we keep the slope test from confirming (largest RATIO
+  // and CURV_MIN) to avoid a false cut disturbing the balance or the duty.
+  class fg_phase_test extends fg_test_base;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // +DETECT leaves the detector at its reset thresholds
+    function void quiet_detector();
+      if ($test$plusargs("DETECT")) return;
+      cfg.ratio = 'hFF;
+      cfg.curv_min = 'hFF;
+      cfg.peak_backstop = 0;
+    endfunction
+  endclass
+
   //--------------------------------------------------------------------------
   // Power-stage plant against a hand calculation
   //--------------------------------------------------------------------------
@@ -274,10 +291,229 @@
     endtask
   endclass
 
+  //--------------------------------------------------------------------------
+  // Duty resolution at the ports
+  //--------------------------------------------------------------------------
+
+  // A loop that only holds its preload gives a constant command D, so every
+  // window of 16 consecutive on-times of a phase must average D * PERIOD / 65536
+  // clocks within 1/16 clock. Periods from 112 to 1500 are swept by commit.
+  class fg_test_duty_res extends fg_phase_test;
+    real worst_counts;
+    int windows;
+
+    function new(string name = "duty_res");
+      super.new(name);
+      budget_clocks = 1600000;
+    endfunction
+
+    task hold_rail(real vin, real vout);
+      bit ok;
+      rail_defaults(vin, vout, 450, 150e-9, "vin12");
+      for (int k = 0; k < 6; k++) begin
+        cfg.coef_a[k] = (k == 3) ? 1 << 22 : 0;
+        cfg.coef_b[k] = cfg.coef_a[k];
+      end
+      cfg.ovp_th = 255;
+      cfg.uvp_th = 255;
+      cfg.vdeb = 8;
+      quiet_detector();
+      env.plant.iload = 0.0;
+      env.plant.gload = 2.0;
+      reset_dut();
+      apply_settings();
+      start_up(vout, vout, 200000, ok);
+    endtask
+
+    task measure(int period, real vin);
+      bit [31:0] duty_before, duty_after;
+      real exact;
+      int pulses = 40;
+
+      cfg.period = period;
+      cfg.max_on = period;
+      apply_settings();
+      wait_clocks(3 * period);
+      regs.read("DUTY", duty_before);
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      wait_clocks(pulses * period);
+      env.mon.keep_pulses = 0;
+      regs.read("DUTY", duty_after);
+      check(duty_before == duty_after, $sformatf(
+            "PERIOD %0d: command moved from 0x%04h to 0x%04h", period, duty_before[15:0],
+            duty_after[15:0]));
+      exact = real'(duty_before[15:0]) * real'(period) / 65536.0;
+
+      for (int p = 0; p < num_phases; p++) begin
+        int widths[$];
+        int phase_windows = 0;
+        real phase_worst = 0.0;
+        foreach (env.mon.pulses[k]) if (env.mon.pulses[k].phase == p) widths.push_back(env.mon.pulses[k].width);
+        for (int first = 0; first + 16 <= widths.size(); first++) begin
+          int sum = 0;
+          real error;
+          for (int k = first; k < first + 16; k++) sum += widths[k];
+          error = real'(sum) / 16.0 - exact;
+          if (error < 0.0) error = -error;
+          if (error > phase_worst) phase_worst = error;
+          phase_windows++;
+        end
+        windows += phase_windows;
+        if (phase_worst > worst_counts) worst_counts = phase_worst;
+        check(phase_windows >= pulses - 20, $sformatf(
+              "Vin %.0f V, PERIOD %0d, phase %0d: only %0d windows of 16 pulses", vin, period, p,
+              phase_windows));
+        check(phase_worst <= 1.0 / 16.0, $sformatf(
+              "Vin %.0f V, PERIOD %0d, phase %0d: 16-cycle mean off the command by %.4f clocks",
+              vin, period, p, phase_worst));
+      end
+      note($sformatf("Vin %.0f V, PERIOD %0d: command 0x%04h, %.4f clocks exact", vin, period,
+                     duty_before[15:0], exact));
+    endtask
+
+    task body();
+      real vins[2] = '{12.0, 5.0};
+      real vouts[2] = '{0.75, 0.9};
+      int periods[$] = '{112, 127, 200, 333, 450, 700, 1024, 1499, 1500};
+      periods.push_back($urandom_range(1499, 113));
+      periods.push_back($urandom_range(1499, 113));
+      foreach (vins[r]) begin
+        hold_rail(vins[r], vouts[r]);
+        if (failed) return;
+        foreach (periods[k]) measure(periods[k], vins[r]);
+      end
+      check_no_faults("end of run");
+      note($sformatf("%0d windows of 16 cycles, worst mean %.4f clocks from the command, limit 0.0625",
+                     windows, worst_counts));
+    endtask
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Balance after load steps across the switching range
+  //--------------------------------------------------------------------------
+
+  // Balance register setting shared by every balance case
+  function automatic void balance_setting(fg_settings cfg);
+    cfg.bal_en = 1;
+    cfg.bal_gain = 32;
+    cfg.avg_shift = 2;
+    cfg.trim_max = 1023;
+  endfunction
+
+  // Largest deviation of a phase mean from the mean of the active phases
+  function automatic real phase_spread(fg_env env, int mask, output real mean);
+    real worst = 0.0;
+    int count = 0;
+    mean = 0.0;
+    for (int p = 0; p < env.num_phases; p++)
+    if (mask[p]) begin
+      mean += env.phase_mean(p);
+      count++;
+    end
+    if (count == 0) return 0.0;
+    mean /= real'(count);
+    for (int p = 0; p < env.num_phases; p++)
+    if (mask[p]) begin
+      real deviation = (env.phase_mean(p) - mean) / mean;
+      if (deviation < 0.0) deviation = -deviation;
+      if (deviation > worst) worst = deviation;
+    end
+    return worst;
+  endfunction
+
+  // Inductors and power stages spread +-20% at 12 V to 0.75 V, 10 A per phase
+  // rated. For each of 300 kHz, 1 MHz and 4 MHz the load steps from 10% to 40%
+  // and from 30% to 80%, each after 200 cycles at the lower load, and every
+  // phase mean over the 40 cycles that follow the first 200 after the step must
+  // lie within 5% of the mean of the phases.
+  class fg_test_balance_step extends fg_phase_test;
+    real rating = 10.0;
+    int settle_cycles = 200;
+    int measure_cycles = 40;
+
+    function new(string name = "balance_step");
+      super.new(name);
+      budget_clocks = 2500000;
+    endfunction
+
+    task load_step(int period, real low, real high);
+      real mean, vmin, vmax, total, worst;
+      string text = "";
+      bit [31:0] raw;
+
+      env.plant.iload = low * rating * real'(num_phases);
+      wait_clocks(settle_cycles * period);
+      env.plant.iload = high * rating * real'(num_phases);
+      wait_clocks(200 * period);
+      measure_vout(measure_cycles * period, mean, vmin, vmax);
+      worst = phase_spread(env, (1 << num_phases) - 1, total);
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_AVG_TRIM, raw);
+        text = {text, $sformatf(" %.3f/%0d", env.phase_mean(p), $signed(raw[27:16]))};
+      end
+      note($sformatf(
+           "PERIOD %0d, load %0d%% to %0d%%: worst phase %.2f%% from the mean of %.3f A, Vout %.4f V; mean A/trim%s",
+           period,
+           round_real(100.0 * low),
+           round_real(100.0 * high),
+           100.0 * worst,
+           total,
+           mean,
+           text
+           ));
+      check(total > 0.9 * high * rating && total < 1.1 * high * rating, $sformatf(
+            "PERIOD %0d, load %0d%% to %0d%%: mean phase current %.3f A against a load of %.3f A",
+            period, round_real(100.0 * low), round_real(100.0 * high), total, high * rating));
+      check(worst <= 0.05, $sformatf(
+            "PERIOD %0d, load %0d%% to %0d%%: phase mean %.2f%% from the mean, limit 5%%", period,
+            round_real(100.0 * low), round_real(100.0 * high), 100.0 * worst));
+    endtask
+
+    task body();
+      bit ok;
+      int periods[3] = '{1500, 450, 112};
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+      rail_defaults(12.0, 0.75, periods[0], 150e-9, "vin12");
+      balance_setting(cfg);
+      quiet_detector();
+      env.plant.spread(0.2, 1);
+      for (int p = 0; p < num_phases; p++)
+      note($sformatf("phase %0d: L %.1f nH, R %.2f mOhm", p, 1.0e9 * env.plant.l0[p],
+                     1.0e3 * (env.plant.dcr[p] + env.plant.rds_on * env.plant.rds_scale[p])));
+      env.plant.iload = 0.1 * rating * real'(num_phases);
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.3, 150000, ok);
+      if (!ok) return;
+      foreach (periods[k]) begin
+        if (periods[k] != cfg.period) begin
+          cfg.period = periods[k];
+          cfg.max_on = periods[k];
+          apply_settings();
+        end
+        load_step(periods[k], 0.1, 0.4);
+        load_step(periods[k], 0.3, 0.8);
+      end
+      check_no_faults("end of run");
+    endtask
+  endclass
+
   function automatic fg_test_base create_phase_test(string name);
     case (name)
       "balance": begin
         fg_test_balance t = new();
+        return t;
+      end
+      "duty_res": begin
+        fg_test_duty_res t = new();
+        return t;
+      end
+      "balance_step": begin
+        fg_test_balance_step t = new();
         return t;
       end
       "plant_step": begin
