@@ -502,6 +502,302 @@
     endtask
   endclass
 
+  //--------------------------------------------------------------------------
+  // Adds, drops and sheds under the balance law
+  //--------------------------------------------------------------------------
+
+  // Shared set-up of the mask tests: six-phase style rail at 1 MHz, 40% load,
+  // inductors spread, balance on and AUTO_PHASE on with nothing to add or drop
+  class fg_mask_test extends fg_phase_test;
+    real rating = 10.0;
+    int period = 450;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    task start_rail(output bit ok);
+      rail_defaults(12.0, 0.75, period, 150e-9, "vin12");
+      balance_setting(cfg);
+      quiet_detector();
+      cfg.auto_phase = 1;
+      cfg.min_phases = 2;
+      cfg.dwell = 2;
+      cfg.add_th = cur_max(sample_width);
+      cfg.drop_th = 0;
+
+      // A phase whose pulses are all cancelled costs the loop a large shortfall
+      // at once, so the rail dips well past the reset UVP threshold while the
+      // phase is being shed
+      cfg.uvp_th = 255;
+      cfg.ovp_th = 255;
+      cfg.vdeb = 8;
+      env.plant.spread(0.2, 1);
+      env.plant.iload = 0.4 * rating * real'(num_phases);
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.3, 150000, ok);
+    endtask
+
+    task read_mask(output int active, output int shed);
+      bit [31:0] raw;
+      regs.read("STATE", raw);
+      active = int'(raw[15:8]);
+      shed   = int'(raw[23:16]);
+    endtask
+
+    task read_trim(int p, output int trim);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_AVG_TRIM, raw);
+      trim = int'($signed(raw[27:16]));
+    endtask
+
+    // Peak hits on every cycle of one phase, until its knee is restored
+    task cut_phase(int p, bit on);
+      cfg.peak_backstop = on;
+      cfg.knee_init[p] = on ? current_code(1.0, sample_width) : cur_max(sample_width);
+      cfg.shed_count = on ? 4 : 0;
+      apply_settings();
+    endtask
+
+    // No protection fault, and a log that holds only the shed of one phase
+    task check_shed_only(int shed_phase, string when);
+      bit [31:0] status, entry;
+      int sheds = 0;
+      read_status(status);
+      check(
+          status[ST_OVP] == 0 && status[ST_UVP] == 0 && status[ST_OCP] == 0 &&
+                status[ST_SAT_FAULT] == 0,
+          $sformatf("%s: fault in STATUS 0x%04h", when, status[15:0]));
+      for (int k = 0; k < 9; k++) begin
+        regs.read("FAULT_LOG", entry);
+        if (entry == 0) break;
+        if (entry[31:28] == 5 && entry[27:24] == shed_phase) sheds++;
+        else fail($sformatf("%s: log entry cause %0d phase %0d", when, entry[31:28], entry[27:24]));
+      end
+      check(sheds == 1, $sformatf("%s: %0d shed entries of phase %0d in the log", when, sheds,
+                                  shed_phase));
+    endtask
+
+    // Wait for a mask change, polling STATE; the new mask is returned
+    task wait_mask_change(int old_mask, int timeout_clocks, output int new_mask);
+      int shed;
+      longint stop = env.clock + timeout_clocks;
+      do begin
+        read_mask(new_mask, shed);
+        if (new_mask != old_mask) return;
+        wait_clocks(20);
+      end while (env.clock < stop);
+    endtask
+  endclass
+
+  // Drops down to MIN_PHASES, adds back to every phase, then a shed. A phase
+  // that leaves the set reads a zero trim, and an added phase reads the start
+  // trim in its first frame. The scoreboard holds every trim to the model, so
+  // it also shows that the mean is taken over the active phases only.
+  class fg_test_balance_mask extends fg_mask_test;
+    int start_trim = 0;
+
+    function new(string name = "balance_mask");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    task check_out_trims(int mask, string when);
+      for (int p = 0; p < num_phases; p++) begin
+        int trim;
+        if (mask[p]) continue;
+        read_trim(p, trim);
+        check(trim == 0, $sformatf("%s: phase %0d out of the set reads trim %0d", when, p, trim));
+      end
+    endtask
+
+    task body();
+      bit ok;
+      int mask, next, shed, trim, seen_adds = 0, seen_drops = 0;
+      int all = (1 << num_phases) - 1;
+      int shed_phase = 1;
+      if (num_phases < 3) begin
+        note("needs three phases or more");
+        return;
+      end
+      start_rail(ok);
+      if (!ok) return;
+      wait_clocks(60 * period);
+
+      // Drops to MIN_PHASES
+      cfg.drop_th = cur_max(sample_width);
+      apply_settings();
+      mask = all;
+      while (popcount8(mask) > cfg.min_phases) begin
+        wait_mask_change(mask, 8 * period, next);
+        if (next == mask) break;
+        check((next & ~mask) == 0 && popcount8(mask & ~next) == 1, $sformatf(
+              "drop: mask 0x%02h to 0x%02h", mask, next));
+        seen_drops++;
+        mask = next;
+      end
+      check(mask == (1 << cfg.min_phases) - 1, $sformatf("drops ended at mask 0x%02h", mask));
+      wait_clocks(3 * period);
+      check_out_trims(mask, "after the drops");
+      wait_clocks(40 * period);
+
+      // Adds back to every phase
+      cfg.drop_th = 0;
+      cfg.add_th = 0;
+      apply_settings();
+      while (mask != all) begin
+        int added;
+        wait_mask_change(mask, 8 * period, next);
+        if (next == mask) break;
+        added = next & ~mask;
+        check((mask & ~next) == 0 && popcount8(added) == 1, $sformatf(
+              "add: mask 0x%02h to 0x%02h", mask, next));
+        for (int p = 0; p < num_phases; p++)
+        if (added[p]) begin
+          read_trim(p, trim);
+          check(trim == start_trim, $sformatf(
+                "added phase %0d reads trim %0d in its first frame, start trim %0d", p, trim,
+                start_trim));
+        end
+        seen_adds++;
+        mask = next;
+      end
+      check(mask == all, $sformatf("adds ended at mask 0x%02h", mask));
+      wait_clocks(40 * period);
+
+      // Shed of one phase
+      cut_phase(shed_phase, 1);
+      wait_mask_change(mask, 60 * period, next);
+      read_mask(next, shed);
+      check(next == (all & ~(1 << shed_phase)) && shed == (1 << shed_phase), $sformatf(
+            "shed: mask 0x%02h, shed bits 0x%02h", next, shed));
+      cut_phase(shed_phase, 0);
+      wait_clocks(3 * period);
+      check_out_trims(next, "after the shed");
+      wait_clocks(40 * period);
+
+      // Back by software
+      regs.write("SHED", 1 << shed_phase);
+      wait_mask_change(next, 8 * period, mask);
+      check(mask == all, $sformatf("after the SHED clear the mask is 0x%02h", mask));
+      wait_clocks(40 * period);
+      note($sformatf("%0d drops and %0d adds seen, then a shed of phase %0d and its return",
+                     seen_drops, seen_adds, shed_phase));
+      check_shed_only(shed_phase, "end of run");
+    endtask
+  endclass
+
+  // A shed phase stays off, both gates low, through many frames of adds, drops,
+  // load steps and add-all requests of the nonlinear path, until software
+  // clears its SHED bit
+  class fg_test_shed_hold extends fg_mask_test;
+    bit watching;
+    int watch_phase;
+    int gate_violations;
+    longint first_violation = -1;
+    longint watched_clocks;
+
+    function new(string name = "shed_hold");
+      super.new(name);
+      budget_clocks = 450000;
+    endfunction
+
+    task watch();
+      forever begin
+        @(negedge vif.clk);
+        if (!watching) continue;
+        watched_clocks++;
+        if (vif.hs_on[watch_phase] !== 1'b0 || vif.ls_on[watch_phase] !== 1'b0) begin
+          gate_violations++;
+          if (first_violation < 0) first_violation = env.clock;
+        end
+      end
+    endtask
+
+    task body();
+      bit ok;
+      int mask, shed, next, previous, grown = 0, shrunk = 0;
+      int all = (1 << num_phases) - 1;
+      if (num_phases < 3) begin
+        note("needs three phases or more");
+        return;
+      end
+      watch_phase = $urandom_range(num_phases - 1, 0);
+      start_rail(ok);
+      if (!ok) return;
+      fork
+        watch();
+      join_none
+      wait_clocks(20 * period);
+
+      cut_phase(watch_phase, 1);
+      wait_mask_change(all, 60 * period, mask);
+      read_mask(mask, shed);
+      check(shed == (1 << watch_phase) && !mask[watch_phase], $sformatf(
+            "phase %0d not shed: mask 0x%02h, shed bits 0x%02h", watch_phase, mask, shed));
+      cut_phase(watch_phase, 0);
+      wait_clocks(2 * period);
+      watching = 1;
+
+      // Adds, drops, load steps and add-all requests
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 10;
+      previous = mask;
+      for (int round = 0; round < 12; round++) begin
+        real load = 0.2 + 0.6 * urand();
+        case (round % 3)
+          0: begin
+            cfg.drop_th = cur_max(sample_width);
+            cfg.add_th  = cur_max(sample_width);
+          end
+          1: begin
+            cfg.drop_th = 0;
+            cfg.add_th  = 0;
+          end
+          default: begin
+            cfg.drop_th = 0;
+            cfg.add_th  = cur_max(sample_width);
+          end
+        endcase
+        apply_settings();
+        env.plant.iload = load * rating * real'(num_phases);
+        wait_clocks(25 * period);
+        read_mask(mask, shed);
+        note($sformatf("round %0d: load %.0f%%, mask 0x%02h, shed bits 0x%02h", round,
+                       100.0 * load, mask, shed));
+        check(shed == (1 << watch_phase) && !mask[watch_phase], $sformatf(
+              "round %0d: mask 0x%02h, shed bits 0x%02h", round, mask, shed));
+        if (popcount8(mask) > popcount8(previous)) grown++;
+        if (popcount8(mask) < popcount8(previous)) shrunk++;
+        previous = mask;
+      end
+      check(grown >= 2 && shrunk >= 2, $sformatf(
+            "the set grew in %0d rounds and shrank in %0d, two of each wanted", grown, shrunk));
+
+      // Software re-enables it
+      cfg.auto_phase = 0;
+      cfg.nl_en = 0;
+      apply_settings();
+      watching = 0;
+      regs.write("SHED", 1 << watch_phase);
+      wait_mask_change(mask, 8 * period, next);
+      wait_clocks(3 * period);
+      read_mask(mask, shed);
+      check(mask == all && shed == 0, $sformatf(
+            "after the SHED clear: mask 0x%02h, shed bits 0x%02h", mask, shed));
+      check(env.mon.track[watch_phase].last_hs_high > env.clock - 2 * period, $sformatf(
+            "phase %0d not switching after the SHED clear", watch_phase));
+      note($sformatf("phase %0d held off for %0d clocks with %0d gate clocks on", watch_phase,
+                     watched_clocks, gate_violations));
+      check(watched_clocks > 100 * period, "too short a hold");
+      check(gate_violations == 0, $sformatf(
+            "shed phase %0d had a gate on in %0d clocks, first at clock %0d", watch_phase,
+            gate_violations, first_violation));
+      check_shed_only(watch_phase, "end of run");
+    endtask
+  endclass
+
   function automatic fg_test_base create_phase_test(string name);
     case (name)
       "balance": begin
@@ -514,6 +810,14 @@
       end
       "balance_step": begin
         fg_test_balance_step t = new();
+        return t;
+      end
+      "balance_mask": begin
+        fg_test_balance_mask t = new();
+        return t;
+      end
+      "shed_hold": begin
+        fg_test_shed_hold t = new();
         return t;
       end
       "plant_step": begin
