@@ -227,6 +227,47 @@ detection             detection within two samples and false truncations, at fou
 
 The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
 
+Phase current characterization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The characterization tests are in ``tests_char.txt``. They measure rather than judge, so each one passes when its figures were produced and are finite, and prints them. ``char_spread`` starts six phases at 12 V to 0.75 V with L and the power-stage resistance spread by ±20 %, balance off. It measures the plant's phase means at 30 % and 40 % load after five L/R time constants, and then records every phase's whole-cycle current and delivered on-time over 100 cycles while it reads DUTY back to back (one read every three clocks). It repeats the last two steps with the balance law of the first two designs (BAL_GAIN 32, AVG_SHIFT 2). Rails at 4 MHz trip OVP in soft start, so every run starts at PERIOD 450 and commits its own period in run.
+
+We first checked the plant against a hand calculation. For two identical phases the difference of their currents obeys ``L d(i0 - i1)/dt = Vin (d0 - d1) - R (i0 - i1)``, so a one-clock step of one phase's on-time moves the difference by ``Vin / (PERIOD R)`` with time constant L/R. With Vin 12 V, L 150 nH and R = 0.6 mΩ + 3 mΩ, that is 41.7 µs and 7.41 A at PERIOD 450. ``char_plant`` drives the plant alone, open loop, and finds the time constant from the area above the step response.
+
+======  ===============  ===============  ==============  ==============
+PERIOD  step, hand       step, plant      L/R, hand       L/R, plant
+======  ===============  ===============  ==============  ==============
+1500    2.222 A          2.221 A          41.7 µs         40.0 µs
+450     7.407 A          7.407 A          41.7 µs         41.2 µs
+112     29.76 A          29.76 A          41.7 µs         41.5 µs
+======  ===============  ===============  ==============  ==============
+
+The plant is right. The check does show how stiff the differential mode is. One duty LSB (2^-16) held by one phase moves its mean by ``Vin / (65536 R)`` = 0.051 A at any period, and one clock of on-time moves it by 2.2 A at 300 kHz and by 30 A at 4 MHz.
+
+The spread and the wander with balance off, six phases, seed 1:
+
+========================================  ===============  ===============  ===============
+figure                                    300 kHz (1500)   1 MHz (450)      4 MHz (112)
+========================================  ===============  ===============  ===============
+spread of the phase means, 30 % load      181 %            122 %            58 %
+spread of the phase means, 40 % load      174 %            122 %            23 %
+DUTY range over 100 cycles                1539 LSB         601 LSB          382 LSB
+DUTY standard deviation                   287 LSB          127 LSB          31 LSB
+whole-cycle current, sigma per phase      0.35 to 0.53 A   0.11 to 0.46 A   0.04 to 0.07 A
+largest cycle-to-cycle current step       0.54 to 1.44 A   0.27 to 0.42 A   0.13 to 0.19 A
+delivered on-time, sigma per phase        1.8 to 2.1 clk   0.67 to 0.85     0.24 to 0.27
+mean on-time, lowest and highest phase    84.6, 92.2 clk   28.9, 30.1       8.06, 8.08
+========================================  ===============  ===============  ===============
+
+With the old balance law switched on, the whole-cycle current sigma rose to 1.2 to 4.6 A at 300 kHz, 1.1 to 1.8 A at 1 MHz and 1.2 to 3.1 A at 4 MHz, and the spread 200 cycles later was 10.5 %, 32.4 % and 78.2 %.
+
+There are two sources, and neither is the plant or the truncation path (no pulse was truncated in these runs).
+
+- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case went to the loop's owner, and the command jitter and output ripple after their change will be quoted here.
+- The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
+
+The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
+
 Cover points
 ------------
 
