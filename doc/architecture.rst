@@ -92,9 +92,42 @@ fg_vloop accepts one error sample every 16 clocks and runs a fixed-point IIR in 
 Phase management and sequencing
 -------------------------------
 
-fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together.
+fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle sums exactly ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together.
 
 fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code and writes that duty into its history, and no phase starts until the loop has its first command. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
+
+Current balance
+---------------
+
+The differential mode of the phases is what the balance has to control, and it is stiff and slow. For phase p, ``L di_p/dt = Vin d_p - Vout - R_p i_p``, and Vout is common to every phase, so a duty offset between two phases sets their current difference to ``Vin * dd / R`` with time constant L/R. On the reference board (12 V, 150 nH, 3.6 mΩ) that is 0.051 A per duty LSB of 2^-16, or 7.4 A per clock of on-time at 1 MHz, and L/R is 42 µs, which is 12.5 cycles at 300 kHz and 168 cycles at 4 MHz. A resistance spread of ±20 % needs trims of only about ±16 duty LSB at 40 % load, so the trims are small and the loop around them must not wander.
+
+We use proportional and integral action on each phase's own whole-cycle average. At every frame (once per switching period), each phase of the balancing set compares its newest cycle average Y_p with the mean of the set, and its trim becomes ``KP * E`` plus an integrator that accumulates ``KI * E``. The integrator removes a steady offset, for example one that the duty command carries at a phase's own start position, and the proportional term gives the damping. Because the whole set is evaluated on one wrap, the errors of one frame add up to zero and the trims cannot drift together against the voltage loop. A phase's newest average is at most one period old at the frame, which at the bandwidth below costs a few degrees of phase.
+
+The gains are divided by Vin and PERIOD. Written in switching cycles, the closed balance loop is then
+
+``s^2 + (1 / tau_c + BAL_GAIN * a) s + BAL_KI * a / 16 = 0`` with ``a = V_lsb * Tclk / (I_lsb * L)``,
+
+where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675, and BAL_GAIN 68 with BAL_KI 27 gives ``s^2 + 0.10 s + 0.0025`` plus the ``1 / tau_c`` term. The roots are 0.035 and 0.072 per cycle at 4 MHz, 0.025 and 0.099 at 1 MHz, and 0.015 and 0.16 at 300 kHz, where the plant's own damping is largest. For a step of the imbalance that the plant alone would show, the error left 200 cycles later is about 3 % of it at 300 kHz and well under 1 % at 1 MHz and 4 MHz. A step from 10 % to 40 % load leaves an open-loop imbalance of about 15 % of the phase current, so about 0.5 % remains. At 8-bit samples (200 mA per LSB) BAL_GAIN saturates at 255, which gives 0.094 per cycle instead of 0.1, and at 12 bits the same response needs BAL_GAIN 17 and BAL_KI 7.
+
+The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code, which is within 3 % above 5 V. The gains are zero while the Vin code is below 32, so the balance holds still until telemetry arrives.
+
+A phase that joins the active set keeps trim zero until its first whole-cycle average in the set, and then joins the balancing set and the mean. Without that, the stale or zero average of a parked phase would pull the mean for a cycle. A phase that leaves the set, by a drop, a shed or a commit, loses its trim and integrator in the clock after the mask changes, so it comes back from zero.
+
+The frame pipeline forms the mean of the balancing set and the two gains in parallel in five clocks and then updates one phase per clock through a single pair of 18x18 multipliers:
+
+====  =========================================================================
+step  work
+====  =========================================================================
+1     error ``MY - Y_p`` from a shift register of the snapshots, so no phase mux
+2     saturate to 18 bits in 1/16 LSB, select the phase's integrator
+3     ``E * KP`` and ``E * KI``
+4     integrator add with the rounding bit as carry, proportional term rounded
+5     integrator clamp and write-back
+6     trim add
+7     trim clamp and write
+====  =========================================================================
+
+Every stage holds one multiply or one add with a compare or a mux, which fits 450 MHz at the slow corner. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
 
 Register commit
 ---------------

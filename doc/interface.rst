@@ -161,6 +161,7 @@ offset   name          fields                                                   
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
+0x0D8    BAL_KI        [7:0] BAL_KI, integral balance gain                         0
 0x0E0    COEF_B        six words, as COEF_A                                        0
 =======  ============  ==========================================================  ==================
 
@@ -408,15 +409,39 @@ The history, the error samples and P are cleared in every clock in which the seq
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RECIP / 2^22)`` with ``RECIP = floor(2^32 / PERIOD)``, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RECIP of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, which is the mean of exactly the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
-- balance (BAL_EN): each active phase's trim becomes ``clamp(T + floor((BAL_GAIN * (M8 - A) + 2^13) / 2^14), -TRIM_MAX, TRIM_MAX)``, rounded to nearest so that the trims do not drift together, and inactive phases' trims are zero. New trims are on the trim outputs from clock W + 9 (``PHASE_LAT``). Clearing BAL_EN zeroes the trims at the next frame's W + 9, and any clock outside soft start and run zeroes them at once;
+- balance (BAL_EN): the trims are updated from the newest cycle averages, as given under Current balance below;
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
 A phase is marked for shedding by the report that completes SHED_COUNT consecutive truncated pulses while the sequencer runs, with the SHED_COUNT active in the report clock (zero disables it), and the frame at W takes the phases marked by clock W. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An actual add cancels a drop in the same frame, and so does a nonlinear-path request even when it finds no phase to add, because it marks a load step. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask and its offsets take effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+
+Current balance
+~~~~~~~~~~~~~~~
+
+Each phase p has a trim T_p, a signed number of duty LSBs (2^-16) that is added to the duty command at the phase's starts, and an integrator I_p in units of 1/256 duty LSB. Both are zero after reset. A frame at W updates them for the balancing set B, the phases that are in the mask of clock W and have R_p set in clock W. R_p is cleared on the edge that ends every clock in which the phase is out of the active mask or the sequencer is in neither soft start nor run, and a clear and a new average in the same clock leave it clear. A phase therefore joins B at the first frame after its first whole-cycle average in the mask. The frame uses the Y_p of clock W and the PERIOD, BAL_GAIN, BAL_KI and TRIM_MAX active after the edge of W.
+
+The mean of the balancing set is ``MY = floor(sum(Y_p) * CR_B / 2^16)`` over B, in 1/256 units, with CR_B the count reciprocal ``round(65536 / n)`` of the number n of phases in B.
+
+The gains are scaled by Vin and the period, so that one setting gives the same response in switching cycles at every frequency and input voltage. With V the newest Vin code whose valid came before clock W (zero while none has come since reset):
+
+- ``RV = 0`` when V is below 32, and ``RV = floor(2^17 / (2 * floor(V / 32) + 1))`` otherwise;
+- ``RP = floor(RECIP / 2^9)`` with ``RECIP = floor(2^32 / PERIOD)``;
+- ``SC = min(2^18 - 1, floor(RP * RV / 2^12))``, which is close to ``2^32 / (PERIOD * V)``;
+- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC / 64))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC / 64))``.
+
+Each phase p of B then takes, in this order:
+
+- the error ``E = clamp(floor((MY - Y_p) / 16), -2^17, 2^17 - 1)`` in 1/16 current LSB;
+- the integrator ``I_p = clamp(I_p + floor((E * KI + 2^9) / 2^10), -256 * TRIM_MAX, 256 * TRIM_MAX)``;
+- the trim ``T_p = clamp(floor((E * KP + 2^13) / 2^14) + floor(I_p / 256), -TRIM_MAX, TRIM_MAX)``, with the new I_p.
+
+The update of the phase with index p takes effect on the edge that ends clock W + 11 + p, so its new trim is on the trim output from clock W + 12 + p (``BAL_LAT`` for phase 0). A frame updates nothing when the sequencer does not run in clock W. Phases that are in the mask but not in B keep their T and I.
+
+In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a frame update of phase p in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
 While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. After reset the mask holds every built phase.
 
@@ -462,7 +487,7 @@ LANE_LAT        3       sample valid at the ports, to the lane
 EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expected slope
 PREP_CLOCKS     32      commit copy, to earliest activation
 VLOOP_LAT       6       accepted error valid, to the duty command
-PHASE_LAT       9       wrap clock of a frame evaluation, to new trims
+BAL_LAT         12      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the peak-mode pre-check request
 PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history
