@@ -7,6 +7,9 @@ package fg_model_pkg;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LANE_LAT = 3;
 
+  // Integral balance gain, a setting the RTL package does not name yet
+  localparam int BAL_KI_ADDR = 'h0D8;
+
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -96,6 +99,7 @@ package fg_model_pkg;
     int add_th = 'h1FFF;
     int drop_th = 0;
     int bal_gain = 0;
+    int bal_ki = 0;
     int avg_shift = 4;
     int trim_max = 256;
     int dwell = 8;
@@ -161,6 +165,7 @@ package fg_model_pkg;
       c.add_th = add_th;
       c.drop_th = drop_th;
       c.bal_gain = bal_gain;
+      c.bal_ki = bal_ki;
       c.avg_shift = avg_shift;
       c.trim_max = trim_max;
       c.dwell = dwell;
@@ -214,6 +219,7 @@ package fg_model_pkg;
       word[ADDR_ADD_TH] = 'h1FFF;
       word[ADDR_DROP_TH] = 0;
       word[ADDR_BALANCE] = (256 << 16) | (4 << 8);
+      word[BAL_KI_ADDR] = 0;
       word[ADDR_PHASE_TIMING] = 8;
       word[ADDR_VREF_TARGET] = 0;
       word[ADDR_SLEW] = (64 << 16) | 64;
@@ -267,6 +273,7 @@ package fg_model_pkg;
         ADDR_ADD_TH: return 32'h3FFF;
         ADDR_DROP_TH: return 32'h3FFF;
         ADDR_BALANCE: return 32'h07FF_07FF;
+        BAL_KI_ADDR: return 32'h0000_00FF;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
@@ -407,6 +414,7 @@ package fg_model_pkg;
       s.bal_gain = w[7:0];
       s.avg_shift = w[10:8];
       s.trim_max = w[26:16];
+      s.bal_ki = get(BAL_KI_ADDR) & 'hFF;
       w = get(ADDR_PHASE_TIMING);
       s.dwell = w[7:0];
       s.shed_count = w[15:8];
@@ -568,7 +576,7 @@ package fg_model_pkg;
 
     // Latencies of the interface; a plusarg may override one for a trial
     int vloop_lat = VLOOP_LAT;
-    int phase_lat = 9;
+    int bal_lat = 12;
     int phase_avg_lat = 7;
     int precheck_lat = PRECHECK_LAT;
     int ton_valid_lat = 3;
@@ -688,7 +696,7 @@ package fg_model_pkg;
     longint acc_sum[8];
     int acc_count[8];
     int acc_n[8];
-    longint acc_recip[8];
+    longint acc_rn[8];
     bit acc_broken[8];
     int newest_id[8][2];
     int newest_period[8][2];
@@ -701,11 +709,23 @@ package fg_model_pkg;
     int frame_mask;
     int frame_shed;
     int frame_run[8];
-    int frame_trim[8];
     bit frame_running;
+    longint frame_y[8];
+    bit frame_ready[8];
+
+    // Balance: newest cycle averages, ready bits, trims and integrators, with
+    // the updates that land on later edges
+    longint cycle_y[8];
+    bit ready[8];
     int trim[8];
-    longint trim_at_q[$];
-    int trim_val_q[$][8];
+    longint integ[8];
+    longint yset_at[$];
+    int yset_phase[$];
+    longint yset_val[$];
+    longint bal_at[$];
+    int bal_phase[$];
+    int bal_trim[$];
+    longint bal_integ[$];
     int add_run;
     int drop_run;
     int shed_run[8];
@@ -814,6 +834,9 @@ package fg_model_pkg;
         last_off_x[p] = 0;
         avg[p] = 0;
         trim[p] = 0;
+        integ[p] = 0;
+        cycle_y[p] = 0;
+        ready[p] = 0;
         shed_run[p] = 0;
         shed_flag[p] = 0;
         ocp_count[p] = 0;
@@ -836,8 +859,13 @@ package fg_model_pkg;
       preload_duty = 0;
       clear_loop();
       nl_request = 0;
-      trim_at_q.delete();
-      trim_val_q.delete();
+      yset_at.delete();
+      yset_phase.delete();
+      yset_val.delete();
+      bal_at.delete();
+      bal_phase.delete();
+      bal_trim.delete();
+      bal_integ.delete();
       add_run = 0;
       drop_run = 0;
       seq = SEQ_OFF;
@@ -1335,16 +1363,20 @@ package fg_model_pkg;
         acc_count[p] = 0;
         acc_broken[p] = 0;
         acc_n[p] = newest_period[p][which] / 4;
-        acc_recip[p] = (longint'(1) << 32) / newest_period[p][which];
+        acc_rn[p] = (longint'(1) << 30) / acc_n[p];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
 
       acc_sum[p] += x;
       acc_count[p]++;
       if (acc_count[p] == acc_n[p]) begin
+        longint y = (acc_sum[p] * acc_rn[p]) >>> 22;
         avg_at_q.push_back(it.lane_clock + phase_avg_lat);
         avg_phase_q.push_back(p);
-        avg_y_q.push_back((acc_sum[p] * acc_recip[p]) >>> 22);
+        avg_y_q.push_back(y);
+        yset_at.push_back(it.lane_clock + 5);
+        yset_phase.push_back(p);
+        yset_val.push_back(y);
       end
     endfunction
 
@@ -1917,10 +1949,6 @@ package fg_model_pkg;
         if (!loop_ready) note($sformatf("loop ready, first command %0d", duty));
         loop_ready = 1;
       end
-      while (trim_at_q.size() > 0 && trim_at_q[0] <= now) begin
-        void'(trim_at_q.pop_front());
-        trim = trim_val_q.pop_front();
-      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2077,12 +2105,103 @@ package fg_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Current balance
+
+    // Newest Vin code whose valid came before this clock, zero before any
+    function longint balance_vin();
+      for (int i = vin_at.size() - 1; i >= 0; i--) if (vin_at[i] < now) return vin_val[i];
+      return 0;
+    endfunction
+
+    // Frame at W over the balancing set: phases in the mask with a cycle
+    // average since they last joined. Phase p's update lands on the edge that
+    // ends W + BAL_LAT - 1 + p.
+    function void balance_frame();
+      longint sum, my, v, rv, rp, sc, kp, ki, e, i_new, t_new, limit;
+      int n;
+      sum = 0;
+      n   = 0;
+      for (int p = 0; p < num_phases; p++)
+      if (frame_mask[p] && frame_ready[p]) begin
+        sum += frame_y[p];
+        n++;
+      end
+      if (n == 0) return;
+      my = (sum * count_recip_int(n)) >>> 16;
+
+      v  = balance_vin();
+      rv = (v < 32) ? 0 : (longint'(1) << 17) / (2 * (v / 32) + 1);
+      rp = ((longint'(1) << 32) / act.period) >>> 9;
+      sc = clamp((rp * rv) >>> 12, 0, (1 << 18) - 1);
+      kp = clamp((longint'(act.bal_gain) * sc) >>> 6, 0, (1 << 17) - 1);
+      ki = clamp((longint'(act.bal_ki) * sc) >>> 6, 0, (1 << 17) - 1);
+      limit = act.trim_max;
+
+      for (int p = 0; p < num_phases; p++) begin
+        if (!(frame_mask[p] && frame_ready[p])) continue;
+        e = clamp((my - frame_y[p]) >>> 4, -(1 << 17), (1 << 17) - 1);
+        i_new = clamp(integ[p] + ((e * ki + 512) >>> 10), -256 * limit, 256 * limit);
+        t_new = clamp(((e * kp + 8192) >>> 14) + (i_new >>> 8), -limit, limit);
+        bal_at.push_back(now + bal_lat - 1 + p);
+        bal_phase.push_back(p);
+        bal_trim.push_back(int'(t_new));
+        bal_integ.push_back(i_new);
+        if (trace)
+          note($sformatf(
+               "balance phase %0d: Y %0d MY %0d E %0d KP %0d KI %0d I %0d T %0d", p, frame_y[p], my, e,
+               kp, ki, i_new, t_new));
+      end
+    endfunction
+
+    // Edge at the end of this clock: new cycle averages and ready bits, frame
+    // updates, then the clears, which win over both
+    function void balance_edge();
+      bit clear_ready[8];
+      bit clear_trim[8];
+      for (int p = 0; p < 8; p++) begin
+        clear_ready[p] = !mask[p] || !run_clock;
+        clear_trim[p]  = clear_ready[p] || !act.bal_en;
+      end
+
+      while (yset_at.size() > 0 && yset_at[0] <= now + 1) begin
+        int p;
+        void'(yset_at.pop_front());
+        p = yset_phase.pop_front();
+        cycle_y[p] = yset_val.pop_front();
+        ready[p] = 1;
+      end
+
+      while (bal_at.size() > 0 && bal_at[0] <= now) begin
+        int p;
+        int t_new;
+        longint i_new;
+        void'(bal_at.pop_front());
+        p = bal_phase.pop_front();
+        t_new = bal_trim.pop_front();
+        i_new = bal_integ.pop_front();
+        if (!clear_trim[p]) begin
+          trim[p]  = t_new;
+          integ[p] = i_new;
+        end
+      end
+
+      for (int p = 0; p < 8; p++) begin
+        if (clear_ready[p]) ready[p] = 0;
+        if (clear_trim[p]) begin
+          trim[p]  = 0;
+          integ[p] = 0;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Frame evaluation: inputs of the wrap clock W, settings after its edge
     function void frame_snapshot();
       for (int p = 0; p < 8; p++) begin
         frame_avg[p]  = avg[p];
         frame_run[p]  = shed_at_report ? (shed_flag[p] ? 255 : 0) : shed_run[p];
-        frame_trim[p] = trim[p];
+        frame_y[p] = cycle_y[p];
+        frame_ready[p] = ready[p];
       end
       frame_mask = mask;
       frame_shed = shed_bits;
@@ -2093,7 +2212,6 @@ package fg_model_pkg;
       longint sum, m8, m, cr;
       int base, new_mask, shed_set, dwell, added;
       bit do_add, do_drop;
-      int new_trim[8];
 
       sum = 0;
       for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
@@ -2101,18 +2219,7 @@ package fg_model_pkg;
       m8 = (sum * cr) >>> 16;
       m  = m8 >>> 8;
 
-      // Balance
-      for (int p = 0; p < 8; p++) begin
-        new_trim[p] = 0;
-        if (p < num_phases && frame_mask[p] && act.bal_en && frame_running)
-          new_trim[p] = int'(clamp(
-              frame_trim[p] + ((longint'(act.bal_gain) * (m8 - frame_avg[p]) + 8192) >>> 14),
-              -act.trim_max,
-              act.trim_max
-          ));
-      end
-      trim_at_q.push_back(now + phase_lat);
-      trim_val_q.push_back(new_trim);
+      if (frame_running) balance_frame();
 
       // Sheds of this frame. A mark was made with the SHED_COUNT of its report
       // clock, so a new count activated at this edge does not void it.
@@ -2283,15 +2390,13 @@ package fg_model_pkg;
       if (!run_clock) begin
         clear_loop();
         clear_pm_runs();
-        foreach (trim[p]) trim[p] = 0;
-        trim_at_q.delete();
-        trim_val_q.delete();
         foreach (shed_run[p]) begin
           shed_run[p]  = 0;
           shed_flag[p] = 0;
         end
       end
       if (preload_pending && preload_at <= now + 1) preload_apply();
+      balance_edge();
       if (wrap) begin
         wrap_edge();
         frame_eval();
@@ -2364,7 +2469,7 @@ package fg_model_pkg;
       this.num_phases = num_phases;
       model = new(num_phases, sample_width, window);
       if ($value$plusargs("FG_VLOOP_LAT=%d", value)) model.vloop_lat = value;
-      if ($value$plusargs("FG_PHASE_LAT=%d", value)) model.phase_lat = value;
+      if ($value$plusargs("FG_BAL_LAT=%d", value)) model.bal_lat = value;
       if ($value$plusargs("FG_PHASE_AVG_LAT=%d", value)) model.phase_avg_lat = value;
       if ($value$plusargs("FG_PRECHECK_LAT=%d", value)) model.precheck_lat = value;
       if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
@@ -2640,8 +2745,8 @@ package fg_model_pkg;
           model.mask_load_lead + 1);
       $display("  soft-start preload in the loop history from S+%0d", model.preload_lat);
       $display(
-          "  fixed latencies: VLOOP_LAT %0d, PHASE_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
-          model.vloop_lat, model.phase_lat, model.precheck_lat, model.sat_fault_lat);
+          "  fixed latencies: VLOOP_LAT %0d, BAL_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
+          model.vloop_lat, model.bal_lat, model.precheck_lat, model.sat_fault_lat);
       if (mismatches == 0) $display("  mismatches: none");
       else begin
         $display("  mismatches: %0d", mismatches);

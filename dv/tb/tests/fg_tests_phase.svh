@@ -393,12 +393,12 @@
   // Balance after load steps across the switching range
   //--------------------------------------------------------------------------
 
-  // Balance register setting shared by every balance case
+  // Balance register setting shared by every balance case, the specification's
+  // setting for 10-bit samples. AVG_SHIFT and TRIM_MAX keep their reset values.
   function automatic void balance_setting(fg_settings cfg);
     cfg.bal_en = 1;
-    cfg.bal_gain = 32;
-    cfg.avg_shift = 2;
-    cfg.trim_max = 1023;
+    cfg.bal_gain = 68;
+    cfg.bal_ki = 27;
   endfunction
 
   // Largest deviation of a phase mean from the mean of the active phases
