@@ -439,9 +439,9 @@ Each phase p of B then takes, in this order:
 - the integrator ``I_p = clamp(I_p + floor((E * KI + 2^9) / 2^10), -256 * TRIM_MAX, 256 * TRIM_MAX)``;
 - the trim ``T_p = clamp(floor((E * KP + 2^13) / 2^14) + floor(I_p / 256), -TRIM_MAX, TRIM_MAX)``, with the new I_p.
 
-The update of the phase with index p takes effect on the edge that ends clock W + 11 + p, so its new trim is on the trim output from clock W + 12 + p (``BAL_LAT`` for phase 0). A frame updates nothing when the sequencer does not run in clock W. Phases that are in the mask but not in B keep their T and I.
+For the phase with index p, I_p is written on the edge that ends clock W + 9 + p and T_p on the edge that ends clock W + 11 + p, so its new trim is on the trim output from clock W + 12 + p (``BAL_LAT`` for phase 0). A frame updates nothing when the sequencer does not run in clock W. Phases that are in the mask but not in B keep their T and I.
 
-In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a frame update of phase p in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
+In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
 While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. After reset the mask holds every built phase.
 

@@ -1,10 +1,12 @@
 // Phase management for the interleaved phases.
-// Each phase keeps a running average of its whole-cycle currents, and once a frame
-// the averages of the wrap clock go through a short pipeline that forms the mean,
-// the balance trims and the resolved phase set (adds, drops and sheds together).
-// The resolved set waits in a plan register, and a small offset pipeline keeps
-// the interleave offsets of the plan ready, so the mask and its offsets load
-// together on a wrap edge, or on the activating edge while a commit is in flight.
+// Each phase keeps its newest whole-cycle current and a running average of them.
+// Once a frame the values of the wrap clock go through a short pipeline that forms
+// the means and the resolved phase set (adds, drops and sheds together), and then
+// one phase per clock through a proportional-integral balance step whose gains are
+// scaled by Vin and the period. The resolved set waits in a plan register, and a
+// small offset pipeline keeps the interleave offsets of the plan ready, so the mask
+// and its offsets load together on a wrap edge, or on the activating edge while a
+// commit is in flight.
 module fg_phase
   import fg_pkg::*;
 #(
@@ -13,6 +15,9 @@ module fg_phase
 ) (
     input logic clk,
     input logic rst_n,
+
+    input logic                   vin_valid,
+    input logic [VIN_INDEX_W-1:0] vin_index,
 
     fg_cfg_if.sink     cfg,
     fg_lane_if.sink    lane,
@@ -33,11 +38,21 @@ module fg_phase
   localparam int HI_PROD_W = SUM_HI_W + COUNT_RECIP_W + 1;
   localparam int LO_PROD_W = 8 + COUNT_RECIP_W;
   localparam int MEAN_W = AVG_W + 2;
-  localparam int GAP_W = AVG_W + 1;
   localparam int CMP_W = CUR_MAX_W + 2;
-  localparam int BAL_W = GAP_W + BAL_GAIN_W + 1;
-  localparam int BAL_STEP_W = BAL_W - 14;
-  localparam int TRIM_SUM_W = ((BAL_STEP_W > TRIM_W) ? BAL_STEP_W : TRIM_W) + 1;
+  localparam int DIFF_W = MEAN_W + 1;
+  localparam int ERR_W = 18;
+  localparam int BAL_K_W = 17;
+  localparam int SCALE_W = 18;
+  localparam int RP_W = RECIP_W - 9;
+  localparam int SCALE_FULL_W = RP_W + VIN_RECIP_W;
+  localparam int SCALE_PROD_W = SCALE_FULL_W - 12;
+  localparam int GAIN_FULL_W = SCALE_W + BAL_GAIN_W;
+  localparam int GAIN_PROD_W = GAIN_FULL_W - 6;
+  localparam int PROD_W = ERR_W + BAL_K_W + 1;
+  localparam int INTEG_W = TRIM_W + 8;
+  localparam int INTEG_SUM_W = PROD_W - 10 + 1;
+  localparam int PROP_W = PROD_W - 14 + 1;
+  localparam int TRIM_SUM_W = PROP_W + 1;
   localparam int RANK_W = 3;
   localparam int SPAN_W = PERIOD_W + RANK_W;
   localparam int OFS_PROD_W = SPAN_W + COUNT_RECIP_W;
@@ -68,6 +83,14 @@ module fg_phase
     return found;
   endfunction
 
+  // Balance error in 1/16 LSB, floor(diff / 16) limited to ERR_W bits
+  function automatic logic signed [ERR_W-1:0] error_saturate(
+      input logic signed [DIFF_W-5:0] shifted);
+    if (longint'(shifted) > longint'(2 ** (ERR_W - 1) - 1)) return {1'b0, {(ERR_W - 1) {1'b1}}};
+    if (longint'(shifted) < -longint'(2 ** (ERR_W - 1))) return {1'b1, {(ERR_W - 1) {1'b0}}};
+    return ERR_W'(shifted);
+  endfunction
+
   function automatic logic [PERIOD_W-1:0] reset_offset(input int p);
     return PERIOD_W'((p * PERIOD_RESET * int'(count_recip(4'(NUM_PHASES)))) >>> 16);
   endfunction
@@ -76,8 +99,8 @@ module fg_phase
   mask_t                      mask_q;
   mask_t                      shed_q;
   logic        [         3:0] count_q;
-  logic        [PERIOD_W-1:0] offset_q     [NUM_PHASES];
-  logic signed [  TRIM_W-1:0] trim_q       [NUM_PHASES];
+  logic        [PERIOD_W-1:0] offset_q          [NUM_PHASES];
+  logic signed [  TRIM_W-1:0] trim_q            [NUM_PHASES];
   logic                       sat_fault_q;
   mask_t                      shed_event_q;
 
@@ -89,7 +112,24 @@ module fg_phase
   // Cycle averages
   // -------------------------------------------------------------------------
 
-  logic signed [   AVG_W-1:0] average      [NUM_PHASES];
+  logic signed [   AVG_W-1:0] average           [NUM_PHASES];
+  logic signed [   AVG_W-1:0] newest            [NUM_PHASES];
+  mask_t                      newest_valid;
+  mask_t                      ready;
+
+  // Sample-count reciprocal of the active period, looked up from the pending
+  // period while a commit prepares
+  logic        [ RECIP_W-1:0] sample_recip_next;
+  logic        [ RECIP_W-1:0] sample_recip;
+
+  always_ff @(posedge clk) begin
+    sample_recip_next <= SAMPLE_RECIP[cfg.next_period[PERIOD_W-1:2]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sample_recip <= SAMPLE_RECIP[PERIOD_RESET/4];
+    else if (cfg.activate) sample_recip <= sample_recip_next;
+  end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     localparam int BASE = l * LANE_PHASES;
@@ -97,14 +137,18 @@ module fg_phase
 
     logic        [SLOTS-1:0] lane_mask;
     logic        [SLOTS-1:0] lane_start;
-    logic        [CYC_W-1:0] lane_cyc    [SLOTS];
-    logic signed [AVG_W-1:0] lane_average[SLOTS];
+    logic        [CYC_W-1:0] lane_cyc          [SLOTS];
+    logic signed [AVG_W-1:0] lane_average      [SLOTS];
+    logic signed [AVG_W-1:0] lane_newest       [SLOTS];
+    logic        [SLOTS-1:0] lane_newest_valid;
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
-      assign lane_mask[k]    = mask_q[BASE+k];
-      assign lane_start[k]   = pwm.start[BASE+k];
-      assign lane_cyc[k]     = pwm.cyc[BASE+k];
-      assign average[BASE+k] = lane_average[k];
+      assign lane_mask[k]         = mask_q[BASE+k];
+      assign lane_start[k]        = pwm.start[BASE+k];
+      assign lane_cyc[k]          = pwm.cyc[BASE+k];
+      assign average[BASE+k]      = lane_average[k];
+      assign newest[BASE+k]       = lane_newest[k];
+      assign newest_valid[BASE+k] = lane_newest_valid[k];
     end
 
     fg_phase_avg #(
@@ -115,7 +159,7 @@ module fg_phase
         .clk           (clk),
         .rst_n         (rst_n),
         .period        (cfg.active.period),
-        .period_recip  (cfg.period_recip),
+        .sample_recip  (sample_recip),
         .avg_shift     (cfg.active.avg_shift),
         .sample_valid  (lane.valid[l]),
         .sample_drop   (lane.drop[l]),
@@ -125,7 +169,9 @@ module fg_phase
         .in_mask       (lane_mask),
         .start         (lane_start),
         .cyc           (lane_cyc),
-        .average       (lane_average)
+        .average       (lane_average),
+        .newest        (lane_newest),
+        .newest_valid  (lane_newest_valid)
     );
   end
 
@@ -169,32 +215,27 @@ module fg_phase
   logic        [  EVAL_STAGES-1:0] eval_stage;
 
   logic                            snap_run;
-  mask_t                           snap_mask;
   mask_t                           snap_shed;
   mask_t                           snap_blocked;
   logic                            snap_add_all;
   logic        [COUNT_RECIP_W-1:0] snap_recip;
-  logic signed [        AVG_W-1:0] snap_average  [NUM_PHASES];
-  logic signed [       PAIR_W-1:0] pair_sum      [         4];
-  logic signed [       QUAD_W-1:0] quad_sum      [         2];
+  logic signed [       PAIR_W-1:0] pair_sum      [4];
+  logic signed [       QUAD_W-1:0] quad_sum      [2];
   logic signed [        SUM_W-1:0] frame_sum;
   logic signed [    HI_PROD_W-1:0] mean_hi;
   logic        [    LO_PROD_W-1:0] mean_lo;
   logic signed [       MEAN_W-1:0] mean;
-  logic signed [        GAP_W-1:0] gap           [NUM_PHASES];
   logic                            mean_above;
   logic                            mean_below;
-  logic signed [        BAL_W-1:0] bal_prod      [NUM_PHASES];
   logic        [      DWELL_W-1:0] add_dwell;
   logic        [      DWELL_W-1:0] drop_dwell;
   logic                            add_fire;
   logic                            drop_fire;
-  logic signed [   TRIM_SUM_W-1:0] trim_sum      [NUM_PHASES];
   mask_t                           resolved;
   mask_t                           resolved_q;
   mask_t                           new_shed_q;
 
-  logic signed [        AVG_W-1:0] masked_average[         8];
+  logic signed [        AVG_W-1:0] masked_average[8];
 
   for (genvar i = 0; i < 8; i++) begin : g_masked
     if (i < NUM_PHASES) begin : g_built
@@ -213,13 +254,11 @@ module fg_phase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_run     <= 1'b0;
-      snap_mask    <= '0;
       snap_shed    <= '0;
       snap_blocked <= '0;
       snap_add_all <= 1'b0;
     end else if (pwm.wrap) begin
       snap_run     <= seq.run;
-      snap_mask    <= mask_q;
       snap_shed    <= shed_take;
       snap_blocked <= shed_q | plan_shed;
       snap_add_all <= seq.run && (add_all_pending || loop.add_all);
@@ -229,7 +268,6 @@ module fg_phase
   always_ff @(posedge clk) begin
     if (pwm.wrap) begin
       snap_recip <= count_recip(count_q);
-      for (int p = 0; p < NUM_PHASES; p++) snap_average[p] <= average[p];
       for (int i = 0; i < 4; i++) begin
         pair_sum[i] <= PAIR_W'(masked_average[2*i]) + PAIR_W'(masked_average[2*i+1]);
       end
@@ -246,29 +284,227 @@ module fg_phase
     mean        <= MEAN_W'((mean_hi + $signed(HI_PROD_W'(mean_lo >> 8))) >>> 8);
   end
 
-  // Balance trims
-  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_balance
-    logic signed [BAL_STEP_W-1:0] bal_step;
-    logic signed [TRIM_SUM_W-1:0] trim_max;
+  // -------------------------------------------------------------------------
+  // Current balance
+  // -------------------------------------------------------------------------
 
-    assign bal_step = BAL_STEP_W'(bal_prod[p] >>> 14);
-    assign trim_max = TRIM_SUM_W'({1'b0, cfg.active.trim_max});
-
-    // Bit 13 of the product is the carry-in that rounds the step to nearest
-    always_ff @(posedge clk) begin
-      gap[p]      <= GAP_W'(mean) - GAP_W'(snap_average[p]);
-      bal_prod[p] <= BAL_W'(gap[p]) * $signed({1'b0, cfg.active.bal_gain});
-      trim_sum[p] <= TRIM_SUM_W'(trim_q[p]) + TRIM_SUM_W'(bal_step) + TRIM_SUM_W'(bal_prod[p][13]);
+  // Ready bits of the newest cycle averages
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n || !seq.run || !mask_q[p]) ready[p] <= 1'b0;
+      else if (newest_valid[p]) ready[p] <= 1'b1;
     end
+  end
+
+  // Vin telemetry and the gain scale, from the snapshot of the wrap clock
+  logic [ VIN_INDEX_W-1:0] vin_held;
+  logic [ VIN_INDEX_W-1:0] snap_vin;
+  logic [ VIN_RECIP_W-1:0] scale_vin;
+  logic [        RP_W-1:0] scale_period;
+  logic [SCALE_PROD_W-1:0] scale_product;
+  logic [     SCALE_W-1:0] scale;
+  logic [ GAIN_PROD_W-1:0] kp_product;
+  logic [ GAIN_PROD_W-1:0] ki_product;
+  logic [     BAL_K_W-1:0] kp;
+  logic [     BAL_K_W-1:0] ki;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) vin_held <= '0;
+    else if (vin_valid) vin_held <= vin_index;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pwm.wrap) snap_vin <= vin_held;
+  end
+
+  always_ff @(posedge clk) begin
+    scale_vin     <= VIN_RECIP[snap_vin];
+    scale_period  <= cfg.period_recip[RECIP_W-1:9];
+    scale_product <= SCALE_PROD_W'((SCALE_FULL_W'(scale_vin) * SCALE_FULL_W'(scale_period)) >> 12);
+    scale         <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
+    kp_product    <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale)) >> 6);
+    ki_product    <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale)) >> 6);
+    kp            <= (|kp_product[GAIN_PROD_W-1:BAL_K_W]) ? '1 : kp_product[BAL_K_W-1:0];
+    ki            <= (|ki_product[GAIN_PROD_W-1:BAL_K_W]) ? '1 : ki_product[BAL_K_W-1:0];
+  end
+
+  // Mean of the balancing set
+  mask_t                           balancing;
+  logic signed [        AVG_W-1:0] masked_newest   [8];
+  logic signed [       PAIR_W-1:0] newest_pair     [4];
+  logic signed [       QUAD_W-1:0] newest_quad     [2];
+  logic signed [        SUM_W-1:0] newest_sum;
+  logic        [COUNT_RECIP_W-1:0] balancing_recip;
+  logic signed [    HI_PROD_W-1:0] balance_mean_hi;
+  logic        [    LO_PROD_W-1:0] balance_mean_lo;
+  logic signed [       MEAN_W-1:0] balance_mean;
+
+  assign balancing = mask_q & ready;
+
+  for (genvar i = 0; i < 8; i++) begin : g_masked_newest
+    if (i < NUM_PHASES) begin : g_built
+      assign masked_newest[i] = balancing[i] ? newest[i] : '0;
+    end else begin : g_empty
+      assign masked_newest[i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pwm.wrap) begin
+      balancing_recip <= count_recip(popcount(balancing));
+      for (int i = 0; i < 4; i++) begin
+        newest_pair[i] <= PAIR_W'(masked_newest[2*i]) + PAIR_W'(masked_newest[2*i+1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    newest_quad[0] <= QUAD_W'(newest_pair[0]) + QUAD_W'(newest_pair[1]);
+    newest_quad[1] <= QUAD_W'(newest_pair[2]) + QUAD_W'(newest_pair[3]);
+    newest_sum <= SUM_W'(newest_quad[0]) + SUM_W'(newest_quad[1]);
+    balance_mean_hi <= HI_PROD_W'($signed(
+        newest_sum[SUM_W-1:8]
+    )) * $signed(
+        {1'b0, balancing_recip}
+    );
+    balance_mean_lo <= newest_sum[7:0] * balancing_recip;
+    balance_mean <= MEAN_W'((balance_mean_hi + $signed(HI_PROD_W'(balance_mean_lo >> 8))) >>> 8);
+  end
+
+  // One phase per clock: the snapshots shift past a single balance step, so
+  // no stage has to select a phase's average
+  localparam int INDEX_W = $clog2(NUM_PHASES + 1);
+
+  logic                      issue;
+  logic        [INDEX_W-1:0] issue_index;
+  logic signed [  AVG_W-1:0] newest_shift    [NUM_PHASES];
+  mask_t                     balancing_shift;
+
+  assign issue = issue_index != INDEX_W'(NUM_PHASES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) issue_index <= INDEX_W'(NUM_PHASES);
+    else if (eval_stage[3]) issue_index <= '0;
+    else if (issue) issue_index <= issue_index + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pwm.wrap) begin
+      newest_shift    <= newest;
+      balancing_shift <= seq.run ? balancing : '0;
+    end else if (issue) begin
+      for (int p = 0; p + 1 < NUM_PHASES; p++) newest_shift[p] <= newest_shift[p+1];
+      for (int p = 0; p + 1 < NUM_PHASES; p++) balancing_shift[p] <= balancing_shift[p+1];
+      balancing_shift[NUM_PHASES-1] <= 1'b0;
+    end
+  end
+
+  // Step pipeline, stages a to g
+  logic                          a_valid;
+  logic        [    INDEX_W-1:0] a_index;
+  logic signed [     DIFF_W-5:0] a_diff;
+  logic                          b_valid;
+  logic        [    INDEX_W-1:0] b_index;
+  logic signed [      ERR_W-1:0] b_error;
+  logic signed [    INTEG_W-1:0] b_integ;
+  logic                          c_valid;
+  logic        [    INDEX_W-1:0] c_index;
+  logic signed [     PROD_W-1:0] c_prop_product;
+  logic signed [     PROD_W-1:0] c_integ_product;
+  logic signed [    INTEG_W-1:0] c_integ;
+  logic                          d_valid;
+  logic        [    INDEX_W-1:0] d_index;
+  logic signed [INTEG_SUM_W-1:0] d_integ_sum;
+  logic signed [     PROP_W-1:0] d_prop;
+  logic                          e_valid;
+  logic        [    INDEX_W-1:0] e_index;
+  logic signed [    INTEG_W-1:0] e_integ;
+  logic signed [     PROP_W-1:0] e_prop;
+  logic                          f_valid;
+  logic        [    INDEX_W-1:0] f_index;
+  logic signed [ TRIM_SUM_W-1:0] f_trim_sum;
+
+  logic signed [    INTEG_W-1:0] integ           [NUM_PHASES];
+  logic signed [    INTEG_W-1:0] integ_read      [2**INDEX_W];
+  logic signed [INTEG_SUM_W-1:0] integ_limit;
+  logic signed [ TRIM_SUM_W-1:0] trim_limit;
+  logic signed [    INTEG_W-1:0] integ_clamped;
+  logic signed [     TRIM_W-1:0] trim_clamped;
+
+  assign integ_limit = INTEG_SUM_W'({1'b0, cfg.active.trim_max, 8'h00});
+  assign trim_limit  = TRIM_SUM_W'({1'b0, cfg.active.trim_max});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+      b_valid <= 1'b0;
+      c_valid <= 1'b0;
+      d_valid <= 1'b0;
+      e_valid <= 1'b0;
+      f_valid <= 1'b0;
+    end else begin
+      a_valid <= issue && balancing_shift[0];
+      b_valid <= a_valid;
+      c_valid <= b_valid;
+      d_valid <= c_valid;
+      e_valid <= d_valid;
+      f_valid <= e_valid;
+    end
+  end
+
+  // The rounding bits of both products enter their adds as carries
+  always_ff @(posedge clk) begin
+    a_index <= issue_index;
+    a_diff <= (DIFF_W - 4)'((DIFF_W'(balance_mean) - DIFF_W'(newest_shift[0])) >>> 4);
+    b_index <= a_index;
+    b_error <= error_saturate(a_diff);
+    b_integ <= integ_read[a_index];
+    c_index <= b_index;
+    c_prop_product <= PROD_W'(b_error) * $signed({1'b0, kp});
+    c_integ_product <= PROD_W'(b_error) * $signed({1'b0, ki});
+    c_integ <= b_integ;
+    d_index <= c_index;
+    d_integ_sum     <= INTEG_SUM_W'(c_integ) + INTEG_SUM_W'(c_integ_product >>> 10) +
+        INTEG_SUM_W'({1'b0, c_integ_product[9]});
+    d_prop <= PROP_W'(c_prop_product >>> 14) + PROP_W'({1'b0, c_prop_product[13]});
+    e_index <= d_index;
+    e_integ <= integ_clamped;
+    e_prop <= d_prop;
+    f_index <= e_index;
+    f_trim_sum <= TRIM_SUM_W'(e_prop) + TRIM_SUM_W'(e_integ >>> 8);
+  end
+
+  always_comb begin
+    if (d_integ_sum > integ_limit) integ_clamped = INTEG_W'(integ_limit);
+    else if (d_integ_sum < -integ_limit) integ_clamped = INTEG_W'(-integ_limit);
+    else integ_clamped = INTEG_W'(d_integ_sum);
+
+    if (f_trim_sum > trim_limit) trim_clamped = TRIM_W'(trim_limit);
+    else if (f_trim_sum < -trim_limit) trim_clamped = TRIM_W'(-trim_limit);
+    else trim_clamped = TRIM_W'(f_trim_sum);
+  end
+
+  for (genvar i = 0; i < 2 ** INDEX_W; i++) begin : g_integ_read
+    if (i < NUM_PHASES) begin : g_built
+      assign integ_read[i] = integ[i];
+    end else begin : g_empty
+      assign integ_read[i] = '0;
+    end
+  end
+
+  // Clears win over a step of the same phase in the same clock
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_balance
+    logic hold_zero;
+
+    assign hold_zero = !seq.run || !cfg.active.bal_en || !mask_q[p];
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!rst_n || hold_zero) begin
+        integ[p]  <= '0;
         trim_q[p] <= '0;
-      end else if (eval_stage[7]) begin
-        if (!snap_run || !cfg.active.bal_en || !snap_mask[p]) trim_q[p] <= '0;
-        else if (trim_sum[p] > trim_max) trim_q[p] <= TRIM_W'(trim_max);
-        else if (trim_sum[p] < -trim_max) trim_q[p] <= TRIM_W'(-trim_max);
-        else trim_q[p] <= TRIM_W'(trim_sum[p]);
+      end else begin
+        if (d_valid && d_index == INDEX_W'(p)) integ[p] <= integ_clamped;
+        if (f_valid && f_index == INDEX_W'(p)) trim_q[p] <= trim_clamped;
       end
     end
   end

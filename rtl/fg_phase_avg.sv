@@ -1,9 +1,10 @@
 // Whole-cycle current averages of the phases on one lane.
 // Each phase sums the first N = PERIOD/4 samples tagged with one cycle id, using the
-// PERIOD and reciprocal it latched at the start of that cycle. A drop marker counts as
-// a repeat of the phase's previous sample, and a phase out of the mask keeps no sum.
-// A shared multiply pipeline scales a finished sum to a cycle average in 1/256 units,
-// and the phase's running average then moves towards it by 2^-AVG_SHIFT.
+// N and the reciprocal 2^30/N that it latched at the start of that cycle. A drop marker
+// counts as a repeat of the phase's previous sample, and a phase out of the mask keeps
+// no sum. A shared multiply pipeline scales a finished sum to a cycle average in 1/256
+// units, which is kept as the phase's newest average, and the phase's running average
+// then moves towards it by 2^-AVG_SHIFT.
 module fg_phase_avg
   import fg_pkg::*;
 #(
@@ -15,7 +16,7 @@ module fg_phase_avg
     input logic rst_n,
 
     input logic [PERIOD_W-1:0] period,
-    input logic [ RECIP_W-1:0] period_recip,
+    input logic [ RECIP_W-1:0] sample_recip,
     input logic [ SHIFT_W-1:0] avg_shift,
 
     input logic                     sample_valid,
@@ -28,10 +29,11 @@ module fg_phase_avg
     input logic [SLOTS-1:0] start,
     input logic [CYC_W-1:0] cyc[SLOTS],
 
-    output logic signed [AVG_W-1:0] average[SLOTS]
+    output logic signed [AVG_W-1:0] average     [SLOTS],
+    output logic signed [AVG_W-1:0] newest      [SLOTS],
+    output logic        [SLOTS-1:0] newest_valid
 );
 
-  localparam int SAMPLES_W = PERIOD_W - 2;
   localparam int SUM_W = CUR_W + SAMPLES_W;
   localparam int SPLIT = 17;
   localparam int SUM_HI_W = SUM_W - SPLIT;
@@ -100,7 +102,7 @@ module fg_phase_avg
       if (start[k]) begin
         start_id     <= cyc[k] + 1'b1;
         start_target <= SAMPLES_W'(period >> 2);
-        start_recip  <= period_recip;
+        start_recip  <= sample_recip;
         prior_id     <= start_id;
         prior_target <= start_target;
         prior_recip  <= start_recip;
@@ -150,7 +152,7 @@ module fg_phase_avg
     end
   end
 
-  // Scale pipeline: Y = floor(S * RECIP / 2^22), in partial products of at most 17x17
+  // Scale pipeline: Y = floor(S * RN / 2^22), in partial products of at most 17x17
   logic                      scale_valid;
   logic        [ SLOT_W-1:0] scale_slot;
   logic signed [  SUM_W-1:0] scale_sum;
@@ -236,6 +238,16 @@ module fg_phase_avg
   always_ff @(posedge clk) begin
     cycle_slot    <= partial_slot;
     cycle_average <= AVG_W'(scaled >>> SCALE_SHIFT);
+  end
+
+  // Newest cycle average per slot
+  for (genvar k = 0; k < SLOTS; k++) begin : g_newest
+    assign newest_valid[k] = cycle_valid && cycle_slot == SLOT_W'(k);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) newest[k] <= '0;
+      else if (newest_valid[k]) newest[k] <= cycle_average;
+    end
   end
 
   // Running average update

@@ -138,6 +138,7 @@ package fg_pkg;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_COEF_A = 12'h0C0;  // B0 B1 B2 A1 A2 A3
   localparam logic [APB_ADDR_W-1:0] ADDR_COEF_B = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BAL_KI = 12'h0D8;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_BASE = 12'h100;
   localparam int PHASE_STRIDE = 'h20;
@@ -264,6 +265,7 @@ package fg_pkg;
     logic [TRIM_W-2:0]     trim_max;
     logic [DWELL_W-1:0]    dwell;
     logic [SHED_CNT_W-1:0] shed_count;
+    logic [BAL_GAIN_W-1:0] bal_ki;
     // Sequencing and protection
     logic [VREF_W-1:0]     vref_target;
     logic [INTERVAL_W-1:0] ss_interval;
@@ -405,6 +407,39 @@ package fg_pkg;
   endfunction
 
   // round(2^16 / n) for n active phases, n = 1 to 8
+  // Whole-cycle sample counts: floor(2^30 / N) for N = floor(PERIOD / 4)
+  localparam int SAMPLES_W = PERIOD_W - 2;
+  localparam int SAMPLE_RECIP_MIN = PERIOD_MIN / 4;
+  typedef logic [RECIP_W-1:0] sample_recip_table_t[2**SAMPLES_W];
+
+  function automatic sample_recip_table_t sample_recip_table();
+    sample_recip_table_t table_value;
+    for (int n = 0; n < 2 ** SAMPLES_W; n++) begin
+      if (n < SAMPLE_RECIP_MIN) table_value[n] = '0;
+      else table_value[n] = RECIP_W'((64'd1 << 30) / n);
+    end
+    return table_value;
+  endfunction
+
+  localparam sample_recip_table_t SAMPLE_RECIP = sample_recip_table();
+
+  // Balance gain scale: floor(2^17 / (2i + 1)) for the top seven Vin bits i,
+  // zero below code 32 so that the balance holds until Vin telemetry arrives
+  localparam int VIN_INDEX_W = 7;
+  localparam int VIN_RECIP_W = 17;
+  typedef logic [VIN_RECIP_W-1:0] vin_recip_table_t[2**VIN_INDEX_W];
+
+  function automatic vin_recip_table_t vin_recip_table();
+    vin_recip_table_t table_value;
+    table_value[0] = '0;
+    for (int i = 1; i < 2 ** VIN_INDEX_W; i++) begin
+      table_value[i] = VIN_RECIP_W'((64'd1 << 17) / (2 * i + 1));
+    end
+    return table_value;
+  endfunction
+
+  localparam vin_recip_table_t VIN_RECIP = vin_recip_table();
+
   localparam int COUNT_RECIP_W = 17;
   function automatic logic [COUNT_RECIP_W-1:0] count_recip(input logic [3:0] n);
     case (n)

@@ -144,6 +144,8 @@ module fg_top
   ) u_phase (
       .clk(clk),
       .rst_n(rst_n),
+      .vin_valid(vin_valid),
+      .vin_index(vin_code[VIN_W-1-:VIN_INDEX_W]),
       .cfg(cfg_bus.sink),
       .lane(lane_bus.sink),
       .pwm(pwm_bus.sink),

@@ -52,6 +52,7 @@
 /* Compensator coefficient sets, word k of B0 B1 B2 A1 A2 A3 */
 #define FG_COEF_A(k)            (0x0C0u + 4u * (uint32_t)(k))
 #define FG_COEF_B(k)            (0x0E0u + 4u * (uint32_t)(k))
+#define FG_BAL_KI               0x0D8u
 #define FG_COEF_B0              0u
 #define FG_COEF_B1              1u
 #define FG_COEF_B2              2u
@@ -222,6 +223,9 @@
 #define FG_TRIM_MAX_SHIFT       16
 #define FG_TRIM_MAX_MASK        0x7FFu
 
+/* BAL_KI */
+#define FG_BAL_KI_MASK          0xFFu
+
 /* PHASE_TIMING */
 #define FG_DWELL_SHIFT          0
 #define FG_DWELL_MASK           0xFFu
@@ -298,6 +302,7 @@
 #define FG_SLEW_RESET           0x00400040u
 #define FG_VPROT_RESET          0x00044040u
 #define FG_OCP_RESET            0x00041FFFu
+#define FG_BAL_KI_RESET         0x00000000u
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
 #define FG_GAIN_RESET           0x00000800u

@@ -13,7 +13,7 @@ module tb_phase_env
   localparam int CUR_HI = (1 << (CUR_W - 1)) - 1;
   localparam int CUR_LO = -(1 << (CUR_W - 1));
   localparam int AVG_W = CUR_W + 8;
-  localparam int PHASE_LAT = 9;
+  localparam int SAT_LAT = 9;
   localparam int PHASE_AVG_LAT = 7;
   localparam int SHIFT_CLOCK = PHASE_AVG_LAT - 2;  // AVG_SHIFT is read here
   localparam int PREP = 32;
@@ -24,6 +24,8 @@ module tb_phase_env
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic vin_valid = 1'b0;
+  logic [VIN_INDEX_W-1:0] vin_index = '0;
 
   fg_cfg_if #(.NUM_PHASES(NUM_PHASES)) cfg ();
   fg_stat_if #(.NUM_PHASES(NUM_PHASES)) stat ();
@@ -42,6 +44,8 @@ module tb_phase_env
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .vin_valid(vin_valid),
+      .vin_index(vin_index),
       .cfg(cfg.sink),
       .lane(lane.sink),
       .pwm(pwm.sink),
@@ -80,6 +84,8 @@ module tb_phase_env
   int tag_shift = 0;  // tags ahead of the starts by this many ids
   bit park_current = 1'b0;  // phases out of the mask carry only noise
   int trunc_mode[NUM_PHASES];  // 0 never, 1 always, 2 half
+  int vin_level = 75;  // top seven bits of a 12 V code at 5 mV
+  int vin_every = 40;
   int report_every = 97;
   int report_jitter = 3;
   bit reports_on = 1'b0;
@@ -238,6 +244,9 @@ module tb_phase_env
         end
       end
 
+      vin_valid = rst_n && ($urandom_range(vin_every - 1) == 0);
+      vin_index = vin_valid ? VIN_INDEX_W'(vin_level) : VIN_INDEX_W'($urandom);
+
       loop.add_all = add_all_req;
       add_all_req = 1'b0;
       cfg.shed_clear = NUM_PHASES'(clear_req);
@@ -288,6 +297,22 @@ module tb_phase_env
   longint parked_average[NUM_PHASES];
   int     parked_checks;
 
+  // Newest cycle averages, ready bits and the balance state
+  longint newest_seen   [NUM_PHASES];
+  bit     ready_seen    [NUM_PHASES];
+  int     vin_held;
+  longint m_integ       [NUM_PHASES];
+  longint bal_error     [NUM_PHASES];
+  longint bal_read      [NUM_PHASES];
+  longint bal_integ     [NUM_PHASES];
+  longint bal_kp, bal_ki;
+  bit     bal_step       [NUM_PHASES];
+  longint bal_wrap;
+  int     snap_vin;
+  bit     snap_ready     [NUM_PHASES];
+  longint snap_newest    [NUM_PHASES];
+  int     balance_writes;
+
   mask_t m_mask, m_shed, m_plan, m_plan_shed, m_event;
   int m_count;
   int m_offset[NUM_PHASES];
@@ -303,7 +328,6 @@ module tb_phase_env
   mask_t snap_mask, snap_take, snap_blocked;
   longint snap_avg         [NUM_PHASES];
   int     pend_when;
-  int     pend_trim        [NUM_PHASES];
   bit     pend_sat;
   longint model_clock;
 
@@ -332,7 +356,11 @@ module tb_phase_env
       avg_seen[p] = 0;
       avg_next[p] = 0;
       m_offset[p] = reset_offset(p);
-      m_trim[p]   = 0;
+      m_trim[p] = 0;
+      m_integ[p] = 0;
+      newest_seen[p] = 0;
+      ready_seen[p] = 1'b0;
+      bal_step[p] = 1'b0;
       shed_run[p] = 0;
       for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
       start_last[p] = -1;
@@ -355,6 +383,8 @@ module tb_phase_env
     drop_dwell = 0;
     snap_valid = 1'b0;
     pend_when = -1;
+    vin_held = 0;
+    bal_wrap = -100;
     model_clock = 0;
   endtask
 
@@ -389,20 +419,7 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) if (snap_mask[p]) sum += snap_avg[p];
     mean = floor_div(sum * recip, 64'sd1 << 16);  // 1/256 units
 
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      longint t;
-      longint tmax;
-      tmax = longint'(c.trim_max);
-      if (snap_run && c.bal_en && snap_mask[p]) begin
-        t = longint'(m_trim[p]) +
-            floor_div(longint'(c.bal_gain) * (mean - snap_avg[p]) + 8192, 16384);
-        if (t > tmax) t = tmax;
-        if (t < -tmax) t = -tmax;
-      end else begin
-        t = 0;
-      end
-      pend_trim[p] = int'(t);
-    end
+    balance_plan(c);
 
     add_fire  = 1'b0;
     drop_fire = 1'b0;
@@ -448,6 +465,68 @@ module tb_phase_env
       m_plan_shed = m_plan_shed | snap_take;
     end
     evals_done++;
+  endtask
+
+  // Mean of the balancing set, gains scaled by Vin and PERIOD, and each
+  // phase's error; the integrator and trim follow at their own clocks
+  task automatic balance_plan(input cfg_t c);
+    longint sum, my, rv, rp, sc;
+    int n;
+    n   = 0;
+    sum = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (snap_mask[p] && snap_ready[p]) begin
+        n++;
+        sum += snap_newest[p];
+      end
+    end
+    my = floor_div(sum * longint'(count_recip(4'(n))), 64'sd1 << 16);
+    rv = (snap_vin == 0) ? 0 : (64'sd1 << 17) / longint'(2 * snap_vin + 1);
+    rp = longint'(cfg.period_recip) >> 9;
+    sc = (rp * rv) >> 12;
+    if (sc > 262143) sc = 262143;
+    bal_kp = (longint'(c.bal_gain) * sc) >> 6;
+    bal_ki = (longint'(c.bal_ki) * sc) >> 6;
+    if (bal_kp > 131071) bal_kp = 131071;
+    if (bal_ki > 131071) bal_ki = 131071;
+    bal_wrap = model_clock - 1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint e;
+      bal_step[p] = snap_run && snap_mask[p] && snap_ready[p];
+      e = floor_div(my - snap_newest[p], 16);
+      if (e > 131071) e = 131071;
+      if (e < -131072) e = -131072;
+      bal_error[p] = e;
+    end
+  endtask
+
+  // Balance writes and clears of this clock, before the mask moves
+  task automatic balance_clock(input bit run);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint limit;
+      if (bal_step[p] && model_clock == bal_wrap + 6 + p) bal_read[p] = m_integ[p];
+      if (bal_step[p] && model_clock == bal_wrap + 9 + p) begin
+        limit = longint'(cfg.active.trim_max) * 256;
+        bal_integ[p] = bal_read[p] + floor_div(bal_error[p] * bal_ki + 512, 1024);
+        if (bal_integ[p] > limit) bal_integ[p] = limit;
+        if (bal_integ[p] < -limit) bal_integ[p] = -limit;
+        m_integ[p] = bal_integ[p];
+      end
+      if (bal_step[p] && model_clock == bal_wrap + 11 + p) begin
+        longint t;
+        limit = longint'(cfg.active.trim_max);
+        t = floor_div(bal_error[p] * bal_kp + 8192, 16384) + floor_div(bal_integ[p], 256);
+        if (t > limit) t = limit;
+        if (t < -limit) t = -limit;
+        m_trim[p]   = int'(t);
+        bal_step[p] = 1'b0;
+        balance_writes++;
+      end
+      if (!run || !cfg.active.bal_en || !m_mask[p]) begin
+        m_integ[p] = 0;
+        m_trim[p]  = 0;
+      end
+    end
   endtask
 
   task automatic check_outputs();
@@ -511,7 +590,7 @@ module tb_phase_env
         start_last[p] = id;
         start_known[p][id] = 1'b1;
         start_target[p][id] = int'(cfg.active.period) / 4;
-        start_recip[p][id] = longint'(cfg.period_recip);
+        start_recip[p][id] = (64'sd1 << 30) / longint'(int'(cfg.active.period) / 4);
         starts_seen[p]++;
       end
     end
@@ -578,7 +657,7 @@ module tb_phase_env
     // Evaluation of the previous wrap clock's snapshot
     if (snap_valid) begin
       evaluate();
-      pend_when  = int'(model_clock) + PHASE_LAT - 2;
+      pend_when  = int'(model_clock) + SAT_LAT - 2;
       snap_valid = 1'b0;
     end
 
@@ -590,8 +669,11 @@ module tb_phase_env
       snap_blocked = m_shed | m_plan_shed;
       snap_add_all = run && (add_all_pending || loop.add_all);
       snap_take    = '0;
+      snap_vin     = vin_held;
       for (int p = 0; p < NUM_PHASES; p++) begin
         snap_avg[p] = avg_seen[p];
+        snap_newest[p] = newest_seen[p];
+        snap_ready[p] = ready_seen[p];
         if (run && cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count))
           snap_take[p] = 1'b1;
       end
@@ -609,6 +691,15 @@ module tb_phase_env
     // Plan follows the idle set while stopped
     idle = cfg.active.phase_en[NUM_PHASES-1:0] & ~(m_shed | m_plan_shed);
     if (!run) m_plan = idle;
+
+    balance_clock(run);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!run || !m_mask[p]) ready_seen[p] = 1'b0;
+      else if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) ready_seen[p] = 1'b1;
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4)
+        newest_seen[p] = finish_mean[p];
+    end
+    if (vin_valid) vin_held = int'(vin_index);
 
     // Apply on a wrap edge unless a commit is waiting
     period  = cfg.commit_armed ? int'(cfg.next_period) : int'(cfg.active.period);
@@ -638,7 +729,6 @@ module tb_phase_env
     // Trims and the saturation fault after PHASE_LAT
     m_sat = 1'b0;
     if (int'(model_clock) == pend_when) begin
-      for (int p = 0; p < NUM_PHASES; p++) m_trim[p] = pend_trim[p];
       m_sat = pend_sat;
       pend_when = -1;
     end
@@ -758,7 +848,8 @@ module tb_phase_env
     c = cfg.active;
     c.period = 11'd450;
     c.bal_en = 1'b1;
-    c.bal_gain = 8'd64;
+    c.bal_gain = 8'd16;
+    c.bal_ki = 8'd64;
     c.avg_shift = 3'd2;
     c.trim_max = 11'd2047;
     do_commit(c);
@@ -828,6 +919,7 @@ module tb_phase_env
     c.avg_shift = 3'd1;
     for (int round = 0; round < 12; round++) begin
       c.bal_gain = 8'($urandom);
+      c.bal_ki   = 8'($urandom);
       c.trim_max = 11'($urandom);
       c.period   = 11'($urandom_range(112, 700));
       do_commit(c);
@@ -856,7 +948,8 @@ module tb_phase_env
     c = cfg.active;
     c.period = 11'd200;
     c.bal_en = 1'b1;
-    c.bal_gain = 8'd32;
+    c.bal_gain = 8'd8;
+    c.bal_ki = 8'd32;
     c.avg_shift = 3'd2;
     c.trim_max = 11'd2047;
     do_commit(c);
@@ -1143,6 +1236,7 @@ module tb_phase_env
     c.period = 11'd150;
     c.bal_en = 1'b1;
     c.bal_gain = 8'd40;
+    c.bal_ki = 8'd40;
     c.shed_count = 8'd2;
     do_commit(c);
     reports_on   = 1'b1;
@@ -1182,6 +1276,8 @@ module tb_phase_env
       c.auto_phase = 1'($urandom);
       c.bal_en = 1'($urandom);
       c.bal_gain = 8'($urandom);
+      c.bal_ki = 8'($urandom);
+      vin_level = int'($urandom_range(127));
       c.avg_shift = 3'($urandom);
       c.dwell = 8'($urandom_range(0, 3));
       c.min_phases = 4'($urandom_range(1, NUM_PHASES));

@@ -172,6 +172,7 @@ package regs_model_pkg;
       add('h090, 'hF_3FFF, 'h4_1FFF, 1);
       add('h094, 'hF_FFFF, 'h3_0400);
       add('h098, 'hFFFF, 'h1010);
+      add('h0D8, 'hFF, 0);
       for (int k = 0; k < 6; k++) begin
         add(addr_t'('h0C0 + 4 * k), 'hFF_FFFF, 0);
         add(addr_t'('h0E0 + 4 * k), 'hFF_FFFF, 0);
@@ -572,6 +573,7 @@ package regs_model_pkg;
       c.trim_max = act['h07C][26:16];
       c.dwell = act['h080][7:0];
       c.shed_count = act['h080][15:8];
+      c.bal_ki = act['h0D8][7:0];
       c.vref_target = act['h084][11:0];
       c.ss_interval = act['h088][15:0];
       c.dvfs_interval = act['h088][31:16];
