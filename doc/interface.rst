@@ -436,7 +436,7 @@ The gains are scaled by Vin and the period, so that one setting gives the same r
 Each phase p of B then takes, in this order:
 
 - the error ``E = clamp(floor((MY - Y_p) / 16), -2^17, 2^17 - 1)`` in 1/16 current LSB;
-- the integrator ``I_p = clamp(I_p + floor((E * KI + 2^9) / 2^10), -256 * TRIM_MAX, 256 * TRIM_MAX)``;
+- the integrator ``I_p = clamp(I_p + floor((E * KI + 2^9) / 2^10), -256 * TRIM_MAX, 256 * TRIM_MAX)``, where the I_p on the right is its value in clock W + 6 + p;
 - the trim ``T_p = clamp(floor((E * KP + 2^13) / 2^14) + floor(I_p / 256), -TRIM_MAX, TRIM_MAX)``, with the new I_p.
 
 For the phase with index p, I_p is written on the edge that ends clock W + 9 + p and T_p on the edge that ends clock W + 11 + p, so its new trim is on the trim output from clock W + 12 + p (``BAL_LAT`` for phase 0). A frame updates nothing when the sequencer does not run in clock W. Phases that are in the mask but not in B keep their T and I.

@@ -215,6 +215,7 @@
     task body();
       bit ok;
       int settle;
+      int bal_ki;
       if (num_phases < 2) begin
         note("needs two phases or more");
         return;
@@ -229,16 +230,65 @@
       spread_at(0.4, settle, "balance off");
       watch(100, "balance off");
 
-      // The balance law as it stood, with the settings of the balance test
+      // Balance on with the settings of the reference board
+      bal_ki = 27;
       cfg.bal_en = 1;
-      cfg.bal_gain = 32;
-      cfg.avg_shift = 2;
+      cfg.bal_gain = 68;
       cfg.trim_max = 1023;
       void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
-      void'($value$plusargs("AVG_SHIFT=%d", cfg.avg_shift));
+      void'($value$plusargs("BAL_KI=%d", bal_ki));
+      regs.write_addr(ADDR_BAL_KI, 32'(bal_ki));
       apply_settings();
       spread_at(0.4, settle, "balance on");
       watch(100, "balance on");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // Balance after a load step with the reference-board settings: the spread
+  // of the phase means 200 cycles after a step from LOW to HIGH percent load
+  class fg_test_char_step extends fg_char_base;
+    function new(string name = "char_step");
+      super.new(name);
+      budget_clocks = 1500000;
+    endfunction
+
+    task body();
+      bit ok;
+      int low = 10;
+      int high = 40;
+      int bal_ki = 27;
+      real mean, vmean, vmin, vmax, worst;
+      string text = "";
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+      void'($value$plusargs("LOW=%d", low));
+      void'($value$plusargs("HIGH=%d", high));
+      start_rail(ok);
+      if (!ok) return;
+
+      cfg.bal_en = 1;
+      cfg.bal_gain = 68;
+      cfg.trim_max = 1023;
+      void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
+      void'($value$plusargs("BAL_KI=%d", bal_ki));
+      regs.write_addr(ADDR_BAL_KI, 32'(bal_ki));
+      apply_settings();
+      env.plant.iload = 0.01 * real'(low) * 10.0 * real'(num_phases);
+      wait_clocks(300 * period);
+
+      env.plant.iload = 0.01 * real'(high) * 10.0 * real'(num_phases);
+      wait_clocks(200 * period);
+      measure_vout(40 * period, vmean, vmin, vmax);
+      worst = spread_of(mean);
+      for (int p = 0; p < num_phases; p++) text = {text, $sformatf(" %.3f", env.phase_mean(p))};
+      note($sformatf(
+           "PERIOD %0d, %0d%% to %0d%% load, BAL_GAIN %0d BAL_KI %0d: 200 cycles after the step phase means%s A, mean %.3f A, worst %.1f%%",
+           period, low, high, cfg.bal_gain, bal_ki, text, mean, 100.0 * worst));
+      check(finite(worst) && mean > 0.0, "no phase spread measured");
+      watch(40, "after the step");
       check_no_faults("end of run");
     endtask
   endclass
@@ -329,6 +379,10 @@
     case (name)
       "char_spread": begin
         fg_test_char_spread t = new();
+        return t;
+      end
+      "char_step": begin
+        fg_test_char_step t = new();
         return t;
       end
       "char_plant": begin
