@@ -7,9 +7,6 @@ package fg_model_pkg;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LANE_LAT = 3;
 
-  // Integral balance gain, a setting the RTL package does not name yet
-  localparam int BAL_KI_ADDR = 'h0D8;
-
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -219,7 +216,7 @@ package fg_model_pkg;
       word[ADDR_ADD_TH] = 'h1FFF;
       word[ADDR_DROP_TH] = 0;
       word[ADDR_BALANCE] = (256 << 16) | (4 << 8);
-      word[BAL_KI_ADDR] = 0;
+      word[ADDR_BAL_KI] = 0;
       word[ADDR_PHASE_TIMING] = 8;
       word[ADDR_VREF_TARGET] = 0;
       word[ADDR_SLEW] = (64 << 16) | 64;
@@ -273,7 +270,7 @@ package fg_model_pkg;
         ADDR_ADD_TH: return 32'h3FFF;
         ADDR_DROP_TH: return 32'h3FFF;
         ADDR_BALANCE: return 32'h07FF_07FF;
-        BAL_KI_ADDR: return 32'h0000_00FF;
+        ADDR_BAL_KI: return 32'h0000_00FF;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
@@ -414,7 +411,7 @@ package fg_model_pkg;
       s.bal_gain = w[7:0];
       s.avg_shift = w[10:8];
       s.trim_max = w[26:16];
-      s.bal_ki = get(BAL_KI_ADDR) & 'hFF;
+      s.bal_ki = get(ADDR_BAL_KI) & 'hFF;
       w = get(ADDR_PHASE_TIMING);
       s.dwell = w[7:0];
       s.shed_count = w[15:8];
@@ -565,6 +562,25 @@ package fg_model_pkg;
     int phase;
     longint clock;
   } fg_shed_t;
+
+  // One step of a balance update in flight: the integrator read (BAL_READ),
+  // the integrator write (BAL_INTEG) or the trim write (BAL_TRIM)
+  typedef enum int {
+    BAL_READ,
+    BAL_INTEG,
+    BAL_TRIM
+  } fg_bal_kind_e;
+
+  typedef struct {
+    longint clock;
+    fg_bal_kind_e kind;
+    int phase;
+    longint e;
+    longint kp;
+    longint ki;
+    longint limit;
+    longint value;
+  } fg_bal_step_t;
 
   // ---------------------------------------------------------------------------
   // Clock-by-clock model of the whole block
@@ -722,10 +738,7 @@ package fg_model_pkg;
     longint yset_at[$];
     int yset_phase[$];
     longint yset_val[$];
-    longint bal_at[$];
-    int bal_phase[$];
-    int bal_trim[$];
-    longint bal_integ[$];
+    fg_bal_step_t bal_steps[$];
     int add_run;
     int drop_run;
     int shed_run[8];
@@ -862,10 +875,7 @@ package fg_model_pkg;
       yset_at.delete();
       yset_phase.delete();
       yset_val.delete();
-      bal_at.delete();
-      bal_phase.delete();
-      bal_trim.delete();
-      bal_integ.delete();
+      bal_steps.delete();
       add_run = 0;
       drop_run = 0;
       seq = SEQ_OFF;
@@ -1019,6 +1029,7 @@ package fg_model_pkg;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
+      if (a == ADDR_BAL_KI) return 1;
       return 0;
     endfunction
 
@@ -2114,10 +2125,11 @@ package fg_model_pkg;
     endfunction
 
     // Frame at W over the balancing set: phases in the mask with a cycle
-    // average since they last joined. Phase p's update lands on the edge that
-    // ends W + BAL_LAT - 1 + p.
+    // average since they last joined. Phase p reads its integrator in clock
+    // W + 6 + p, writes it on the edge that ends W + 9 + p and writes its trim
+    // on the edge that ends W + BAL_LAT - 1 + p.
     function void balance_frame();
-      longint sum, my, v, rv, rp, sc, kp, ki, e, i_new, t_new, limit;
+      longint sum, my, v, rv, rp, sc, kp, ki;
       int n;
       sum = 0;
       n   = 0;
@@ -2135,29 +2147,31 @@ package fg_model_pkg;
       sc = clamp((rp * rv) >>> 12, 0, (1 << 18) - 1);
       kp = clamp((longint'(act.bal_gain) * sc) >>> 6, 0, (1 << 17) - 1);
       ki = clamp((longint'(act.bal_ki) * sc) >>> 6, 0, (1 << 17) - 1);
-      limit = act.trim_max;
 
       for (int p = 0; p < num_phases; p++) begin
+        fg_bal_step_t step;
         if (!(frame_mask[p] && frame_ready[p])) continue;
-        e = clamp((my - frame_y[p]) >>> 4, -(1 << 17), (1 << 17) - 1);
-        i_new = clamp(integ[p] + ((e * ki + 512) >>> 10), -256 * limit, 256 * limit);
-        t_new = clamp(((e * kp + 8192) >>> 14) + (i_new >>> 8), -limit, limit);
-        bal_at.push_back(now + bal_lat - 1 + p);
-        bal_phase.push_back(p);
-        bal_trim.push_back(int'(t_new));
-        bal_integ.push_back(i_new);
+        step.clock = now + 6 + p;
+        step.kind = BAL_READ;
+        step.phase = p;
+        step.e = clamp((my - frame_y[p]) >>> 4, -(1 << 17), (1 << 17) - 1);
+        step.kp = kp;
+        step.ki = ki;
+        step.limit = act.trim_max;
+        step.value = 0;
+        bal_steps.push_back(step);
         if (trace)
-          note($sformatf(
-               "balance phase %0d: Y %0d MY %0d E %0d KP %0d KI %0d I %0d T %0d", p, frame_y[p], my, e,
-               kp, ki, i_new, t_new));
+          note($sformatf("balance phase %0d: Y %0d MY %0d E %0d KP %0d KI %0d", p, frame_y[p], my,
+                         step.e, kp, ki));
       end
     endfunction
 
-    // Edge at the end of this clock: new cycle averages and ready bits, frame
-    // updates, then the clears, which win over both
+    // Edge at the end of this clock: new cycle averages and ready bits, the
+    // steps of the balance updates, then the clears, which win over both
     function void balance_edge();
       bit clear_ready[8];
       bit clear_trim[8];
+      fg_bal_step_t later[$];
       for (int p = 0; p < 8; p++) begin
         clear_ready[p] = !mask[p] || !run_clock;
         clear_trim[p]  = clear_ready[p] || !act.bal_en;
@@ -2171,19 +2185,34 @@ package fg_model_pkg;
         ready[p] = 1;
       end
 
-      while (bal_at.size() > 0 && bal_at[0] <= now) begin
-        int p;
-        int t_new;
-        longint i_new;
-        void'(bal_at.pop_front());
-        p = bal_phase.pop_front();
-        t_new = bal_trim.pop_front();
-        i_new = bal_integ.pop_front();
-        if (!clear_trim[p]) begin
-          trim[p]  = t_new;
-          integ[p] = i_new;
+      foreach (bal_steps[k]) begin
+        fg_bal_step_t step = bal_steps[k];
+        int p = step.phase;
+        if (step.clock > now) begin
+          later.push_back(step);
+          continue;
         end
+        case (step.kind)
+          BAL_READ: begin
+            longint i_new, t_new;
+            i_new = clamp(integ[p] + ((step.e * step.ki + 512) >>> 10), -256 * step.limit,
+                          256 * step.limit);
+            t_new = clamp(((step.e * step.kp + 8192) >>> 14) + (i_new >>> 8), -step.limit,
+                          step.limit);
+            step.kind = BAL_INTEG;
+            step.clock = now + 3;
+            step.value = i_new;
+            later.push_back(step);
+            step.kind = BAL_TRIM;
+            step.clock = now + bal_lat - 1 - 6;
+            step.value = t_new;
+            later.push_back(step);
+          end
+          BAL_INTEG: if (!clear_trim[p]) integ[p] = step.value;
+          default: if (!clear_trim[p]) trim[p] = int'(step.value);
+        endcase
       end
+      bal_steps = later;
 
       for (int p = 0; p < 8; p++) begin
         if (clear_ready[p]) ready[p] = 0;

@@ -1072,7 +1072,7 @@ package fg_tb_pkg;
         "ADD_TH": return ADDR_ADD_TH;
         "DROP_TH": return ADDR_DROP_TH;
         "BALANCE": return ADDR_BALANCE;
-        "BAL_KI": return 12'(BAL_KI_ADDR);
+        "BAL_KI": return ADDR_BAL_KI;
         "PHASE_TIMING": return ADDR_PHASE_TIMING;
         "VREF_TARGET": return ADDR_VREF_TARGET;
         "SLEW": return ADDR_SLEW;

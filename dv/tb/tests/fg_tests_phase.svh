@@ -552,10 +552,12 @@
       trim = int'($signed(raw[27:16]));
     endtask
 
-    // Peak hits on every cycle of one phase, until its knee is restored
+    // Cuts on every cycle of one phase, until its knee is restored. The knee is
+    // set far below zero, because the balance raises the trim of a phase that
+    // is cut and a knee inside the ripple lets some pulses through.
     task cut_phase(int p, bit on);
       cfg.peak_backstop = on;
-      cfg.knee_init[p] = on ? current_code(1.0, sample_width) : cur_max(sample_width);
+      cfg.knee_init[p] = on ? -cur_max(sample_width) : cur_max(sample_width);
       cfg.shed_count = on ? 4 : 0;
       apply_settings();
     endtask
@@ -624,6 +626,14 @@
       start_rail(ok);
       if (!ok) return;
       wait_clocks(60 * period);
+      begin
+        int moved = 0;
+        for (int p = 0; p < num_phases; p++) begin
+          read_trim(p, trim);
+          if (trim != 0) moved++;
+        end
+        check(moved > 0, "no phase carries a trim with the inductors spread");
+      end
 
       // Drops to MIN_PHASES
       cfg.drop_th = cur_max(sample_width);
@@ -762,18 +772,20 @@
         endcase
         apply_settings();
         env.plant.iload = load * rating * real'(num_phases);
-        wait_clocks(25 * period);
-        read_mask(mask, shed);
+        for (int poll = 0; poll < 10; poll++) begin
+          wait_clocks(3 * period);
+          read_mask(mask, shed);
+          check(shed == (1 << watch_phase) && !mask[watch_phase], $sformatf(
+                "round %0d: mask 0x%02h, shed bits 0x%02h", round, mask, shed));
+          if (popcount8(mask) > popcount8(previous)) grown++;
+          if (popcount8(mask) < popcount8(previous)) shrunk++;
+          previous = mask;
+        end
         note($sformatf("round %0d: load %.0f%%, mask 0x%02h, shed bits 0x%02h", round,
                        100.0 * load, mask, shed));
-        check(shed == (1 << watch_phase) && !mask[watch_phase], $sformatf(
-              "round %0d: mask 0x%02h, shed bits 0x%02h", round, mask, shed));
-        if (popcount8(mask) > popcount8(previous)) grown++;
-        if (popcount8(mask) < popcount8(previous)) shrunk++;
-        previous = mask;
       end
       check(grown >= 2 && shrunk >= 2, $sformatf(
-            "the set grew in %0d rounds and shrank in %0d, two of each wanted", grown, shrunk));
+            "the set grew %0d times and shrank %0d times, two of each wanted", grown, shrunk));
 
       // Software re-enables it
       cfg.auto_phase = 0;
