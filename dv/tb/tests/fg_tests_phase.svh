@@ -382,8 +382,8 @@
         hold_rail(vins[r], vouts[r]);
         if (failed) return;
         foreach (periods[k]) measure(periods[k], vins[r]);
+        check_no_faults($sformatf("end of the %.0f V rail", vins[r]));
       end
-      check_no_faults("end of run");
       note($sformatf("%0d windows of 16 cycles, worst mean %.4f clocks from the command, limit 0.0625",
                      windows, worst_counts));
     endtask
