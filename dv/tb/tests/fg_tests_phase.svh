@@ -480,6 +480,12 @@
       rail_defaults(12.0, 0.75, periods[0], 150e-9, "vin12");
       balance_setting(cfg);
       quiet_detector();
+
+      // Going from one case to the next unloads the rail from 80% to 10%, which
+      // at eight phases can overshoot into OVP at its reset threshold
+      cfg.uvp_th = 255;
+      cfg.ovp_th = 255;
+      cfg.vdeb = 8;
       env.plant.spread(0.2, 1);
       for (int p = 0; p < num_phases; p++)
       note($sformatf("phase %0d: L %.1f nH, R %.2f mOhm", p, 1.0e9 * env.plant.l0[p],
