@@ -222,10 +222,15 @@ sat_fault_2ph         two phases saturating together take a saturation fault and
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance               every phase within 5 % of the mean with power stages spread by 20 %
+balance_step          the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
+balance_mask          drops, adds and a shed under the balance law, with the trims of leaving and joining phases
+shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
+duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
+plant_step            the plant's differential-mode step against the hand figure
 detection             detection within two samples and false truncations, at four builds
 ====================  =======================================================================================
 
-The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
+The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3.
 
 Phase current characterization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -267,6 +272,84 @@ There are two sources, and neither is the plant or the truncation path (no pulse
 - The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
 
 The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
+
+Power-stage plant
+~~~~~~~~~~~~~~~~~
+
+The plant steps every phase once per clock as ``L di/dt = vsw - Vout - R i``, where R is the inductor's DCR plus the power stage's on-resistance, and the switch node sits at Vin with the high side on, at zero with the low side on and on a body diode in the dead times. Vout is the output capacitor's voltage plus the drop across its ESR. Because Vout is common to every phase, the difference of two identical phases does not see it, and a one-clock step of one phase's on-time moves that phase against the others by ``Vin / (PERIOD R)`` with the time constant L/R.
+
+``plant_step`` checks this on the plant alone. It drives six phases with interleaved gate patterns of our own at a fixed on-time (8-clock dead times, a resistive load of 12 A per phase at 12 V), lets the rail settle, and then lengthens phase 0's on-time by one clock. It takes the cycle means of phase 0 minus the mean of the other five, reads the step from the settled value, and gets the time constant from how fast the remaining error shrinks between the first cycle and the cycle where 10 % is left, so the partial first cycle does not matter. The step must be within 2 % of the hand figure and the time constant within 3 %. The hand figures use L = 150 nH and R = 0.6 mΩ + 3 mΩ.
+
+======  ==============  ===============  ==========  ===========
+PERIOD  step, by hand   step, plant      L/R, hand   L/R, plant
+======  ==============  ===============  ==========  ===========
+1500    2.222 A         2.222 A          41.67 µs    41.66 µs
+450     7.407 A         7.407 A          41.67 µs    41.66 µs
+112     29.762 A        29.761 A         41.67 µs    41.66 µs
+======  ==============  ===============  ==========  ===========
+
+The same test repeats the step with L and R spread by ±20 % in shuffled order, on a phase chosen by the seed. Each phase then moves by ``(Vin dTon / PERIOD - dVout) / R_p``, with dVout the change of the mean output voltage, and every phase of every period landed on its hand figure to the milliampere (for example 5.700 A for a 4.03 mΩ phase stepped at PERIOD 450, and -0.853 A to -1.279 A for the others). The plant is right, so it was not changed.
+
+Current balance
+~~~~~~~~~~~~~~~
+
+The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
+
+Every case uses one register setting, the one the specification gives for 10-bit samples: BAL_EN, BAL_GAIN 68 and BAL_KI 27, with AVG_SHIFT and TRIM_MAX at their reset values (4 and 256). The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too.
+
+The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
+
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+test             phases  seed  simulator  300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+balance_step     6       1     simulator  10.54       12.57       2.89      3.27      1.25      0.78
+                               Verilator  10.63       15.19       3.26      2.26      1.06      0.61
+balance_step_s2  6       2     simulator  15.74       14.22       5.16      1.94      1.48      0.50
+                               Verilator  8.63        14.36       4.91      2.54      1.59      0.97
+balance_step_s3  6       3     simulator  9.33        11.35       1.33      2.39      1.70      0.47
+                               Verilator  9.34        10.90       6.74      2.02      1.96      0.80
+balance_step_p2  2       4     simulator  4.33        6.67        1.28      0.92      1.13      0.09
+                               Verilator  0.83        6.14        3.68      0.41      0.08      0.09
+balance_step_p4  4       5     simulator  9.85        10.99       2.09      3.65      1.58      0.23
+                               Verilator  12.91       8.63        3.29      2.62      0.82      0.32
+balance_step_p8  8       6     simulator  14.93       15.20       8.01      4.57      0.76      1.03
+                               Verilator  10.30       15.68       1.89      2.29      1.17      0.73
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+
+The target is met at 4 MHz in every run (1.96 % at most). At 300 kHz it is missed in every case except the two-phase build's step from 10 % to 40 % (4.33 % and 0.83 %), and the worst figure is 15.74 %. At 1 MHz it is met in 21 of 24 cases and missed by seed 2 in the simulator (5.16 %), seed 3 under Verilator (6.74 %) and the eight-phase build in the simulator (8.01 %). The scoreboard found no mismatch in any run, so the RTL follows the specified law bit-exactly and the miss lies in the law and what it is fed. The trims settle far beyond the ±16 duty LSB that the resistance spread needs (for example -141 to +201 at 300 kHz), which points at the command ripple that each phase latches at its own start. The misses are listed in the known issues.
+
+Adds, drops and sheds
+~~~~~~~~~~~~~~~~~~~~~
+
+``balance_mask`` runs six phases at 1 MHz and 40 % load with the balance on and AUTO_PHASE on. After 60 frames at least one phase must carry a trim. DROP_TH is then raised until the set falls to MIN_PHASES (2), one phase per DWELL, and every phase out of the set must read a zero trim. ADD_TH is then lowered until every phase is back, and each added phase must read a zero trim in its first frame, because it joins the balancing set only after its first whole-cycle average. Last, one phase is cut on every cycle by a low knee with the peak backstop until it is shed, and it too must read a zero trim, before software clears its SHED bit and it returns. The test reads STATE after every change, so it also checks that each add and drop moves exactly one phase. Whether the mean is taken over the balancing set only is shown by the scoreboard, which holds every trim to the model.
+
+``shed_hold`` shows the third invariant at the top level. It sheds a phase chosen by the seed in the same way, restores its knee, and then runs twelve rounds of 30 frames. Each round commits a drop setting, an add setting or neither, moves the load to a random point between 20 % and 80 %, and has the nonlinear path engaged (NL_THRESH 10) so that load steps raise add-all requests. A watcher checks ``hs_on`` and ``ls_on`` of the shed phase in every clock from two periods after the shed until the SHED write, and STATE is read every three periods. The test fails if either gate is ever high, if the SHED bit drops or the phase appears in the mask, if the set did not both grow and shrink at least twice, or if the phase is not switching again three periods after software clears its bit. The log must hold exactly one shed entry and no fault.
+
+Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
+
+Both pass at seed 1 in the simulator and under Verilator (``make test TESTS=top.shed_hold`` and ``make coverage TESTS=top.shed_hold``, and the same for ``balance_mask``), with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand, and all of those passed.
+
+Duty resolution
+~~~~~~~~~~~~~~~
+
+The target is that the duty averaged over 16 cycles is within 1/16 count of the command. ``duty_res`` measures it at the ports. It programs a compensator that only holds its preload (A1 = 2^22, every other coefficient zero), so the command D stays at the soft-start preload while the rail runs, and it keeps the detector from cutting as above. It then commits PERIOD 112, 127, 200, 333, 450, 700, 1024, 1499, 1500 and two random periods in run, first at 12 V to 0.75 V (D = 0x0AFC) and then at 5 V to 0.9 V (D = 0x1DF3). After three periods it records 40 pulses of every phase and checks every window of 16 consecutive on-times, measured as clocks of ``hs_on`` high, against ``D * PERIOD / 65536``. DUTY must read the same before and after the window. There is one test per build, from one to eight phases (``duty_res`` is six).
+
+The figures were measured with ``make test TESTS=top.duty_res`` (simulator) and ``make coverage TESTS=top.duty_res`` (Verilator). The limit is 0.0625 clocks.
+
+===========  ======  ================  ================  ================
+test         phases  16-cycle windows  worst, simulator  worst, Verilator
+===========  ======  ================  ================  ================
+duty_res_p1  1       550               0.0585            0.0585
+duty_res_p2  2       1100              0.0585            0.0585
+duty_res_p3  3       1650              0.0585            0.0585
+duty_res_p4  4       2200              0.0585            0.0620
+duty_res_p5  5       2750              0.0616            0.0585
+duty_res     6       3300              0.0585            0.0585
+duty_res_p7  7       3850              0.0585            0.0585
+duty_res_p8  8       4400              0.0585            0.0585
+===========  ======  ================  ================  ================
+
+Every window of every build is within the limit, in both simulators. A window of 16 on-times sums to ``floor(D * PERIOD / 4096)`` clocks exactly, so its mean falls short of the command by the fraction of ``D * PERIOD / 4096`` divided by 16, which is always below 1/16 clock. The figures are the largest fraction that the periods of each run happened to give, and the random periods differ between the simulators. The test fails on a fault, on a command that moves during a window and on a build that gives fewer than 20 windows per phase and period.
 
 Cover points
 ------------
