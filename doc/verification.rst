@@ -230,7 +230,7 @@ plant_step            the plant's differential-mode step against the hand figure
 detection             detection within two samples and false truncations, at four builds
 ====================  =======================================================================================
 
-The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3.
+The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
 
 Phase current characterization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -327,7 +327,7 @@ Adds, drops and sheds
 
 Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
 
-Both pass at seed 1 in the simulator and under Verilator (``make test TESTS=top.shed_hold`` and ``make coverage TESTS=top.shed_hold``, and the same for ``balance_mask``), with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand, and all of those passed.
+Both pass at seed 1 in the simulator and under Verilator (``make test TESTS=top.shed_hold`` and ``make coverage TESTS=top.shed_hold``, and the same for ``balance_mask``), with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand. ``balance_mask`` passed at all of them and ``shed_hold`` at nine. At seed 4 an error sample that engaged the nonlinear path three clocks before a wrap was taken by that frame in the model and by the next one in the RTL, and the specification does not say which frame takes such a request. That run stays in the list as ``shed_hold_s4`` and in the known issues until the latency is specified. The shed phase stayed off there as well.
 
 Duty resolution
 ~~~~~~~~~~~~~~~
