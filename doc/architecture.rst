@@ -107,7 +107,9 @@ The gains are divided by Vin and PERIOD. Written in switching cycles, the closed
 
 ``s^2 + (1 / tau_c + BAL_GAIN * a) s + BAL_KI * a / 16 = 0`` with ``a = V_lsb * Tclk / (I_lsb * L)``,
 
-where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675, and BAL_GAIN 68 with BAL_KI 27 gives ``s^2 + 0.10 s + 0.0025`` plus the ``1 / tau_c`` term. The roots are 0.035 and 0.072 per cycle at 4 MHz, 0.025 and 0.099 at 1 MHz, and 0.015 and 0.16 at 300 kHz, where the plant's own damping is largest. For a step of the imbalance that the plant alone would show, the error left 200 cycles later is about 3 % of it at 300 kHz and well under 1 % at 1 MHz and 4 MHz. A step from 10 % to 40 % load leaves an open-loop imbalance of about 15 % of the phase current, so about 0.5 % remains. At 8-bit samples (200 mA per LSB) BAL_GAIN saturates at 255, which gives 0.094 per cycle instead of 0.1, and at 12 bits the same response needs BAL_GAIN 17 and BAL_KI 7.
+where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675. We chose BAL_GAIN 136 and BAL_KI 108, which give ``s^2 + 0.20 s + 0.01`` plus the ``1 / tau_c`` term. The roots are 0.076 and 0.131 per cycle at 4 MHz, 0.061 and 0.165 at 1 MHz, and 0.042 and 0.240 at 300 kHz, where the plant's own damping is largest. A step therefore settles in well under 200 cycles at every frequency, and what remains is the cycle-to-cycle wander that the loop's command jitter drives. A slower setting (68 and 27) left 10.8 % at 300 kHz, because the integrator had not yet taken out the command's phase-synchronous offsets there. Proportional gain much above 0.4 per cycle would meet the one-cycle delay of the average, so BAL_GAIN times 2^BAL_SHIFT should stay below about 500 on this board.
+
+BAL_SHIFT multiplies both gains by 2^BAL_SHIFT. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 136 and BAL_KI 108 with BAL_SHIFT 2, and at 12 bits it needs 34 and 27 with BAL_SHIFT 0.
 
 The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code, which is within 3 % above 5 V. The gains are zero while the Vin code is below 32, so the balance holds still until telemetry arrives.
 

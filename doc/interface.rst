@@ -152,7 +152,8 @@ offset   name          fields                                                   
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
 0x078    DROP_TH       [13:0] current                                              0
-0x07C    BALANCE       [7:0] BAL_GAIN, [10:8] AVG_SHIFT, [26:16] TRIM_MAX          0, 4, 256
+0x07C    BALANCE       [7:0] BAL_GAIN, [10:8] AVG_SHIFT, [12:11] BAL_SHIFT,        0, 4, 0, 256
+                       [26:16] TRIM_MAX
 0x080    PHASE_TIMING  [7:0] DWELL, frames; [15:8] SHED_COUNT, cycles              8, 0
 0x084    VREF_TARGET   [11:0] DAC code                                             0
 0x088    SLEW          [15:0] SS_INTERVAL, [31:16] DVFS_INTERVAL, clocks per code  64, 64
@@ -422,7 +423,7 @@ A phase is marked for shedding by the report that completes SHED_COUNT consecuti
 Current balance
 ~~~~~~~~~~~~~~~
 
-Each phase p has a trim T_p, a signed number of duty LSBs (2^-16) that is added to the duty command at the phase's starts, and an integrator I_p in units of 1/256 duty LSB. Both are zero after reset. A frame at W updates them for the balancing set B, the phases that are in the mask of clock W and have R_p set in clock W. R_p is cleared on the edge that ends every clock in which the phase is out of the active mask or the sequencer is in neither soft start nor run, and a clear and a new average in the same clock leave it clear. A phase therefore joins B at the first frame after its first whole-cycle average in the mask. The frame uses the Y_p of clock W and the PERIOD, BAL_GAIN, BAL_KI and TRIM_MAX active after the edge of W.
+Each phase p has a trim T_p, a signed number of duty LSBs (2^-16) that is added to the duty command at the phase's starts, and an integrator I_p in units of 1/256 duty LSB. Both are zero after reset. A frame at W updates them for the balancing set B, the phases that are in the mask of clock W and have R_p set in clock W. R_p is cleared on the edge that ends every clock in which the phase is out of the active mask or the sequencer is in neither soft start nor run, and a clear and a new average in the same clock leave it clear. A phase therefore joins B at the first frame after its first whole-cycle average in the mask. The frame uses the Y_p of clock W and the PERIOD, BAL_GAIN, BAL_KI, BAL_SHIFT and TRIM_MAX active after the edge of W.
 
 The mean of the balancing set is ``MY = floor(sum(Y_p) * CR_B / 2^16)`` over B, in 1/256 units, with CR_B the count reciprocal ``round(65536 / n)`` of the number n of phases in B.
 
@@ -431,7 +432,7 @@ The gains are scaled by Vin and the period, so that one setting gives the same r
 - ``RV = 0`` when V is below 32, and ``RV = floor(2^17 / (2 * floor(V / 32) + 1))`` otherwise;
 - ``RP = floor(RECIP / 2^9)`` with ``RECIP = floor(2^32 / PERIOD)``;
 - ``SC = min(2^18 - 1, floor(RP * RV / 2^12))``, which is close to ``2^32 / (PERIOD * V)``;
-- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC / 64))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC / 64))``.
+- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC * 2^BAL_SHIFT / 64))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC * 2^BAL_SHIFT / 64))``.
 
 Each phase p of B then takes, in this order:
 

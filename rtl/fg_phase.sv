@@ -47,7 +47,7 @@ module fg_phase
   localparam int SCALE_FULL_W = RP_W + VIN_RECIP_W;
   localparam int SCALE_PROD_W = SCALE_FULL_W - 12;
   localparam int GAIN_FULL_W = SCALE_W + BAL_GAIN_W;
-  localparam int GAIN_PROD_W = GAIN_FULL_W - 6;
+  localparam int GAIN_PROD_W = GAIN_FULL_W + 3 - 6;
   localparam int PROD_W = ERR_W + BAL_K_W + 1;
   localparam int INTEG_W = TRIM_W + 8;
   localparam int INTEG_SUM_W = PROD_W - 10 + 1;
@@ -89,6 +89,14 @@ module fg_phase
     if (longint'(shifted) > longint'(2 ** (ERR_W - 1) - 1)) return {1'b0, {(ERR_W - 1) {1'b1}}};
     if (longint'(shifted) < -longint'(2 ** (ERR_W - 1))) return {1'b1, {(ERR_W - 1) {1'b0}}};
     return ERR_W'(shifted);
+  endfunction
+
+  // Gain of the balance step, floor(product * 2^shift / 64) limited to BAL_K_W bits
+  function automatic logic [BAL_K_W-1:0] gain_saturate(input logic [GAIN_FULL_W-1:0] product,
+                                                       input logic [BAL_SHIFT_W-1:0] shift);
+    logic [GAIN_PROD_W-1:0] gain;
+    gain = GAIN_PROD_W'(({product, 3'b000} >> (3 - shift)) >> 6);
+    return (|gain[GAIN_PROD_W-1:BAL_K_W]) ? '1 : gain[BAL_K_W-1:0];
   endfunction
 
   function automatic logic [PERIOD_W-1:0] reset_offset(input int p);
@@ -303,8 +311,8 @@ module fg_phase
   logic [        RP_W-1:0] scale_period;
   logic [SCALE_PROD_W-1:0] scale_product;
   logic [     SCALE_W-1:0] scale;
-  logic [ GAIN_PROD_W-1:0] kp_product;
-  logic [ GAIN_PROD_W-1:0] ki_product;
+  logic [ GAIN_FULL_W-1:0] kp_product;
+  logic [ GAIN_FULL_W-1:0] ki_product;
   logic [     BAL_K_W-1:0] kp;
   logic [     BAL_K_W-1:0] ki;
 
@@ -322,10 +330,10 @@ module fg_phase
     scale_period  <= cfg.period_recip[RECIP_W-1:9];
     scale_product <= SCALE_PROD_W'((SCALE_FULL_W'(scale_vin) * SCALE_FULL_W'(scale_period)) >> 12);
     scale         <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
-    kp_product    <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale)) >> 6);
-    ki_product    <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale)) >> 6);
-    kp            <= (|kp_product[GAIN_PROD_W-1:BAL_K_W]) ? '1 : kp_product[BAL_K_W-1:0];
-    ki            <= (|ki_product[GAIN_PROD_W-1:BAL_K_W]) ? '1 : ki_product[BAL_K_W-1:0];
+    kp_product    <= GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale);
+    ki_product    <= GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale);
+    kp            <= gain_saturate(kp_product, cfg.active.bal_shift);
+    ki            <= gain_saturate(ki_product, cfg.active.bal_shift);
   end
 
   // Mean of the balancing set

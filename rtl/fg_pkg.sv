@@ -76,6 +76,7 @@ package fg_pkg;
   localparam int DWELL_W = 8;
   localparam int SHED_CNT_W = 8;
   localparam int BAL_GAIN_W = 8;
+  localparam int BAL_SHIFT_W = 2;
   localparam int INTERVAL_W = 16;
   localparam int PROT_TH_W = 8;
   localparam int DEB_W = 4;
@@ -266,6 +267,7 @@ package fg_pkg;
     logic [DWELL_W-1:0]    dwell;
     logic [SHED_CNT_W-1:0] shed_count;
     logic [BAL_GAIN_W-1:0] bal_ki;
+    logic [BAL_SHIFT_W-1:0] bal_shift;
     // Sequencing and protection
     logic [VREF_W-1:0]     vref_target;
     logic [INTERVAL_W-1:0] ss_interval;

@@ -331,6 +331,7 @@ module fg_regs
           word = merge(global_view[W_BALANCE], pwdata, byte_mask);
           prog_d.bal_gain = word[BAL_GAIN_W-1:0];
           prog_d.avg_shift = word[8+:SHIFT_W];
+          prog_d.bal_shift = word[11+:BAL_SHIFT_W];
           prog_d.trim_max = word[16+:TRIM_W-1];
         end
         W_PHASE_TIMING: begin
@@ -639,7 +640,9 @@ module fg_regs
     global_view[W_DUTY_MAX] = 32'(prog_q.duty_max);
     global_view[W_ADD_TH] = 32'(prog_q.add_th);
     global_view[W_DROP_TH] = 32'(prog_q.drop_th);
-    global_view[W_BALANCE] = {5'h0, prog_q.trim_max, 5'h0, prog_q.avg_shift, prog_q.bal_gain};
+    global_view[W_BALANCE] = {
+      5'h0, prog_q.trim_max, 3'h0, prog_q.bal_shift, prog_q.avg_shift, prog_q.bal_gain
+    };
     global_view[W_PHASE_TIMING] = {16'h0, prog_q.shed_count, prog_q.dwell};
     global_view[W_VREF_TARGET] = 32'(prog_q.vref_target);
     global_view[W_SLEW] = {prog_q.dvfs_interval, prog_q.ss_interval};

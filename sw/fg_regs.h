@@ -220,6 +220,8 @@
 #define FG_BAL_GAIN_MASK        0xFFu
 #define FG_AVG_SHIFT_SHIFT      8
 #define FG_AVG_SHIFT_MASK       0x7u
+#define FG_BAL_SHIFT_SHIFT      11
+#define FG_BAL_SHIFT_MASK       0x3u
 #define FG_TRIM_MAX_SHIFT       16
 #define FG_TRIM_MAX_MASK        0x7FFu
 

@@ -485,8 +485,8 @@ module tb_phase_env
     rp = longint'(cfg.period_recip) >> 9;
     sc = (rp * rv) >> 12;
     if (sc > 262143) sc = 262143;
-    bal_kp = (longint'(c.bal_gain) * sc) >> 6;
-    bal_ki = (longint'(c.bal_ki) * sc) >> 6;
+    bal_kp = ((longint'(c.bal_gain) * sc) << c.bal_shift) >> 6;
+    bal_ki = ((longint'(c.bal_ki) * sc) << c.bal_shift) >> 6;
     if (bal_kp > 131071) bal_kp = 131071;
     if (bal_ki > 131071) bal_ki = 131071;
     bal_wrap = model_clock - 1;
@@ -919,9 +919,10 @@ module tb_phase_env
     c.avg_shift = 3'd1;
     for (int round = 0; round < 12; round++) begin
       c.bal_gain = 8'($urandom);
-      c.bal_ki   = 8'($urandom);
+      c.bal_ki = 8'($urandom);
+      c.bal_shift = 2'($urandom);
       c.trim_max = 11'($urandom);
-      c.period   = 11'($urandom_range(112, 700));
+      c.period = 11'($urandom_range(112, 700));
       do_commit(c);
       for (int p = 0; p < NUM_PHASES; p++)
       level[p] = int'($urandom_range(CUR_HI - CUR_LO)) + CUR_LO;
@@ -1277,6 +1278,7 @@ module tb_phase_env
       c.bal_en = 1'($urandom);
       c.bal_gain = 8'($urandom);
       c.bal_ki = 8'($urandom);
+      c.bal_shift = 2'($urandom);
       vin_level = int'($urandom_range(127));
       c.avg_shift = 3'($urandom);
       c.dwell = 8'($urandom_range(0, 3));
