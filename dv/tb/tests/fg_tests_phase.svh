@@ -100,10 +100,728 @@
     endtask
   endclass
 
+  // Phase tests whose plant never saturates. The inductors are spread against
+  // one nominal INV_L, so we keep the slope test from confirming (largest RATIO
+  // and CURV_MIN) to avoid a false cut disturbing the balance or the duty.
+  class fg_phase_test extends fg_test_base;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // +DETECT leaves the detector at its reset thresholds
+    function void quiet_detector();
+      if ($test$plusargs("DETECT")) return;
+      cfg.ratio = 'hFF;
+      cfg.curv_min = 'hFF;
+      cfg.peak_backstop = 0;
+    endfunction
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Power-stage plant against a hand calculation
+  //--------------------------------------------------------------------------
+
+  // The plant is driven by a gate pattern of our own at a fixed on-time, with a
+  // resistive load so that it has a DC operating point. One phase's on-time is
+  // stepped by one clock. Its current moves against the others by
+  // Vin * dTon / PERIOD / R with the time constant L / R, where R is the
+  // inductor's DCR plus the stage resistance.
+  class fg_test_plant_step extends fg_test_base;
+    real amps_per_phase = 12.0;
+
+    function new(string name = "plant_step");
+      super.new(name);
+      budget_clocks = 20000;
+    endfunction
+
+    function real path_resistance(fg_plant plant, int p);
+      return plant.dcr[p] + plant.rds_on * plant.rds_scale[p];
+    endfunction
+
+    // Gate pattern of one phase at position pos of its cycle
+    function void gates(int pos, int ton, output bit high, output bit low);
+      high = pos > cfg.dt_lh && pos <= cfg.dt_lh + ton;
+      low  = pos > cfg.dt_lh + ton + cfg.dt_hl;
+    endfunction
+
+    // Whole cycles of phase 0, with the mean current of every phase and the
+    // mean output voltage per cycle
+    function void run_cycles(fg_plant plant, int period, int ton[8], int cycles,
+                             ref real means[$][8], ref real vouts[$]);
+      for (int c = 0; c < cycles; c++) begin
+        real sum[8];
+        real vsum = 0.0;
+        foreach (sum[p]) sum[p] = 0.0;
+        for (int t = 0; t < period; t++) begin
+          logic [7:0] hs = '0, ls = '0;
+          for (int p = 0; p < plant.num_phases; p++) begin
+            int pos = (t - offset_of(p, period, plant.num_phases) + period) % period;
+            bit high, low;
+            gates(pos, ton[p], high, low);
+            hs[p] = high;
+            ls[p] = low;
+          end
+          plant.step(hs, ls);
+          for (int p = 0; p < plant.num_phases; p++) sum[p] += plant.il[p];
+          vsum += plant.vout;
+        end
+        for (int p = 0; p < 8; p++) sum[p] /= real'(period);
+        means.push_back(sum);
+        vouts.push_back(vsum / real'(period));
+      end
+    endfunction
+
+    function fg_plant new_plant(real vin, int period, int phases, output int ton);
+      fg_plant plant = new(phases);
+      plant.vin_nominal = vin;
+      plant.gload = real'(phases) * amps_per_phase / 0.75;
+      ton = round_real(real'(period) * 0.8 / vin);
+      return plant;
+    endfunction
+
+    // Equal phases: the difference between phase 0 and the mean of the others
+    // rises to A = Vin / (PERIOD * R) per clock of step, with r(n) = 1 - d(n) / A
+    // falling by exp(-T / tau) per cycle
+    function void equal_phases(int period);
+      fg_plant plant;
+      int ton, base, phases = 6;
+      int tons[8];
+      real means[$][8];
+      real vouts[$];
+      real settled, after, expected, tau_expected, tau_seen, resistance, cycle_time;
+      real diff[$];
+      int n1 = 1, n2 = -1;
+
+      plant = new_plant(12.0, period, phases, ton);
+      foreach (tons[p]) tons[p] = ton;
+      cycle_time = real'(period) * TCLK;
+      run_cycles(plant, period, tons, 40 + 400000 / period, means, vouts);
+      base = means.size();
+      tons[0] = ton + 1;
+      run_cycles(plant, period, tons, 10 * 20000 / period + 20, means, vouts);
+      foreach (means[k]) begin
+        real others = 0.0;
+        for (int p = 1; p < phases; p++) others += means[k][p];
+        diff.push_back(means[k][0] - others / real'(phases - 1));
+      end
+
+      resistance = path_resistance(plant, 0);
+      expected = plant.vin_nominal / (real'(period) * resistance);
+      tau_expected = plant.l0[0] / resistance;
+      settled = diff[base-1];
+      after = diff[$];
+      for (int k = base + n1; k < diff.size(); k++) begin
+        if (1.0 - (diff[k] - settled) / (after - settled) < 0.1) begin
+          n2 = k - base;
+          break;
+        end
+      end
+      if (n2 <= n1) begin
+        fail($sformatf("PERIOD %0d: no settling seen in the differential current", period));
+        return;
+      end
+      tau_seen = cycle_time * real'(n2 - n1) / $ln(
+          (1.0 - (diff[base+n1] - settled) / (after - settled)) /
+          (1.0 - (diff[base+n2] - settled) / (after - settled)));
+      note($sformatf(
+           "PERIOD %0d, on-time %0d to %0d: step %.3f A against %.3f A by hand, tau %.2f us against %.2f us",
+           period,
+           ton,
+           ton + 1,
+           after - settled,
+           expected,
+           1.0e6 * tau_seen,
+           1.0e6 * tau_expected
+           ));
+      check(after - settled > 0.98 * expected && after - settled < 1.02 * expected, $sformatf(
+            "PERIOD %0d: differential step %.3f A, hand figure %.3f A", period, after - settled,
+            expected));
+      check(tau_seen > 0.97 * tau_expected && tau_seen < 1.03 * tau_expected, $sformatf(
+            "PERIOD %0d: time constant %.2f us, hand figure %.2f us", period, 1.0e6 * tau_seen,
+            1.0e6 * tau_expected));
+    endfunction
+
+    // Spread phases: every phase moves by (Vin dTon / PERIOD - dVout) / R of its own
+    function void spread_phases(int period);
+      fg_plant plant;
+      int ton, base, phases = 6, stepped;
+      int tons[8];
+      real means[$][8];
+      real vouts[$];
+      real scale, dvout;
+
+      plant = new_plant(12.0, period, phases, ton);
+      plant.spread(0.2, 1);
+      stepped = $urandom_range(phases - 1, 0);
+      foreach (tons[p]) tons[p] = ton;
+      run_cycles(plant, period, tons, 40 + 400000 / period, means, vouts);
+      base = means.size();
+      tons[stepped] = ton + 1;
+      run_cycles(plant, period, tons, 12 * 24000 / period + 20, means, vouts);
+      dvout = vouts[$] - vouts[base-1];
+      scale = plant.vin_nominal / (real'(period) * path_resistance(plant, stepped));
+      for (int p = 0; p < phases; p++) begin
+        real seen = means[$][p] - means[base-1][p];
+        real expected = -dvout / path_resistance(plant, p);
+        if (p == stepped) expected += plant.vin_nominal / (real'(period) * path_resistance(plant, p));
+        note($sformatf(
+             "PERIOD %0d spread, phase %0d%s: L %.1f nH, R %.2f mOhm, moved %.3f A, by hand %.3f A",
+             period,
+             p,
+             p == stepped ? " stepped" : "",
+             1.0e9 * plant.l0[p],
+             1.0e3 * path_resistance(plant, p),
+             seen,
+             expected
+             ));
+        check(seen - expected < 0.02 * scale && expected - seen < 0.02 * scale, $sformatf(
+              "PERIOD %0d spread: phase %0d moved %.3f A, hand figure %.3f A", period, p, seen,
+              expected));
+      end
+    endfunction
+
+    task body();
+      int periods[3] = '{1500, 450, 112};
+      reset_dut();
+      foreach (periods[k]) begin
+        equal_phases(periods[k]);
+        spread_phases(periods[k]);
+      end
+      wait_clocks(100);
+    endtask
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Duty resolution at the ports
+  //--------------------------------------------------------------------------
+
+  // A loop that only holds its preload gives a constant command D, so every
+  // window of 16 consecutive on-times of a phase must average D * PERIOD / 65536
+  // clocks within 1/16 clock. Periods from 112 to 1500 are swept by commit.
+  class fg_test_duty_res extends fg_phase_test;
+    real worst_counts;
+    int windows;
+
+    function new(string name = "duty_res");
+      super.new(name);
+      budget_clocks = 1600000;
+    endfunction
+
+    task hold_rail(real vin, real vout);
+      bit ok;
+      rail_defaults(vin, vout, 450, 150e-9, "vin12");
+      for (int k = 0; k < 6; k++) begin
+        cfg.coef_a[k] = (k == 3) ? 1 << 22 : 0;
+        cfg.coef_b[k] = cfg.coef_a[k];
+      end
+      cfg.ovp_th = 255;
+      cfg.uvp_th = 255;
+      cfg.vdeb = 8;
+      quiet_detector();
+      env.plant.iload = 0.0;
+      env.plant.gload = 2.0;
+      reset_dut();
+      apply_settings();
+      start_up(vout, vout, 200000, ok);
+    endtask
+
+    task measure(int period, real vin);
+      bit [31:0] duty_before, duty_after;
+      real exact;
+      int pulses = 40;
+
+      cfg.period = period;
+      cfg.max_on = period;
+      apply_settings();
+      wait_clocks(3 * period);
+      regs.read("DUTY", duty_before);
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      wait_clocks(pulses * period);
+      env.mon.keep_pulses = 0;
+      regs.read("DUTY", duty_after);
+      check(duty_before == duty_after, $sformatf(
+            "PERIOD %0d: command moved from 0x%04h to 0x%04h", period, duty_before[15:0],
+            duty_after[15:0]));
+      exact = real'(duty_before[15:0]) * real'(period) / 65536.0;
+
+      for (int p = 0; p < num_phases; p++) begin
+        int widths[$];
+        int phase_windows = 0;
+        real phase_worst = 0.0;
+        foreach (env.mon.pulses[k]) if (env.mon.pulses[k].phase == p) widths.push_back(env.mon.pulses[k].width);
+        for (int first = 0; first + 16 <= widths.size(); first++) begin
+          int sum = 0;
+          real error;
+          for (int k = first; k < first + 16; k++) sum += widths[k];
+          error = real'(sum) / 16.0 - exact;
+          if (error < 0.0) error = -error;
+          if (error > phase_worst) phase_worst = error;
+          phase_windows++;
+        end
+        windows += phase_windows;
+        if (phase_worst > worst_counts) worst_counts = phase_worst;
+        check(phase_windows >= pulses - 20, $sformatf(
+              "Vin %.0f V, PERIOD %0d, phase %0d: only %0d windows of 16 pulses", vin, period, p,
+              phase_windows));
+        check(phase_worst <= 1.0 / 16.0, $sformatf(
+              "Vin %.0f V, PERIOD %0d, phase %0d: 16-cycle mean off the command by %.4f clocks",
+              vin, period, p, phase_worst));
+      end
+      note($sformatf("Vin %.0f V, PERIOD %0d: command 0x%04h, %.4f clocks exact", vin, period,
+                     duty_before[15:0], exact));
+    endtask
+
+    task body();
+      real vins[2] = '{12.0, 5.0};
+      real vouts[2] = '{0.75, 0.9};
+      int periods[$] = '{112, 127, 200, 333, 450, 700, 1024, 1499, 1500};
+      periods.push_back($urandom_range(1499, 113));
+      periods.push_back($urandom_range(1499, 113));
+      foreach (vins[r]) begin
+        hold_rail(vins[r], vouts[r]);
+        if (failed) return;
+        foreach (periods[k]) measure(periods[k], vins[r]);
+      end
+      check_no_faults("end of run");
+      note($sformatf("%0d windows of 16 cycles, worst mean %.4f clocks from the command, limit 0.0625",
+                     windows, worst_counts));
+    endtask
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Balance after load steps across the switching range
+  //--------------------------------------------------------------------------
+
+  // Balance register setting shared by every balance case, the specification's
+  // setting for 10-bit samples. AVG_SHIFT and TRIM_MAX keep their reset values.
+  function automatic void balance_setting(fg_settings cfg);
+    cfg.bal_en = 1;
+    cfg.bal_gain = 68;
+    cfg.bal_ki = 27;
+  endfunction
+
+  // Largest deviation of a phase mean from the mean of the active phases
+  function automatic real phase_spread(fg_env env, int mask, output real mean);
+    real worst = 0.0;
+    int count = 0;
+    mean = 0.0;
+    for (int p = 0; p < env.num_phases; p++)
+    if (mask[p]) begin
+      mean += env.phase_mean(p);
+      count++;
+    end
+    if (count == 0) return 0.0;
+    mean /= real'(count);
+    for (int p = 0; p < env.num_phases; p++)
+    if (mask[p]) begin
+      real deviation = (env.phase_mean(p) - mean) / mean;
+      if (deviation < 0.0) deviation = -deviation;
+      if (deviation > worst) worst = deviation;
+    end
+    return worst;
+  endfunction
+
+  // Inductors and power stages spread +-20% at 12 V to 0.75 V, 10 A per phase
+  // rated. For each of 300 kHz, 1 MHz and 4 MHz the load steps from 10% to 40%
+  // and from 30% to 80%, each after 200 cycles at the lower load, and every
+  // phase mean over the 40 cycles that follow the first 200 after the step must
+  // lie within 5% of the mean of the phases.
+  class fg_test_balance_step extends fg_phase_test;
+    real rating = 10.0;
+    int settle_cycles = 200;
+    int measure_cycles = 40;
+
+    function new(string name = "balance_step");
+      super.new(name);
+      budget_clocks = 2500000;
+    endfunction
+
+    task load_step(int period, real low, real high);
+      real mean, vmin, vmax, total, worst;
+      string text = "";
+      bit [31:0] raw;
+
+      env.plant.iload = low * rating * real'(num_phases);
+      wait_clocks(settle_cycles * period);
+      env.plant.iload = high * rating * real'(num_phases);
+      wait_clocks(200 * period);
+      measure_vout(measure_cycles * period, mean, vmin, vmax);
+      worst = phase_spread(env, (1 << num_phases) - 1, total);
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_AVG_TRIM, raw);
+        text = {text, $sformatf(" %.3f/%0d", env.phase_mean(p), $signed(raw[27:16]))};
+      end
+      note($sformatf(
+           "PERIOD %0d, load %0d%% to %0d%%: worst phase %.2f%% from the mean of %.3f A, Vout %.4f V; mean A/trim%s",
+           period,
+           round_real(100.0 * low),
+           round_real(100.0 * high),
+           100.0 * worst,
+           total,
+           mean,
+           text
+           ));
+      check(total > 0.9 * high * rating && total < 1.1 * high * rating, $sformatf(
+            "PERIOD %0d, load %0d%% to %0d%%: mean phase current %.3f A against a load of %.3f A",
+            period, round_real(100.0 * low), round_real(100.0 * high), total, high * rating));
+      check(worst <= 0.05, $sformatf(
+            "PERIOD %0d, load %0d%% to %0d%%: phase mean %.2f%% from the mean, limit 5%%", period,
+            round_real(100.0 * low), round_real(100.0 * high), 100.0 * worst));
+    endtask
+
+    task body();
+      bit ok;
+      int periods[3] = '{1500, 450, 112};
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+      rail_defaults(12.0, 0.75, periods[0], 150e-9, "vin12");
+      balance_setting(cfg);
+      quiet_detector();
+      env.plant.spread(0.2, 1);
+      for (int p = 0; p < num_phases; p++)
+      note($sformatf("phase %0d: L %.1f nH, R %.2f mOhm", p, 1.0e9 * env.plant.l0[p],
+                     1.0e3 * (env.plant.dcr[p] + env.plant.rds_on * env.plant.rds_scale[p])));
+      env.plant.iload = 0.1 * rating * real'(num_phases);
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.3, 150000, ok);
+      if (!ok) return;
+      foreach (periods[k]) begin
+        if (periods[k] != cfg.period) begin
+          cfg.period = periods[k];
+          cfg.max_on = periods[k];
+          apply_settings();
+        end
+        load_step(periods[k], 0.1, 0.4);
+        load_step(periods[k], 0.3, 0.8);
+      end
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  //--------------------------------------------------------------------------
+  // Adds, drops and sheds under the balance law
+  //--------------------------------------------------------------------------
+
+  // Shared set-up of the mask tests: six-phase style rail at 1 MHz, 40% load,
+  // inductors spread, balance on and AUTO_PHASE on with nothing to add or drop
+  class fg_mask_test extends fg_phase_test;
+    real rating = 10.0;
+    int period = 450;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    task start_rail(output bit ok);
+      rail_defaults(12.0, 0.75, period, 150e-9, "vin12");
+      balance_setting(cfg);
+      quiet_detector();
+      cfg.auto_phase = 1;
+      cfg.min_phases = 2;
+      cfg.dwell = 2;
+      cfg.add_th = cur_max(sample_width);
+      cfg.drop_th = 0;
+
+      // A phase whose pulses are all cancelled costs the loop a large shortfall
+      // at once, so the rail dips well past the reset UVP threshold while the
+      // phase is being shed
+      cfg.uvp_th = 255;
+      cfg.ovp_th = 255;
+      cfg.vdeb = 8;
+      env.plant.spread(0.2, 1);
+      env.plant.iload = 0.4 * rating * real'(num_phases);
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.3, 150000, ok);
+    endtask
+
+    task read_mask(output int active, output int shed);
+      bit [31:0] raw;
+      regs.read("STATE", raw);
+      active = int'(raw[15:8]);
+      shed   = int'(raw[23:16]);
+    endtask
+
+    task read_trim(int p, output int trim);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_AVG_TRIM, raw);
+      trim = int'($signed(raw[27:16]));
+    endtask
+
+    // Peak hits on every cycle of one phase, until its knee is restored
+    task cut_phase(int p, bit on);
+      cfg.peak_backstop = on;
+      cfg.knee_init[p] = on ? current_code(1.0, sample_width) : cur_max(sample_width);
+      cfg.shed_count = on ? 4 : 0;
+      apply_settings();
+    endtask
+
+    // No protection fault, and a log that holds only the shed of one phase
+    task check_shed_only(int shed_phase, string when);
+      bit [31:0] status, entry;
+      int sheds = 0;
+      read_status(status);
+      check(
+          status[ST_OVP] == 0 && status[ST_UVP] == 0 && status[ST_OCP] == 0 &&
+                status[ST_SAT_FAULT] == 0,
+          $sformatf("%s: fault in STATUS 0x%04h", when, status[15:0]));
+      for (int k = 0; k < 9; k++) begin
+        regs.read("FAULT_LOG", entry);
+        if (entry == 0) break;
+        if (entry[31:28] == 5 && entry[27:24] == shed_phase) sheds++;
+        else fail($sformatf("%s: log entry cause %0d phase %0d", when, entry[31:28], entry[27:24]));
+      end
+      check(sheds == 1, $sformatf("%s: %0d shed entries of phase %0d in the log", when, sheds,
+                                  shed_phase));
+    endtask
+
+    // Wait for a mask change, polling STATE; the new mask is returned
+    task wait_mask_change(int old_mask, int timeout_clocks, output int new_mask);
+      int shed;
+      longint stop = env.clock + timeout_clocks;
+      do begin
+        read_mask(new_mask, shed);
+        if (new_mask != old_mask) return;
+        wait_clocks(20);
+      end while (env.clock < stop);
+    endtask
+  endclass
+
+  // Drops down to MIN_PHASES, adds back to every phase, then a shed. A phase
+  // that leaves the set reads a zero trim, and an added phase reads the start
+  // trim in its first frame. The scoreboard holds every trim to the model, so
+  // it also shows that the mean is taken over the active phases only.
+  class fg_test_balance_mask extends fg_mask_test;
+    int start_trim = 0;
+
+    function new(string name = "balance_mask");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    task check_out_trims(int mask, string when);
+      for (int p = 0; p < num_phases; p++) begin
+        int trim;
+        if (mask[p]) continue;
+        read_trim(p, trim);
+        check(trim == 0, $sformatf("%s: phase %0d out of the set reads trim %0d", when, p, trim));
+      end
+    endtask
+
+    task body();
+      bit ok;
+      int mask, next, shed, trim, seen_adds = 0, seen_drops = 0;
+      int all = (1 << num_phases) - 1;
+      int shed_phase = 1;
+      if (num_phases < 3) begin
+        note("needs three phases or more");
+        return;
+      end
+      start_rail(ok);
+      if (!ok) return;
+      wait_clocks(60 * period);
+
+      // Drops to MIN_PHASES
+      cfg.drop_th = cur_max(sample_width);
+      apply_settings();
+      mask = all;
+      while (popcount8(mask) > cfg.min_phases) begin
+        wait_mask_change(mask, 8 * period, next);
+        if (next == mask) break;
+        check((next & ~mask) == 0 && popcount8(mask & ~next) == 1, $sformatf(
+              "drop: mask 0x%02h to 0x%02h", mask, next));
+        seen_drops++;
+        mask = next;
+      end
+      check(mask == (1 << cfg.min_phases) - 1, $sformatf("drops ended at mask 0x%02h", mask));
+      wait_clocks(3 * period);
+      check_out_trims(mask, "after the drops");
+      wait_clocks(40 * period);
+
+      // Adds back to every phase
+      cfg.drop_th = 0;
+      cfg.add_th = 0;
+      apply_settings();
+      while (mask != all) begin
+        int added;
+        wait_mask_change(mask, 8 * period, next);
+        if (next == mask) break;
+        added = next & ~mask;
+        check((mask & ~next) == 0 && popcount8(added) == 1, $sformatf(
+              "add: mask 0x%02h to 0x%02h", mask, next));
+        for (int p = 0; p < num_phases; p++)
+        if (added[p]) begin
+          read_trim(p, trim);
+          check(trim == start_trim, $sformatf(
+                "added phase %0d reads trim %0d in its first frame, start trim %0d", p, trim,
+                start_trim));
+        end
+        seen_adds++;
+        mask = next;
+      end
+      check(mask == all, $sformatf("adds ended at mask 0x%02h", mask));
+      wait_clocks(40 * period);
+
+      // Shed of one phase
+      cut_phase(shed_phase, 1);
+      wait_mask_change(mask, 60 * period, next);
+      read_mask(next, shed);
+      check(next == (all & ~(1 << shed_phase)) && shed == (1 << shed_phase), $sformatf(
+            "shed: mask 0x%02h, shed bits 0x%02h", next, shed));
+      cut_phase(shed_phase, 0);
+      wait_clocks(3 * period);
+      check_out_trims(next, "after the shed");
+      wait_clocks(40 * period);
+
+      // Back by software
+      regs.write("SHED", 1 << shed_phase);
+      wait_mask_change(next, 8 * period, mask);
+      check(mask == all, $sformatf("after the SHED clear the mask is 0x%02h", mask));
+      wait_clocks(40 * period);
+      note($sformatf("%0d drops and %0d adds seen, then a shed of phase %0d and its return",
+                     seen_drops, seen_adds, shed_phase));
+      check_shed_only(shed_phase, "end of run");
+    endtask
+  endclass
+
+  // A shed phase stays off, both gates low, through many frames of adds, drops,
+  // load steps and add-all requests of the nonlinear path, until software
+  // clears its SHED bit
+  class fg_test_shed_hold extends fg_mask_test;
+    bit watching;
+    int watch_phase;
+    int gate_violations;
+    longint first_violation = -1;
+    longint watched_clocks;
+
+    function new(string name = "shed_hold");
+      super.new(name);
+      budget_clocks = 450000;
+    endfunction
+
+    task watch();
+      forever begin
+        @(negedge vif.clk);
+        if (!watching) continue;
+        watched_clocks++;
+        if (vif.hs_on[watch_phase] !== 1'b0 || vif.ls_on[watch_phase] !== 1'b0) begin
+          gate_violations++;
+          if (first_violation < 0) first_violation = env.clock;
+        end
+      end
+    endtask
+
+    task body();
+      bit ok;
+      int mask, shed, next, previous, grown = 0, shrunk = 0;
+      int all = (1 << num_phases) - 1;
+      if (num_phases < 3) begin
+        note("needs three phases or more");
+        return;
+      end
+      watch_phase = $urandom_range(num_phases - 1, 0);
+      start_rail(ok);
+      if (!ok) return;
+      fork
+        watch();
+      join_none
+      wait_clocks(20 * period);
+
+      cut_phase(watch_phase, 1);
+      wait_mask_change(all, 60 * period, mask);
+      read_mask(mask, shed);
+      check(shed == (1 << watch_phase) && !mask[watch_phase], $sformatf(
+            "phase %0d not shed: mask 0x%02h, shed bits 0x%02h", watch_phase, mask, shed));
+      cut_phase(watch_phase, 0);
+      wait_clocks(2 * period);
+      watching = 1;
+
+      // Adds, drops, load steps and add-all requests
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 10;
+      previous = mask;
+      for (int round = 0; round < 12; round++) begin
+        real load = 0.2 + 0.6 * urand();
+        case (round % 3)
+          0: begin
+            cfg.drop_th = cur_max(sample_width);
+            cfg.add_th  = cur_max(sample_width);
+          end
+          1: begin
+            cfg.drop_th = 0;
+            cfg.add_th  = 0;
+          end
+          default: begin
+            cfg.drop_th = 0;
+            cfg.add_th  = cur_max(sample_width);
+          end
+        endcase
+        apply_settings();
+        env.plant.iload = load * rating * real'(num_phases);
+        wait_clocks(25 * period);
+        read_mask(mask, shed);
+        note($sformatf("round %0d: load %.0f%%, mask 0x%02h, shed bits 0x%02h", round,
+                       100.0 * load, mask, shed));
+        check(shed == (1 << watch_phase) && !mask[watch_phase], $sformatf(
+              "round %0d: mask 0x%02h, shed bits 0x%02h", round, mask, shed));
+        if (popcount8(mask) > popcount8(previous)) grown++;
+        if (popcount8(mask) < popcount8(previous)) shrunk++;
+        previous = mask;
+      end
+      check(grown >= 2 && shrunk >= 2, $sformatf(
+            "the set grew in %0d rounds and shrank in %0d, two of each wanted", grown, shrunk));
+
+      // Software re-enables it
+      cfg.auto_phase = 0;
+      cfg.nl_en = 0;
+      apply_settings();
+      watching = 0;
+      regs.write("SHED", 1 << watch_phase);
+      wait_mask_change(mask, 8 * period, next);
+      wait_clocks(3 * period);
+      read_mask(mask, shed);
+      check(mask == all && shed == 0, $sformatf(
+            "after the SHED clear: mask 0x%02h, shed bits 0x%02h", mask, shed));
+      check(env.mon.track[watch_phase].last_hs_high > env.clock - 2 * period, $sformatf(
+            "phase %0d not switching after the SHED clear", watch_phase));
+      note($sformatf("phase %0d held off for %0d clocks with %0d gate clocks on", watch_phase,
+                     watched_clocks, gate_violations));
+      check(watched_clocks > 100 * period, "too short a hold");
+      check(gate_violations == 0, $sformatf(
+            "shed phase %0d had a gate on in %0d clocks, first at clock %0d", watch_phase,
+            gate_violations, first_violation));
+      check_shed_only(watch_phase, "end of run");
+    endtask
+  endclass
+
   function automatic fg_test_base create_phase_test(string name);
     case (name)
       "balance": begin
         fg_test_balance t = new();
+        return t;
+      end
+      "duty_res": begin
+        fg_test_duty_res t = new();
+        return t;
+      end
+      "balance_step": begin
+        fg_test_balance_step t = new();
+        return t;
+      end
+      "balance_mask": begin
+        fg_test_balance_mask t = new();
+        return t;
+      end
+      "shed_hold": begin
+        fg_test_shed_hold t = new();
+        return t;
+      end
+      "plant_step": begin
+        fg_test_plant_step t = new();
         return t;
       end
       default: return null;
