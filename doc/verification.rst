@@ -268,6 +268,19 @@ There are two sources, and neither is the plant or the truncation path (no pulse
 
 The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
 
+With the proportional-integral law (architecture, "Current balance") and the reference settings BAL_GAIN 136, BAL_KI 108 and TRIM_MAX 1023, ``char_step`` runs 300 cycles at the lower load with balance on, steps the load, and measures the plant's phase means over 40 cycles starting 200 cycles after the step. Six phases, L and resistance spread ±20 %, seed 1, in the simulator:
+
+============  ==============  ============================
+PERIOD        load step       worst phase from the mean
+============  ==============  ============================
+1500          10 % to 40 %    3.8 %
+450           10 % to 40 %    1.7 %
+112           10 % to 40 %    0.6 %
+450           30 % to 80 %    0.8 %
+============  ==============  ============================
+
+With BAL_GAIN 68 and BAL_KI 27 the 300 kHz case gave 10.8 %, and 4.7 % with BAL_KI 54. At 300 kHz the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles. The balance test matrix of every phase count, both steps and the extra seeds is run by the ``balance_step`` tests, and their figures are in the known issues until it passes.
+
 Cover points
 ------------
 
