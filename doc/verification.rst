@@ -268,18 +268,39 @@ There are two sources, and neither is the plant or the truncation path (no pulse
 
 The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
 
-With the proportional-integral law (architecture, "Current balance") and the reference settings BAL_GAIN 136, BAL_KI 108 and TRIM_MAX 1023, ``char_step`` runs 300 cycles at the lower load with balance on, steps the load, and measures the plant's phase means over 40 cycles starting 200 cycles after the step. Six phases, L and resistance spread ±20 %, seed 1, in the simulator:
+With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. These runs had the reference model's decode of BAL_KI fixed locally (it answered the write with ``pslverr`` and so balanced with KI zero), after which the scoreboard reported no mismatch. L and resistance are spread ±20 %, in the simulator:
 
-============  ==============  ============================
-PERIOD        load step       worst phase from the mean
-============  ==============  ============================
-1500          10 % to 40 %    3.8 %
-450           10 % to 40 %    1.7 %
-112           10 % to 40 %    0.6 %
-450           30 % to 80 %    0.8 %
-============  ==============  ============================
+========================  =====  ======  ===========  ===========  ===========
+test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
+========================  =====  ======  ===========  ===========  ===========
+``balance_step``, 6       10-40  1500    10.5 %       6.2 %        3.0 %
+``balance_step``, 6       30-80  1500    12.6 %       1.1 %        1.1 %
+``balance_step``, 6       10-40  450     2.9 %        1.8 %        1.4 %
+``balance_step``, 6       10-40  112     1.3 %        0.6 %        0.3 %
+``balance_step_s2``, 6    10-40  1500    15.7 %       4.2 %        4.9 %
+``balance_step_s3``, 6    10-40  1500    9.3 %        2.9 %        3.4 %
+``balance_step_p2``, 2    30-80  1500    6.7 %        0.1 %        0.3 %
+``balance_step_p4``, 4    10-40  1500    9.9 %        2.5 %        2.3 %
+``balance_step_p4``, 4    30-80  1500    11.0 %       0.6 %        3.3 %
+``balance_step_p8``, 8    10-40  1500    not run      6.9 %        4.3 %
+========================  =====  ======  ===========  ===========  ===========
 
-With BAL_GAIN 68 and BAL_KI 27 the 300 kHz case gave 10.8 %, and 4.7 % with BAL_KI 54. At 300 kHz the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles. The balance test matrix of every phase count, both steps and the extra seeds is run by the ``balance_step`` tests, and their figures are in the known issues until it passes.
+The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg of these six tests. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
+
+``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+
+======  ==============  ============================
+PERIOD  load step       worst phase from the mean
+======  ==============  ============================
+1500    10 % to 40 %    2.4 %
+450     10 % to 40 %    1.5 %
+112     10 % to 40 %    0.3 %
+450     30 % to 80 %    0.3 %
+======  ==============  ============================
+
+Under Verilator, with the same local model fix and 255 and 200, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP.
 
 Cover points
 ------------
@@ -312,6 +333,7 @@ cover point                                   written in                        
 ``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
 ``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
 ``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_phase_checker.c_trim_nonzero``           rtl/checkers/fg_phase_checker.sv  a nonzero balance trim on phase 0 in run
 ``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
 ``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
 ``fg_seq_checker.c_kill_timed_low``           rtl/checkers/fg_seq_checker.sv    the OVP kill kind

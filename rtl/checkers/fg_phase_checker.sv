@@ -15,7 +15,8 @@ module fg_phase_checker
     input logic        [NUM_PHASES-1:0] shed_clear,
     input logic        [           3:0] count,
     input logic        [  PERIOD_W-1:0] offset    [NUM_PHASES],
-    input logic signed [     AVG_W-1:0] average   [NUM_PHASES]
+    input logic signed [     AVG_W-1:0] average   [NUM_PHASES],
+    input logic signed [    TRIM_W-1:0] trim      [NUM_PHASES]
 );
 
   default clocking @(posedge clk);
@@ -86,6 +87,18 @@ module fg_phase_checker
       rst_history    <= {rst_history[AVG_LAT-1:0], rst_n};
     end
 
+    // A phase out of the mask, or any phase outside run, loses its trim
+    logic signed [TRIM_W-1:0] phase_trim;
+    logic                     parked_before;
+
+    assign phase_trim = trim[p];
+
+    always_ff @(posedge clk) parked_before <= !mask[p] || !run;
+
+    a_parked_trim :
+    assert property (rst_before && parked_before |-> phase_trim == '0)
+    else $error("phase %0d kept trim %0d out of the mask or outside run", p, phase_trim);
+
     a_parked_average :
     assert property (&rst_history && (phase_average != average_before) |-> mask_history[AVG_LAT-1])
     else $error("average of phase %0d moved for a cycle that ended out of the mask", p);
@@ -110,6 +123,9 @@ module fg_phase_checker
   c_shed_cleared :
   cover property ((shed & shed_clear) != '0);
 
+  c_trim_nonzero :
+  cover property (run && trim[0] != '0);
+
 endmodule
 
 bind fg_phase fg_phase_checker #(
@@ -125,5 +141,6 @@ bind fg_phase fg_phase_checker #(
     .shed_clear(cfg.shed_clear),
     .count(count_q),
     .offset(offset_q),
-    .average(average)
+    .average(average),
+    .trim(trim_q)
 );

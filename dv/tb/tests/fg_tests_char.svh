@@ -231,9 +231,9 @@
       watch(100, "balance off");
 
       // Balance on with the settings of the reference board
-      bal_ki = 108;
+      bal_ki = 200;
       cfg.bal_en = 1;
-      cfg.bal_gain = 136;
+      cfg.bal_gain = 255;
       cfg.trim_max = 1023;
       void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
       void'($value$plusargs("BAL_KI=%d", bal_ki));
@@ -257,7 +257,7 @@
       bit ok;
       int low = 10;
       int high = 40;
-      int bal_ki = 108;
+      int bal_ki = 200;
       real mean, vmean, vmin, vmax, worst;
       string text = "";
       if (num_phases < 2) begin
@@ -270,7 +270,7 @@
       if (!ok) return;
 
       cfg.bal_en = 1;
-      cfg.bal_gain = 136;
+      cfg.bal_gain = 255;
       cfg.trim_max = 1023;
       void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
       void'($value$plusargs("BAL_KI=%d", bal_ki));
