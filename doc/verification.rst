@@ -285,7 +285,7 @@ test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
 ``balance_step_p8``, 8    10-40  1500    not run      6.9 %        4.3 %
 ========================  =====  ======  ===========  ===========  ===========
 
-The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg of these six tests. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
+The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg that ran, which is every leg but the 1 MHz 10 % to 40 % leg of ``_p8``. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
 
 ``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
 
