@@ -268,7 +268,7 @@ There are two sources, and neither is the plant or the truncation path (no pulse
 
 The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
 
-With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. These runs had the reference model's decode of BAL_KI fixed locally (it answered the write with ``pslverr`` and so balanced with KI zero), after which the scoreboard reported no mismatch. L and resistance are spread ±20 %, in the simulator:
+With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. The tests' own balance setting was replaced by each setting of the table in these runs, and the scoreboard reported no mismatch in any of them. L and resistance are spread ±20 %, in the simulator:
 
 ========================  =====  ======  ===========  ===========  ===========
 test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
