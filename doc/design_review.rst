@@ -209,5 +209,5 @@ Review of the later changes
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - Fixed. The sum is scaled by ``floor(2^30 / N)`` from a reciprocal table, so the average is the mean of its N samples.
+     - Phase test ``ema``, whose last round holds a constant current at PERIOD 115 and compares the average with the true mean.

@@ -829,6 +829,27 @@ module tb_phase_env
       expect_true(cycles_done[p] > 20, $sformatf("phase %0d averaged %0d cycles", p, cycles_done[p]
                   ));
     expect_true(phases.mask == BUILT, "mask is not every enabled phase");
+
+    // A constant current at PERIOD 115, where N = 28 is not PERIOD / 4: the
+    // average must be the true mean, within the floor of the reciprocal
+    c = cfg.active;
+    c.avg_shift = 3'd0;
+    c.period = 11'd115;
+    do_commit(c);
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = CUR_HI / 2 - 3 * p;
+    noise = 0;
+    ripple = 0;
+    drop_permille = 0;
+    valid_pct = 100;
+    tag_shift = 0;
+    frames(4);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint truth;
+      truth = 256 * longint'(level[p]);
+      expect_true(longint'(dut.average[p]) <= truth && longint'(dut.average[p]) >= truth - 2,
+                  $sformatf(
+                  "phase %0d average %0d at PERIOD 115, true mean %0d", p, dut.average[p], truth));
+    end
   endtask
 
   // Equal phases whose ripple sits at different points at the wrap clock
