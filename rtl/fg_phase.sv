@@ -45,10 +45,15 @@ module fg_phase
   localparam int SCALE_W = 18;
   localparam int RP_W = RECIP_W - 9;
   localparam int SCALE_FULL_W = RP_W + VIN_RECIP_W;
+  localparam int VIN_SPLIT_W = VIN_RECIP_W / 2;
   localparam int SCALE_PROD_W = SCALE_FULL_W - 12;
   localparam int GAIN_FULL_W = SCALE_W + BAL_GAIN_W;
   localparam int GAIN_PROD_W = GAIN_FULL_W + 3 - 6;
   localparam int PROD_W = ERR_W + BAL_K_W + 1;
+  localparam int SPLIT_W = ERR_W / 2;
+  localparam int PART_HI_W = ERR_W - SPLIT_W + BAL_K_W + 1;
+  localparam int PART_LO_W = SPLIT_W + BAL_K_W;
+  localparam int STEP_SUM_W = PROD_W + 2;
   localparam int INTEG_W = TRIM_W + 8;
   localparam int INTEG_SUM_W = PROD_W - 10 + 1;
   localparam int PROP_W = PROD_W - 14 + 1;
@@ -304,11 +309,16 @@ module fg_phase
     end
   end
 
-  // Vin telemetry and the gain scale, from the snapshot of the wrap clock
+  // Vin telemetry and the gain scale, from the snapshot of the wrap clock. The
+  // scale is split into two partial products because a whole 17x17 multiply
+  // left no margin; the gains are still ready by W + 7, when the first phase
+  // reaches its multiply.
   logic [ VIN_INDEX_W-1:0] vin_held;
   logic [ VIN_INDEX_W-1:0] snap_vin;
   logic [ VIN_RECIP_W-1:0] scale_vin;
   logic [        RP_W-1:0] scale_period;
+  logic [SCALE_FULL_W-1:0] scale_part_hi;
+  logic [SCALE_FULL_W-1:0] scale_part_lo;
   logic [SCALE_PROD_W-1:0] scale_product;
   logic [     SCALE_W-1:0] scale;
   logic [ GAIN_FULL_W-1:0] kp_product;
@@ -326,14 +336,17 @@ module fg_phase
   end
 
   always_ff @(posedge clk) begin
-    scale_vin     <= VIN_RECIP[snap_vin];
-    scale_period  <= cfg.period_recip[RECIP_W-1:9];
-    scale_product <= SCALE_PROD_W'((SCALE_FULL_W'(scale_vin) * SCALE_FULL_W'(scale_period)) >> 12);
-    scale         <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
-    kp_product    <= GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale);
-    ki_product    <= GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale);
-    kp            <= gain_saturate(kp_product, cfg.active.bal_shift);
-    ki            <= gain_saturate(ki_product, cfg.active.bal_shift);
+    scale_vin <= VIN_RECIP[snap_vin];
+    scale_period <= cfg.period_recip[RECIP_W-1:9];
+    scale_part_hi <= (SCALE_FULL_W'(scale_vin[VIN_RECIP_W-1:VIN_SPLIT_W]) * SCALE_FULL_W'(scale_period))
+        << VIN_SPLIT_W;
+    scale_part_lo <= SCALE_FULL_W'(scale_vin[VIN_SPLIT_W-1:0]) * SCALE_FULL_W'(scale_period);
+    scale_product <= SCALE_PROD_W'((scale_part_hi + scale_part_lo) >> 12);
+    scale <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
+    kp_product <= GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale);
+    ki_product <= GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale);
+    kp <= gain_saturate(kp_product, cfg.active.bal_shift);
+    ki <= gain_saturate(ki_product, cfg.active.bal_shift);
   end
 
   // Mean of the balancing set
@@ -417,8 +430,12 @@ module fg_phase
   logic signed [    INTEG_W-1:0] b_integ;
   logic                          c_valid;
   logic        [    INDEX_W-1:0] c_index;
-  logic signed [     PROD_W-1:0] c_prop_product;
-  logic signed [     PROD_W-1:0] c_integ_product;
+  logic signed [  PART_HI_W-1:0] c_prop_hi;
+  logic        [  PART_LO_W-1:0] c_prop_lo;
+  logic signed [  PART_HI_W-1:0] c_integ_hi;
+  logic        [  PART_LO_W-1:0] c_integ_lo;
+  logic signed [ STEP_SUM_W-1:0] prop_sum;
+  logic signed [ STEP_SUM_W-1:0] integ_sum;
   logic signed [    INTEG_W-1:0] c_integ;
   logic                          d_valid;
   logic        [    INDEX_W-1:0] d_index;
@@ -432,8 +449,8 @@ module fg_phase
   logic        [    INDEX_W-1:0] f_index;
   logic signed [ TRIM_SUM_W-1:0] f_trim_sum;
 
-  logic signed [    INTEG_W-1:0] integ           [NUM_PHASES];
-  logic signed [    INTEG_W-1:0] integ_read      [2**INDEX_W];
+  logic signed [    INTEG_W-1:0] integ         [NUM_PHASES];
+  logic signed [    INTEG_W-1:0] integ_read    [2**INDEX_W];
   logic signed [INTEG_SUM_W-1:0] integ_limit;
   logic signed [ TRIM_SUM_W-1:0] trim_limit;
   logic signed [    INTEG_W-1:0] integ_clamped;
@@ -460,7 +477,16 @@ module fg_phase
     end
   end
 
-  // The rounding bits of both products enter their adds as carries
+  // Each product is kept as two partial products of half the error, which the
+  // next stage adds together with the rounding constant and, for the integral
+  // step, the integrator itself. A whole 18x18 multiply took most of a clock.
+  always_comb begin
+    prop_sum = (STEP_SUM_W'(c_prop_hi) <<< SPLIT_W) + STEP_SUM_W'($signed({1'b0, c_prop_lo})) +
+        STEP_SUM_W'(2 ** 13);
+    integ_sum = (STEP_SUM_W'(c_integ) <<< 10) + (STEP_SUM_W'(c_integ_hi) <<< SPLIT_W) +
+        STEP_SUM_W'($signed({1'b0, c_integ_lo})) + STEP_SUM_W'(2 ** 9);
+  end
+
   always_ff @(posedge clk) begin
     a_index <= issue_index;
     a_diff <= (DIFF_W - 4)'((DIFF_W'(balance_mean) - DIFF_W'(newest_shift[0])) >>> 4);
@@ -468,13 +494,14 @@ module fg_phase
     b_error <= error_saturate(a_diff);
     b_integ <= integ_read[a_index];
     c_index <= b_index;
-    c_prop_product <= PROD_W'(b_error) * $signed({1'b0, kp});
-    c_integ_product <= PROD_W'(b_error) * $signed({1'b0, ki});
+    c_prop_hi <= $signed(b_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, kp});
+    c_prop_lo <= b_error[SPLIT_W-1:0] * kp;
+    c_integ_hi <= $signed(b_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, ki});
+    c_integ_lo <= b_error[SPLIT_W-1:0] * ki;
     c_integ <= b_integ;
     d_index <= c_index;
-    d_integ_sum     <= INTEG_SUM_W'(c_integ) + INTEG_SUM_W'(c_integ_product >>> 10) +
-        INTEG_SUM_W'({1'b0, c_integ_product[9]});
-    d_prop <= PROP_W'(c_prop_product >>> 14) + PROP_W'({1'b0, c_prop_product[13]});
+    d_integ_sum <= INTEG_SUM_W'(integ_sum >>> 10);
+    d_prop <= PROP_W'(prop_sum >>> 14);
     e_index <= d_index;
     e_integ <= integ_clamped;
     e_prop <= d_prop;
