@@ -39,6 +39,9 @@ module fg_phase_avg
   localparam int SUM_HI_W = SUM_W - SPLIT;
   localparam int RECIP_HI_W = RECIP_W - SPLIT;
   localparam int LL_W = 2 * SPLIT;
+  localparam int LL_SPLIT = SPLIT / 2;
+  localparam int LL_LO_W = SPLIT + LL_SPLIT;
+  localparam int LL_HI_W = 2 * SPLIT - LL_SPLIT;
   localparam int LH_W = SPLIT + RECIP_HI_W;
   localparam int HL_W = SUM_HI_W + SPLIT + 1;
   localparam int HH_W = SUM_HI_W + RECIP_HI_W + 1;
@@ -160,7 +163,8 @@ module fg_phase_avg
 
   logic                      product_valid;
   logic        [ SLOT_W-1:0] product_slot;
-  logic        [  SPLIT-1:0] product_ll;
+  logic        [LL_LO_W-1:0] product_ll_lo;
+  logic        [LL_HI_W-1:0] product_ll_hi;
   // The low half of the low product cannot reach the cycle average
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [   LL_W-1:0] low_product;
@@ -213,24 +217,26 @@ module fg_phase_avg
     scale_recip <= recip_next[sample_slot];
   end
 
-  assign low_product = scale_sum[SPLIT-1:0] * scale_recip[SPLIT-1:0];
-
   always_ff @(posedge clk) begin
     product_slot <= scale_slot;
-    product_ll <= low_product[LL_W-1:SPLIT];
+    product_ll_lo <= scale_sum[SPLIT-1:0] * scale_recip[LL_SPLIT-1:0];
+    product_ll_hi <= scale_sum[SPLIT-1:0] * scale_recip[SPLIT-1:LL_SPLIT];
     product_lh <= scale_sum[SPLIT-1:0] * scale_recip[RECIP_W-1:SPLIT];
     product_hl <= $signed(scale_sum[SUM_W-1:SPLIT]) * $signed({1'b0, scale_recip[SPLIT-1:0]});
     product_hh <= $signed(scale_sum[SUM_W-1:SPLIT]) * $signed({1'b0, scale_recip[RECIP_W-1:SPLIT]});
   end
 
-  // The upper half of the low product fits the empty low bits of the high
-  // product, so the sum needs only one adder. The low half cannot carry past
-  // bit 22 and is dropped. Every sum is
-  // kept modulo 2^MID_W, which holds the cycle average and its five dropped bits.
+  // The low product comes in two parts, because a whole 17x17 multiply left no
+  // margin. Its upper half fits the empty low bits of the high product, so the
+  // sum needs only one adder. The low half cannot carry past bit 22 and is
+  // dropped. Every sum is kept modulo 2^MID_W, which holds the cycle average
+  // and its five dropped bits.
+  assign low_product = LL_W'(product_ll_lo) + (LL_W'(product_ll_hi) << LL_SPLIT);
+
   always_ff @(posedge clk) begin
     partial_slot <= product_slot;
     partial_mid  <= MID_W'(product_hl) + MID_W'($signed({1'b0, product_lh}));
-    partial_top  <= MID_W'({product_hh, product_ll});
+    partial_top  <= MID_W'({product_hh, low_product[LL_W-1:SPLIT]});
   end
 
   assign scaled = partial_mid + partial_top;
