@@ -125,8 +125,9 @@ Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eigh
 ===============  ===========================================================================
 test             checks
 ===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT and the mean of the active phases
+ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
 balance          balance trims bring every phase within 5 % of the mean
+balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
 add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
 fast_add         the voltage loop's add-all request brings every phase back at once
 shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear

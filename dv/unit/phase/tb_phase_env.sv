@@ -944,6 +944,7 @@ module tb_phase_env
       c.bal_shift = 2'($urandom);
       c.trim_max = 11'($urandom);
       c.period = 11'($urandom_range(112, 700));
+      vin_level = (round % 4 == 1) ? 0 : int'($urandom_range(127));
       do_commit(c);
       for (int p = 0; p < NUM_PHASES; p++)
       level[p] = int'($urandom_range(CUR_HI - CUR_LO)) + CUR_LO;
@@ -1023,6 +1024,43 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
     frames(NUM_PHASES + 4);
     expect_true(count_before > 0, "no phases");
+  endtask
+
+  // Adds and drops with the balance on: an added phase keeps trim zero until
+  // its first cycle average, and a dropped one loses its trim and integrator
+  task automatic t_balance_add_drop();
+    cfg_t c;
+    int   low_count;
+    budget = 250000;
+    if (NUM_PHASES < 2) return;
+    plant_trim = 1'b1;
+    plant_shift = 1;
+    c = cfg.active;
+    c.period = 11'd150;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd2;
+    c.min_phases = 4'd2;
+    c.add_th = 14'd600;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd1;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd8;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd400;
+    do_commit(c);
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < NUM_PHASES; p++) level[p] = 100 + 15 * p;
+      if (round == 0) set_run(1'b1);
+      frames(3 * NUM_PHASES + 8);
+      low_count = m_count;
+      for (int p = 0; p < NUM_PHASES; p++) level[p] = 900 - 20 * p;
+      frames(3 * NUM_PHASES + 8);
+      expect_true(low_count == 2 && m_count == NUM_PHASES, $sformatf(
+                  "round %0d: %0d phases at low load, %0d at high load", round, low_count, m_count
+                  ));
+    end
+    expect_true(balance_writes > 20 * NUM_PHASES, $sformatf("only %0d balance steps", balance_writes
+                ));
   endtask
 
   task automatic t_fast_add();
@@ -1463,6 +1501,7 @@ module tb_phase_env
       report_timer[p] = int'($urandom_range(report_every));
     end
     sat_seen = 0;
+    balance_writes = 0;
     evals_done = 0;
     shed_drop_frames = 0;
     drops_used = 0;
@@ -1474,24 +1513,25 @@ module tb_phase_env
     clocks(10);
 
     case (test_name)
-      "ema":        t_ema();
-      "ripple":     t_ripple();
-      "mean":       t_mean();
-      "balance":    t_balance();
-      "add_drop":   t_add_drop();
-      "fast_add":   t_fast_add();
-      "shed":       t_shed();
-      "shed_sat":   t_shed_sat();
-      "shed_drop":  t_shed_drop();
-      "shed_clear": t_shed_clear();
-      "commit":     t_commit();
-      "offsets":    t_offsets();
-      "reset":      t_reset();
-      "random":     t_random();
-      "rand_init":  t_rand_init();
-      "avg_drops":  t_avg_drops();
-      "avg_parked": t_avg_parked();
-      default:      report_error($sformatf("unknown test %s", test_name));
+      "ema":              t_ema();
+      "ripple":           t_ripple();
+      "mean":             t_mean();
+      "balance":          t_balance();
+      "add_drop":         t_add_drop();
+      "balance_add_drop": t_balance_add_drop();
+      "fast_add":         t_fast_add();
+      "shed":             t_shed();
+      "shed_sat":         t_shed_sat();
+      "shed_drop":        t_shed_drop();
+      "shed_clear":       t_shed_clear();
+      "commit":           t_commit();
+      "offsets":          t_offsets();
+      "reset":            t_reset();
+      "random":           t_random();
+      "rand_init":        t_rand_init();
+      "avg_drops":        t_avg_drops();
+      "avg_parked":       t_avg_parked();
+      default:            report_error($sformatf("unknown test %s", test_name));
     endcase
     clocks(20);
 
