@@ -355,12 +355,14 @@ module fg_phase
   logic signed [       PAIR_W-1:0] newest_pair     [4];
   logic signed [       QUAD_W-1:0] newest_quad     [2];
   logic signed [        SUM_W-1:0] newest_sum;
+  logic signed [     SUM_HI_W-1:0] newest_sum_hi;
   logic        [COUNT_RECIP_W-1:0] balancing_recip;
   logic signed [    HI_PROD_W-1:0] balance_mean_hi;
   logic        [    LO_PROD_W-1:0] balance_mean_lo;
   logic signed [       MEAN_W-1:0] balance_mean;
 
   assign balancing = mask_q & ready;
+  assign newest_sum_hi = newest_sum[SUM_W-1:8];
 
   for (genvar i = 0; i < 8; i++) begin : g_masked_newest
     if (i < NUM_PHASES) begin : g_built
@@ -383,11 +385,7 @@ module fg_phase
     newest_quad[0] <= QUAD_W'(newest_pair[0]) + QUAD_W'(newest_pair[1]);
     newest_quad[1] <= QUAD_W'(newest_pair[2]) + QUAD_W'(newest_pair[3]);
     newest_sum <= SUM_W'(newest_quad[0]) + SUM_W'(newest_quad[1]);
-    balance_mean_hi <= HI_PROD_W'($signed(
-        newest_sum[SUM_W-1:8]
-    )) * $signed(
-        {1'b0, balancing_recip}
-    );
+    balance_mean_hi <= HI_PROD_W'(newest_sum_hi) * $signed({1'b0, balancing_recip});
     balance_mean_lo <= newest_sum[7:0] * balancing_recip;
     balance_mean <= MEAN_W'((balance_mean_hi + $signed(HI_PROD_W'(balance_mean_lo >> 8))) >>> 8);
   end
@@ -410,11 +408,16 @@ module fg_phase
   end
 
   always_ff @(posedge clk) begin
-    if (pwm.wrap) begin
-      newest_shift    <= newest;
+    if (pwm.wrap) newest_shift <= newest;
+    else if (issue) for (int p = 0; p + 1 < NUM_PHASES; p++) newest_shift[p] <= newest_shift[p+1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      balancing_shift <= '0;
+    end else if (pwm.wrap) begin
       balancing_shift <= seq.run ? balancing : '0;
     end else if (issue) begin
-      for (int p = 0; p + 1 < NUM_PHASES; p++) newest_shift[p] <= newest_shift[p+1];
       for (int p = 0; p + 1 < NUM_PHASES; p++) balancing_shift[p] <= balancing_shift[p+1];
       balancing_shift[NUM_PHASES-1] <= 1'b0;
     end
