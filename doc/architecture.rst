@@ -117,21 +117,21 @@ The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code,
 
 A phase that joins the active set keeps trim zero until its first whole-cycle average in the set, and then joins the balancing set and the mean. Without that, the stale or zero average of a parked phase would pull the mean for a cycle. A phase that leaves the set, by a drop, a shed or a commit, loses its trim and integrator in the clock after the mask changes, so it comes back from zero.
 
-The frame pipeline forms the mean of the balancing set and the two gains in parallel in five clocks and then updates one phase per clock through a single pair of 18x18 multipliers:
+The frame pipeline forms the mean of the balancing set and the two gains in parallel and then updates one phase per clock through one shared step:
 
 ====  =========================================================================
 step  work
 ====  =========================================================================
 1     error ``MY - Y_p`` from a shift register of the snapshots, so no phase mux
 2     saturate to 18 bits in 1/16 LSB, select the phase's integrator
-3     ``E * KP`` and ``E * KI``
-4     integrator add with the rounding bit as carry, proportional term rounded
+3     ``E * KP`` and ``E * KI``, each as two partial products of half of E
+4     partial products added with the rounding constant, and for the integral with the integrator
 5     integrator clamp and write-back
 6     trim add
 7     trim clamp and write
 ====  =========================================================================
 
-Every stage holds one multiply or one add with a compare or a mux, which fits 450 MHz at the slow corner. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
+Every stage holds one multiply of at most 17 by 9 bits, or one add with a compare or a mux. Whole 17x17 and 18x18 multiplies left no margin at 450 MHz in synthesis, so the gain scale and the cycle-average scaling are split the same way. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
 
 Register commit
 ---------------

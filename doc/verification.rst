@@ -264,7 +264,7 @@ With the old balance law switched on, the whole-cycle current sigma rose to 1.2 
 
 There are two sources, and neither is the plant or the truncation path (no pulse was truncated in these runs).
 
-- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case went to the loop's owner, and the command jitter and output ripple after their change will be quoted here.
+- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case is with the voltage loop, and the figures above stand until the loop changes.
 - The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
 
 The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
@@ -301,7 +301,7 @@ PERIOD  load step       worst phase from the mean
 450     30 % to 80 %    0.3 %
 ======  ==============  ============================
 
-Under Verilator, with the same local model fix and 255 and 200, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP.
+Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
 
 Cover points
 ------------
