@@ -107,27 +107,31 @@ The gains are divided by Vin and PERIOD. Written in switching cycles, the closed
 
 ``s^2 + (1 / tau_c + BAL_GAIN * a) s + BAL_KI * a / 16 = 0`` with ``a = V_lsb * Tclk / (I_lsb * L)``,
 
-where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675, and BAL_GAIN 68 with BAL_KI 27 gives ``s^2 + 0.10 s + 0.0025`` plus the ``1 / tau_c`` term. The roots are 0.035 and 0.072 per cycle at 4 MHz, 0.025 and 0.099 at 1 MHz, and 0.015 and 0.16 at 300 kHz, where the plant's own damping is largest. For a step of the imbalance that the plant alone would show, the error left 200 cycles later is about 3 % of it at 300 kHz and well under 1 % at 1 MHz and 4 MHz. A step from 10 % to 40 % load leaves an open-loop imbalance of about 15 % of the phase current, so about 0.5 % remains. At 8-bit samples (200 mA per LSB) BAL_GAIN saturates at 255, which gives 0.094 per cycle instead of 0.1, and at 12 bits the same response needs BAL_GAIN 17 and BAL_KI 7.
+where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675. We use BAL_GAIN 255 and BAL_KI 200, which give ``s^2 + 0.378 s + 0.0185`` plus the ``1 / tau_c`` term. The roots are 0.057 and 0.33 per cycle at 4 MHz, 0.053 and 0.35 at 1 MHz, and 0.045 and 0.41 at 300 kHz, so a step settles well within 200 cycles at every frequency. What remains after that is the cycle-to-cycle wander that the loop's command jitter drives, and the proportional term is what holds it down. That is why the setting is this fast. With 136 and 108 the 300 kHz step left 6.2 % and 6.9 % at six and eight phases, and with 68 and 27 it left 10.5 %. We do not go faster, because the average and the trim together lag the plant by one to two cycles, and with a two-cycle lag a proportional step of 0.38 per cycle already leaves a pole at 0.87.
+
+TRIM_MAX must leave room for the command offsets as well as the resistance spread. At 300 kHz the offsets reach about 260 duty LSB, so we use TRIM_MAX 1023 rather than the reset value of 256, on which two trims sat in a 30 % to 80 % step.
+
+BAL_SHIFT multiplies both gains by 2^BAL_SHIFT. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 255 and BAL_KI 200 with BAL_SHIFT 2, and at 12 bits it needs 64 and 50 with BAL_SHIFT 0.
 
 The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code, which is within 3 % above 5 V. The gains are zero while the Vin code is below 32, so the balance holds still until telemetry arrives.
 
 A phase that joins the active set keeps trim zero until its first whole-cycle average in the set, and then joins the balancing set and the mean. Without that, the stale or zero average of a parked phase would pull the mean for a cycle. A phase that leaves the set, by a drop, a shed or a commit, loses its trim and integrator in the clock after the mask changes, so it comes back from zero.
 
-The frame pipeline forms the mean of the balancing set and the two gains in parallel in five clocks and then updates one phase per clock through a single pair of 18x18 multipliers:
+The frame pipeline forms the mean of the balancing set and the two gains in parallel and then updates one phase per clock through one shared step:
 
 ====  =========================================================================
 step  work
 ====  =========================================================================
 1     error ``MY - Y_p`` from a shift register of the snapshots, so no phase mux
 2     saturate to 18 bits in 1/16 LSB, select the phase's integrator
-3     ``E * KP`` and ``E * KI``
-4     integrator add with the rounding bit as carry, proportional term rounded
+3     ``E * KP`` and ``E * KI``, each as two partial products of half of E
+4     partial products added with the rounding constant, and for the integral with the integrator
 5     integrator clamp and write-back
 6     trim add
 7     trim clamp and write
 ====  =========================================================================
 
-Every stage holds one multiply or one add with a compare or a mux, which fits 450 MHz at the slow corner. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
+Every stage holds one multiply of at most 17 by 9 bits, or one add with a compare or a mux. Whole 17x17 and 18x18 multiplies left no margin at 450 MHz in synthesis, so the gain scale and the cycle-average scaling are split the same way. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
 
 Register commit
 ---------------

@@ -152,7 +152,8 @@ offset   name          fields                                                   
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
 0x078    DROP_TH       [13:0] current                                              0
-0x07C    BALANCE       [7:0] BAL_GAIN, [10:8] AVG_SHIFT, [26:16] TRIM_MAX          0, 4, 256
+0x07C    BALANCE       [7:0] BAL_GAIN, [10:8] AVG_SHIFT, [12:11] BAL_SHIFT,        0, 4, 0, 256
+                       [26:16] TRIM_MAX
 0x080    PHASE_TIMING  [7:0] DWELL, frames; [15:8] SHED_COUNT, cycles              8, 0
 0x084    VREF_TARGET   [11:0] DAC code                                             0
 0x088    SLEW          [15:0] SS_INTERVAL, [31:16] DVFS_INTERVAL, clocks per code  64, 64
@@ -409,7 +410,7 @@ The history, the error samples and P are cleared in every clock in which the seq
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, which is the mean of exactly the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
@@ -422,7 +423,7 @@ A phase is marked for shedding by the report that completes SHED_COUNT consecuti
 Current balance
 ~~~~~~~~~~~~~~~
 
-Each phase p has a trim T_p, a signed number of duty LSBs (2^-16) that is added to the duty command at the phase's starts, and an integrator I_p in units of 1/256 duty LSB. Both are zero after reset. A frame at W updates them for the balancing set B, the phases that are in the mask of clock W and have R_p set in clock W. R_p is cleared on the edge that ends every clock in which the phase is out of the active mask or the sequencer is in neither soft start nor run, and a clear and a new average in the same clock leave it clear. A phase therefore joins B at the first frame after its first whole-cycle average in the mask. The frame uses the Y_p of clock W and the PERIOD, BAL_GAIN, BAL_KI and TRIM_MAX active after the edge of W.
+Each phase p has a trim T_p, a signed number of duty LSBs (2^-16) that is added to the duty command at the phase's starts, and an integrator I_p in units of 1/256 duty LSB. Both are zero after reset. A frame at W updates them for the balancing set B, the phases that are in the mask of clock W and have R_p set in clock W. R_p is cleared on the edge that ends every clock in which the phase is out of the active mask or the sequencer is in neither soft start nor run, and a clear and a new average in the same clock leave it clear. A phase therefore joins B at the first frame after its first whole-cycle average in the mask. The frame uses the Y_p of clock W and the PERIOD, BAL_GAIN, BAL_KI, BAL_SHIFT and TRIM_MAX active after the edge of W.
 
 The mean of the balancing set is ``MY = floor(sum(Y_p) * CR_B / 2^16)`` over B, in 1/256 units, with CR_B the count reciprocal ``round(65536 / n)`` of the number n of phases in B.
 
@@ -431,7 +432,7 @@ The gains are scaled by Vin and the period, so that one setting gives the same r
 - ``RV = 0`` when V is below 32, and ``RV = floor(2^17 / (2 * floor(V / 32) + 1))`` otherwise;
 - ``RP = floor(RECIP / 2^9)`` with ``RECIP = floor(2^32 / PERIOD)``;
 - ``SC = min(2^18 - 1, floor(RP * RV / 2^12))``, which is close to ``2^32 / (PERIOD * V)``;
-- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC / 64))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC / 64))``.
+- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC * 2^BAL_SHIFT / 64))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC * 2^BAL_SHIFT / 64))``.
 
 Each phase p of B then takes, in this order:
 

@@ -125,8 +125,9 @@ Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eigh
 ===============  ===========================================================================
 test             checks
 ===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT and the mean of the active phases
+ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
 balance          balance trims bring every phase within 5 % of the mean
+balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
 add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
 fast_add         the voltage loop's add-all request brings every phase back at once
 shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
@@ -268,10 +269,44 @@ With the old balance law switched on, the whole-cycle current sigma rose to 1.2 
 
 There are two sources, and neither is the plant or the truncation path (no pulse was truncated in these runs).
 
-- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case went to the loop's owner, and the command jitter and output ripple after their change will be quoted here.
+- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case is with the voltage loop, and the figures above stand until the loop changes.
 - The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
 
 The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
+
+With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. The tests' own balance setting was replaced by each setting of the table in these runs, and the scoreboard reported no mismatch in any of them. L and resistance are spread ±20 %, in the simulator:
+
+========================  =====  ======  ===========  ===========  ===========
+test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
+========================  =====  ======  ===========  ===========  ===========
+``balance_step``, 6       10-40  1500    10.5 %       6.2 %        3.0 %
+``balance_step``, 6       30-80  1500    12.6 %       1.1 %        1.1 %
+``balance_step``, 6       10-40  450     2.9 %        1.8 %        1.4 %
+``balance_step``, 6       10-40  112     1.3 %        0.6 %        0.3 %
+``balance_step_s2``, 6    10-40  1500    15.7 %       4.2 %        4.9 %
+``balance_step_s3``, 6    10-40  1500    9.3 %        2.9 %        3.4 %
+``balance_step_p2``, 2    30-80  1500    6.7 %        0.1 %        0.3 %
+``balance_step_p4``, 4    10-40  1500    9.9 %        2.5 %        2.3 %
+``balance_step_p4``, 4    30-80  1500    11.0 %       0.6 %        3.3 %
+``balance_step_p8``, 8    10-40  1500    not run      6.9 %        4.3 %
+========================  =====  ======  ===========  ===========  ===========
+
+The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg that ran, which is every leg but the 1 MHz 10 % to 40 % leg of ``_p8``. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
+
+``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+
+======  ==============  ============================
+PERIOD  load step       worst phase from the mean
+======  ==============  ============================
+1500    10 % to 40 %    2.4 %
+450     10 % to 40 %    1.5 %
+112     10 % to 40 %    0.3 %
+450     30 % to 80 %    0.3 %
+======  ==============  ============================
+
+Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
 
 Power-stage plant
 ~~~~~~~~~~~~~~~~~
@@ -382,6 +417,7 @@ cover point                                   written in                        
 ``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
 ``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
 ``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_phase_checker.c_trim_nonzero``           rtl/checkers/fg_phase_checker.sv  a nonzero balance trim on phase 0 in run
 ``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
 ``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
 ``fg_seq_checker.c_kill_timed_low``           rtl/checkers/fg_seq_checker.sv    the OVP kill kind

@@ -45,10 +45,15 @@ module fg_phase
   localparam int SCALE_W = 18;
   localparam int RP_W = RECIP_W - 9;
   localparam int SCALE_FULL_W = RP_W + VIN_RECIP_W;
+  localparam int VIN_SPLIT_W = VIN_RECIP_W / 2;
   localparam int SCALE_PROD_W = SCALE_FULL_W - 12;
   localparam int GAIN_FULL_W = SCALE_W + BAL_GAIN_W;
-  localparam int GAIN_PROD_W = GAIN_FULL_W - 6;
+  localparam int GAIN_PROD_W = GAIN_FULL_W + 3 - 6;
   localparam int PROD_W = ERR_W + BAL_K_W + 1;
+  localparam int SPLIT_W = ERR_W / 2;
+  localparam int PART_HI_W = ERR_W - SPLIT_W + BAL_K_W + 1;
+  localparam int PART_LO_W = SPLIT_W + BAL_K_W;
+  localparam int STEP_SUM_W = PROD_W + 2;
   localparam int INTEG_W = TRIM_W + 8;
   localparam int INTEG_SUM_W = PROD_W - 10 + 1;
   localparam int PROP_W = PROD_W - 14 + 1;
@@ -89,6 +94,14 @@ module fg_phase
     if (longint'(shifted) > longint'(2 ** (ERR_W - 1) - 1)) return {1'b0, {(ERR_W - 1) {1'b1}}};
     if (longint'(shifted) < -longint'(2 ** (ERR_W - 1))) return {1'b1, {(ERR_W - 1) {1'b0}}};
     return ERR_W'(shifted);
+  endfunction
+
+  // Gain of the balance step, floor(product * 2^shift / 64) limited to BAL_K_W bits
+  function automatic logic [BAL_K_W-1:0] gain_saturate(input logic [GAIN_FULL_W-1:0] product,
+                                                       input logic [BAL_SHIFT_W-1:0] shift);
+    logic [GAIN_PROD_W-1:0] gain;
+    gain = GAIN_PROD_W'(({product, 3'b000} >> (3 - shift)) >> 6);
+    return (|gain[GAIN_PROD_W-1:BAL_K_W]) ? '1 : gain[BAL_K_W-1:0];
   endfunction
 
   function automatic logic [PERIOD_W-1:0] reset_offset(input int p);
@@ -296,15 +309,20 @@ module fg_phase
     end
   end
 
-  // Vin telemetry and the gain scale, from the snapshot of the wrap clock
+  // Vin telemetry and the gain scale, from the snapshot of the wrap clock. The
+  // scale is split into two partial products because a whole 17x17 multiply
+  // left no margin; the gains are still ready by W + 7, when the first phase
+  // reaches its multiply.
   logic [ VIN_INDEX_W-1:0] vin_held;
   logic [ VIN_INDEX_W-1:0] snap_vin;
   logic [ VIN_RECIP_W-1:0] scale_vin;
   logic [        RP_W-1:0] scale_period;
+  logic [SCALE_FULL_W-1:0] scale_part_hi;
+  logic [SCALE_FULL_W-1:0] scale_part_lo;
   logic [SCALE_PROD_W-1:0] scale_product;
   logic [     SCALE_W-1:0] scale;
-  logic [ GAIN_PROD_W-1:0] kp_product;
-  logic [ GAIN_PROD_W-1:0] ki_product;
+  logic [ GAIN_FULL_W-1:0] kp_product;
+  logic [ GAIN_FULL_W-1:0] ki_product;
   logic [     BAL_K_W-1:0] kp;
   logic [     BAL_K_W-1:0] ki;
 
@@ -318,14 +336,17 @@ module fg_phase
   end
 
   always_ff @(posedge clk) begin
-    scale_vin     <= VIN_RECIP[snap_vin];
-    scale_period  <= cfg.period_recip[RECIP_W-1:9];
-    scale_product <= SCALE_PROD_W'((SCALE_FULL_W'(scale_vin) * SCALE_FULL_W'(scale_period)) >> 12);
-    scale         <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
-    kp_product    <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale)) >> 6);
-    ki_product    <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale)) >> 6);
-    kp            <= (|kp_product[GAIN_PROD_W-1:BAL_K_W]) ? '1 : kp_product[BAL_K_W-1:0];
-    ki            <= (|ki_product[GAIN_PROD_W-1:BAL_K_W]) ? '1 : ki_product[BAL_K_W-1:0];
+    scale_vin <= VIN_RECIP[snap_vin];
+    scale_period <= cfg.period_recip[RECIP_W-1:9];
+    scale_part_hi <= (SCALE_FULL_W'(scale_vin[VIN_RECIP_W-1:VIN_SPLIT_W]) * SCALE_FULL_W'(scale_period))
+        << VIN_SPLIT_W;
+    scale_part_lo <= SCALE_FULL_W'(scale_vin[VIN_SPLIT_W-1:0]) * SCALE_FULL_W'(scale_period);
+    scale_product <= SCALE_PROD_W'((scale_part_hi + scale_part_lo) >> 12);
+    scale <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
+    kp_product <= GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale);
+    ki_product <= GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale);
+    kp <= gain_saturate(kp_product, cfg.active.bal_shift);
+    ki <= gain_saturate(ki_product, cfg.active.bal_shift);
   end
 
   // Mean of the balancing set
@@ -334,12 +355,14 @@ module fg_phase
   logic signed [       PAIR_W-1:0] newest_pair     [4];
   logic signed [       QUAD_W-1:0] newest_quad     [2];
   logic signed [        SUM_W-1:0] newest_sum;
+  logic signed [     SUM_HI_W-1:0] newest_sum_hi;
   logic        [COUNT_RECIP_W-1:0] balancing_recip;
   logic signed [    HI_PROD_W-1:0] balance_mean_hi;
   logic        [    LO_PROD_W-1:0] balance_mean_lo;
   logic signed [       MEAN_W-1:0] balance_mean;
 
   assign balancing = mask_q & ready;
+  assign newest_sum_hi = newest_sum[SUM_W-1:8];
 
   for (genvar i = 0; i < 8; i++) begin : g_masked_newest
     if (i < NUM_PHASES) begin : g_built
@@ -362,11 +385,7 @@ module fg_phase
     newest_quad[0] <= QUAD_W'(newest_pair[0]) + QUAD_W'(newest_pair[1]);
     newest_quad[1] <= QUAD_W'(newest_pair[2]) + QUAD_W'(newest_pair[3]);
     newest_sum <= SUM_W'(newest_quad[0]) + SUM_W'(newest_quad[1]);
-    balance_mean_hi <= HI_PROD_W'($signed(
-        newest_sum[SUM_W-1:8]
-    )) * $signed(
-        {1'b0, balancing_recip}
-    );
+    balance_mean_hi <= HI_PROD_W'(newest_sum_hi) * $signed({1'b0, balancing_recip});
     balance_mean_lo <= newest_sum[7:0] * balancing_recip;
     balance_mean <= MEAN_W'((balance_mean_hi + $signed(HI_PROD_W'(balance_mean_lo >> 8))) >>> 8);
   end
@@ -389,11 +408,16 @@ module fg_phase
   end
 
   always_ff @(posedge clk) begin
-    if (pwm.wrap) begin
-      newest_shift    <= newest;
+    if (pwm.wrap) newest_shift <= newest;
+    else if (issue) for (int p = 0; p + 1 < NUM_PHASES; p++) newest_shift[p] <= newest_shift[p+1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      balancing_shift <= '0;
+    end else if (pwm.wrap) begin
       balancing_shift <= seq.run ? balancing : '0;
     end else if (issue) begin
-      for (int p = 0; p + 1 < NUM_PHASES; p++) newest_shift[p] <= newest_shift[p+1];
       for (int p = 0; p + 1 < NUM_PHASES; p++) balancing_shift[p] <= balancing_shift[p+1];
       balancing_shift[NUM_PHASES-1] <= 1'b0;
     end
@@ -409,8 +433,12 @@ module fg_phase
   logic signed [    INTEG_W-1:0] b_integ;
   logic                          c_valid;
   logic        [    INDEX_W-1:0] c_index;
-  logic signed [     PROD_W-1:0] c_prop_product;
-  logic signed [     PROD_W-1:0] c_integ_product;
+  logic signed [  PART_HI_W-1:0] c_prop_hi;
+  logic        [  PART_LO_W-1:0] c_prop_lo;
+  logic signed [  PART_HI_W-1:0] c_integ_hi;
+  logic        [  PART_LO_W-1:0] c_integ_lo;
+  logic signed [ STEP_SUM_W-1:0] prop_sum;
+  logic signed [ STEP_SUM_W-1:0] integ_sum;
   logic signed [    INTEG_W-1:0] c_integ;
   logic                          d_valid;
   logic        [    INDEX_W-1:0] d_index;
@@ -424,8 +452,8 @@ module fg_phase
   logic        [    INDEX_W-1:0] f_index;
   logic signed [ TRIM_SUM_W-1:0] f_trim_sum;
 
-  logic signed [    INTEG_W-1:0] integ           [NUM_PHASES];
-  logic signed [    INTEG_W-1:0] integ_read      [2**INDEX_W];
+  logic signed [    INTEG_W-1:0] integ         [NUM_PHASES];
+  logic signed [    INTEG_W-1:0] integ_read    [2**INDEX_W];
   logic signed [INTEG_SUM_W-1:0] integ_limit;
   logic signed [ TRIM_SUM_W-1:0] trim_limit;
   logic signed [    INTEG_W-1:0] integ_clamped;
@@ -452,7 +480,16 @@ module fg_phase
     end
   end
 
-  // The rounding bits of both products enter their adds as carries
+  // Each product is kept as two partial products of half the error, which the
+  // next stage adds together with the rounding constant and, for the integral
+  // step, the integrator itself. A whole 18x18 multiply took most of a clock.
+  always_comb begin
+    prop_sum = (STEP_SUM_W'(c_prop_hi) <<< SPLIT_W) + STEP_SUM_W'($signed({1'b0, c_prop_lo})) +
+        STEP_SUM_W'(2 ** 13);
+    integ_sum = (STEP_SUM_W'(c_integ) <<< 10) + (STEP_SUM_W'(c_integ_hi) <<< SPLIT_W) +
+        STEP_SUM_W'($signed({1'b0, c_integ_lo})) + STEP_SUM_W'(2 ** 9);
+  end
+
   always_ff @(posedge clk) begin
     a_index <= issue_index;
     a_diff <= (DIFF_W - 4)'((DIFF_W'(balance_mean) - DIFF_W'(newest_shift[0])) >>> 4);
@@ -460,13 +497,14 @@ module fg_phase
     b_error <= error_saturate(a_diff);
     b_integ <= integ_read[a_index];
     c_index <= b_index;
-    c_prop_product <= PROD_W'(b_error) * $signed({1'b0, kp});
-    c_integ_product <= PROD_W'(b_error) * $signed({1'b0, ki});
+    c_prop_hi <= $signed(b_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, kp});
+    c_prop_lo <= b_error[SPLIT_W-1:0] * kp;
+    c_integ_hi <= $signed(b_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, ki});
+    c_integ_lo <= b_error[SPLIT_W-1:0] * ki;
     c_integ <= b_integ;
     d_index <= c_index;
-    d_integ_sum     <= INTEG_SUM_W'(c_integ) + INTEG_SUM_W'(c_integ_product >>> 10) +
-        INTEG_SUM_W'({1'b0, c_integ_product[9]});
-    d_prop <= PROP_W'(c_prop_product >>> 14) + PROP_W'({1'b0, c_prop_product[13]});
+    d_integ_sum <= INTEG_SUM_W'(integ_sum >>> 10);
+    d_prop <= PROP_W'(prop_sum >>> 14);
     e_index <= d_index;
     e_integ <= integ_clamped;
     e_prop <= d_prop;
