@@ -362,7 +362,7 @@ Adds, drops and sheds
 
 Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
 
-Both pass at seed 1 in the simulator and under Verilator (``make test TESTS=top.shed_hold`` and ``make coverage TESTS=top.shed_hold``, and the same for ``balance_mask``), with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand. ``balance_mask`` passed at all of them and ``shed_hold`` at nine. At seed 4 an error sample that engaged the nonlinear path three clocks before a wrap was taken by that frame in the model and by the next one in the RTL, and the specification does not say which frame takes such a request. That run stays in the list as ``shed_hold_s4`` and in the known issues until the latency is specified. The shed phase stayed off there as well.
+``balance_mask`` passes at seed 1 in the simulator, with four drops and four adds and no scoreboard mismatch, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. Their runs under Verilator and the frame that takes a nonlinear-path request are described under Results below.
 
 Duty resolution
 ~~~~~~~~~~~~~~~

@@ -1177,6 +1177,7 @@ package fg_tb_pkg;
     int drop_th = 0;
     int bal_gain = 0;
     int bal_ki = 0;
+    int bal_shift = 0;
     int avg_shift = 4;
     int trim_max = 256;
     int dwell = 8;
@@ -1232,7 +1233,8 @@ package fg_tb_pkg;
         "DUTY_MAX": return 32'(duty_max);
         "ADD_TH": return 32'(add_th & 'h3FFF);
         "DROP_TH": return 32'(drop_th & 'h3FFF);
-        "BALANCE": return 32'((trim_max << 16) | (avg_shift << 8) | bal_gain);
+        "BALANCE":
+        return 32'((trim_max << 16) | (bal_shift << 11) | (avg_shift << 8) | bal_gain);
         "BAL_KI": return 32'(bal_ki);
         "PHASE_TIMING": return 32'((shed_count << 8) | dwell);
         "VREF_TARGET": return 32'(vref_target);

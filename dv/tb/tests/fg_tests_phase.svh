@@ -394,11 +394,13 @@
   //--------------------------------------------------------------------------
 
   // Balance register setting shared by every balance case, the specification's
-  // setting for 10-bit samples. AVG_SHIFT and TRIM_MAX keep their reset values.
+  // setting for 10-bit samples. AVG_SHIFT keeps its reset value.
   function automatic void balance_setting(fg_settings cfg);
     cfg.bal_en = 1;
-    cfg.bal_gain = 68;
-    cfg.bal_ki = 27;
+    cfg.bal_gain = 255;
+    cfg.bal_ki = 200;
+    cfg.bal_shift = 0;
+    cfg.trim_max = 1023;
   endfunction
 
   // Largest deviation of a phase mean from the mean of the active phases
