@@ -120,9 +120,11 @@
       measure_vout(40 * period, vmean, vmin, vmax);
       worst = spread_of(mean);
       for (int p = 0; p < num_phases; p++) text = {text, $sformatf(" %.3f", env.phase_mean(p))};
-      note($sformatf("%s: PERIOD %0d load %.0f%%: phase means%s A, mean %.3f A, worst %.1f%%",
-                     label, period, 100.0 * load, text, mean, 100.0 * worst));
+      note($sformatf(
+           "%s: PERIOD %0d load %.0f%%: phase means%s A, mean %.3f A, worst %.1f%%, Vout %.4f V, %.1f mV peak to peak",
+           label, period, 100.0 * load, text, mean, 100.0 * worst, vmean, 1000.0 * (vmax - vmin)));
       check(finite(worst) && mean > 0.0, $sformatf("%s: no phase spread measured", label));
+      check(finite(vmax - vmin) && vmax >= vmin, $sformatf("%s: no output ripple measured", label));
     endtask
 
     // Cycle records of every phase over a number of cycles, with the duty
