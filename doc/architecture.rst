@@ -109,6 +109,8 @@ The gains are divided by Vin and PERIOD. Written in switching cycles, the closed
 
 where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675. We use BAL_GAIN 255 and BAL_KI 200, which give ``s^2 + 0.378 s + 0.0185`` plus the ``1 / tau_c`` term. The roots are 0.057 and 0.33 per cycle at 4 MHz, 0.053 and 0.35 at 1 MHz, and 0.045 and 0.41 at 300 kHz, so a step settles well within 200 cycles at every frequency. What remains after that is the cycle-to-cycle wander that the loop's command jitter drives, and the proportional term is what holds it down. That is why the setting is this fast. With 136 and 108 the 300 kHz step left 6.2 % and 6.9 % at six and eight phases, and with 68 and 27 it left 10.5 %. We do not go faster, because the average and the trim together lag the plant by one to two cycles, and with a two-cycle lag a proportional step of 0.38 per cycle already leaves a pole at 0.87.
 
+BAL_EN should be set before the rail is enabled. The law has no limit on the step of one frame, so switching it on in run from a large imbalance moves the trims by up to TRIM_MAX at once. In one 300 kHz run the balance-off spread had reached 270 %, and switching on from there made a phase truncate and the rail trip UVP.
+
 TRIM_MAX must leave room for the command offsets as well as the resistance spread. At 300 kHz the offsets reach about 260 duty LSB, so we use TRIM_MAX 1023 rather than the reset value of 256, on which two trims sat in a 30 % to 80 % step.
 
 BAL_SHIFT multiplies both gains by 2^BAL_SHIFT. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 255 and BAL_KI 200 with BAL_SHIFT 2, and at 12 bits it needs 64 and 50 with BAL_SHIFT 0.
