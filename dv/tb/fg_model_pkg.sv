@@ -698,6 +698,7 @@ package fg_model_pkg;
     int duty_val_q[$];
     longint shortfall_p;
     bit nl_request;
+    longint nl_raise_at[$];
     bit loop_ready;
 
     // Soft-start preload
@@ -875,6 +876,7 @@ package fg_model_pkg;
       preload_duty = 0;
       clear_loop();
       nl_request = 0;
+      nl_raise_at.delete();
       yset_at.delete();
       yset_phase.delete();
       yset_val.delete();
@@ -1882,7 +1884,7 @@ package fg_model_pkg;
         if (engaged) begin
           g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
           if (e < 0) g = -g;
-          nl_request = 1;
+          nl_raise_at.push_back(now + vloop_lat);
         end
         d = clamp((u + g + 32768) >>> 16, 0, act.duty_max);
         recip = (longint'(1) << 32) / act.period;
@@ -2419,7 +2421,16 @@ package fg_model_pkg;
         knee_load_at = -1;
       end
       seq_step();
+
+      // A nonlinear-path request is raised VLOOP_LAT after its sample and is
+      // held for the next frame only while the sequencer keeps running
+      while (nl_raise_at.size() > 0 && nl_raise_at[0] <= now) begin
+        void'(nl_raise_at.pop_front());
+        nl_request = 1;
+      end
       if (!run_clock) begin
+        nl_request = 0;
+        nl_raise_at.delete();
         clear_loop();
         clear_pm_runs();
         foreach (shed_run[p]) begin
