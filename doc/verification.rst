@@ -331,28 +331,32 @@ Current balance
 
 The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
 
-Every case uses one register setting, the one the specification gives for 10-bit samples: BAL_EN, BAL_GAIN 68 and BAL_KI 27, with AVG_SHIFT and TRIM_MAX at their reset values (4 and 256). The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too.
+Every case uses one register setting, the one the architecture document gives for 10-bit samples under Current balance: BAL_EN, BAL_GAIN 255, BAL_KI 200, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
 
 The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
 
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
-test             phases  seed  simulator  300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
+test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
-balance_step     6       1     simulator  10.54       12.57       2.89      3.27      1.25      0.78
-                               Verilator  10.63       15.19       3.26      2.26      1.06      0.61
-balance_step_s2  6       2     simulator  15.74       14.22       5.16      1.94      1.48      0.50
-                               Verilator  8.63        14.36       4.91      2.54      1.59      0.97
-balance_step_s3  6       3     simulator  9.33        11.35       1.33      2.39      1.70      0.47
-                               Verilator  9.34        10.90       6.74      2.02      1.96      0.80
-balance_step_p2  2       4     simulator  4.33        6.67        1.28      0.92      1.13      0.09
-                               Verilator  0.83        6.14        3.68      0.41      0.08      0.09
-balance_step_p4  4       5     simulator  9.85        10.99       2.09      3.65      1.58      0.23
-                               Verilator  12.91       8.63        3.29      2.62      0.82      0.32
-balance_step_p8  8       6     simulator  14.93       15.20       8.01      4.57      0.76      1.03
-                               Verilator  10.30       15.68       1.89      2.29      1.17      0.73
+balance_step     6       1     simulator  2.96        1.07        1.43      0.78      0.32      0.17
+                               Verilator  2.03        0.85        0.86      0.59      0.31      0.23
+balance_step_s2  6       2     simulator  4.91        0.84        0.94      0.40      0.27      0.18
+                               Verilator  3.10        1.94        0.71      0.51      0.46      0.29
+balance_step_s3  6       3     simulator  3.42        1.22        0.48      0.84      0.38      0.21
+                               Verilator  3.82        0.88        0.63      1.14      0.25      0.17
+balance_step_p2  2       4     simulator  1.52        0.25        0.39      0.15      0.07      0.05
+                               Verilator  0.08        0.14        0.13      0.30      0.13      0.04
+balance_step_p4  4       5     simulator  2.30        3.25        0.95      0.74      0.14      0.03
+                               Verilator  2.25        1.13        0.54      0.43      0.26      0.06
+balance_step_p8  8       6     simulator  4.27        1.19        1.96      0.58      0.34      0.08
+                               Verilator  3.92        1.41        0.54      0.78      0.43      0.16
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 
-The target is met at 4 MHz in every run (1.96 % at most). At 300 kHz it is missed in every case except the two-phase build's step from 10 % to 40 % (4.33 % and 0.83 %), and the worst figure is 15.74 %. At 1 MHz it is met in 21 of 24 cases and missed by seed 2 in the simulator (5.16 %), seed 3 under Verilator (6.74 %) and the eight-phase build in the simulator (8.01 %). The scoreboard found no mismatch in any run, so the RTL follows the specified law bit-exactly and the miss lies in the law and what it is fed. The trims settle far beyond the ±16 duty LSB that the resistance spread needs (for example -141 to +201 at 300 kHz), which points at the command ripple that each phase latches at its own start. The misses are listed in the known issues.
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (4.91 % for seed 2 in the simulator, 4.27 % for eight phases), where the whole-cycle currents still wander from cycle to cycle with the command jitter of the voltage loop. At 1 MHz the worst figure is 1.96 % and at 4 MHz 0.46 %.
+
+Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
+
+The first setting of the specification (BAL_GAIN 68 and BAL_KI 27, TRIM_MAX 256) missed the target at 300 kHz in every build (up to 15.74 %) and at 1 MHz in three cases (up to 8.01 %), with no mismatch either. Those figures went back to the design, whose setting was then raised, and the test takes whatever setting the specification gives.
 
 Adds, drops and sheds
 ~~~~~~~~~~~~~~~~~~~~~
@@ -363,7 +367,7 @@ Adds, drops and sheds
 
 Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
 
-``balance_mask`` passes at seed 1 in the simulator, with four drops and four adds and no scoreboard mismatch, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. Their runs under Verilator and the frame that takes a nonlinear-path request are described under Results below.
+Both pass at seed 1 in the simulator and under Verilator, with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand, and all passed. ``shed_hold_s4`` stays in the list because seed 4 put an engaged error sample three clocks before a wrap, which showed that the model took the add-all request one frame earlier than the design. The specification now says that the loop raises the request VLOOP_LAT clocks after its sample's valid and that a frame takes the requests raised since the previous wrap, while the sequencer runs throughout, and the model follows it.
 
 Duty resolution
 ~~~~~~~~~~~~~~~
