@@ -94,9 +94,48 @@ Each phase remembers the period reciprocal of the cycle it is running, so a puls
 Phase management and sequencing
 -------------------------------
 
-fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together.
+fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle sums exactly ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together.
 
 fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code, takes off the share of DT_LH in the period when LEAD_EN is set, and writes that duty into its history, and no phase starts until the loop has its first command. The DT_LH share is there because soft start normally runs unloaded. The valley current is then negative, and the high side's body diode conducts through DT_LH, so the rail would otherwise climb by about Vin * DT_LH / PERIOD above the reference (55 mV in our 0.72 V start) before the slow integrator could pull it back. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
+
+Current balance
+---------------
+
+The differential mode of the phases is what the balance has to control, and it is stiff and slow. For phase p, ``L di_p/dt = Vin d_p - Vout - R_p i_p``, and Vout is common to every phase, so a duty offset between two phases sets their current difference to ``Vin * dd / R`` with time constant L/R. On the reference board (12 V, 150 nH, 3.6 mΩ) that is 0.051 A per duty LSB of 2^-16, or 7.4 A per clock of on-time at 1 MHz, and L/R is 42 µs, which is 12.5 cycles at 300 kHz and 168 cycles at 4 MHz. A resistance spread of ±20 % needs trims of only about ±16 duty LSB at 40 % load, so the trims are small and the loop around them must not wander.
+
+We use proportional and integral action on each phase's own whole-cycle average. At every frame (once per switching period), each phase of the balancing set compares its newest cycle average Y_p with the mean of the set, and its trim becomes ``KP * E`` plus an integrator that accumulates ``KI * E``. The integrator removes a steady offset, for example one that the duty command carries at a phase's own start position, and the proportional term gives the damping. Because the whole set is evaluated on one wrap, the errors of one frame add up to zero and the trims cannot drift together against the voltage loop. A phase's newest average is at most one period old at the frame, which at the bandwidth below costs a few degrees of phase.
+
+The gains are divided by Vin and PERIOD. Written in switching cycles, the closed balance loop is then
+
+``s^2 + (1 / tau_c + BAL_GAIN * a) s + BAL_KI * a / 16 = 0`` with ``a = V_lsb * Tclk / (I_lsb * L)``,
+
+where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675. We use BAL_GAIN 255 and BAL_KI 200, which give ``s^2 + 0.378 s + 0.0185`` plus the ``1 / tau_c`` term. The roots are 0.057 and 0.33 per cycle at 4 MHz, 0.053 and 0.35 at 1 MHz, and 0.045 and 0.41 at 300 kHz, so a step settles well within 200 cycles at every frequency. What remains after that is the cycle-to-cycle wander that the loop's command jitter drives, and the proportional term is what holds it down. That is why the setting is this fast. With 136 and 108 the 300 kHz step left 6.2 % and 6.9 % at six and eight phases, and with 68 and 27 it left 10.5 %. We do not go faster, because the average and the trim together lag the plant by one to two cycles, and with a two-cycle lag a proportional step of 0.38 per cycle already leaves a pole at 0.87.
+
+BAL_EN should be set before the rail is enabled. The law has no limit on the step of one frame, so switching it on in run from a large imbalance moves the trims by up to TRIM_MAX at once. In one 300 kHz run the balance-off spread had reached 270 %, and switching on from there made a phase truncate and the rail trip UVP.
+
+TRIM_MAX must leave room for the command offsets as well as the resistance spread. At 300 kHz the offsets reach about 260 duty LSB, so we use TRIM_MAX 1023 rather than the reset value of 256, on which two trims sat in a 30 % to 80 % step.
+
+BAL_SHIFT multiplies both gains by 2^BAL_SHIFT. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 255 and BAL_KI 200 with BAL_SHIFT 2, and at 12 bits it needs 64 and 50 with BAL_SHIFT 0.
+
+The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code, which is within 3 % above 5 V. The gains are zero while the Vin code is below 32, so the balance holds still until telemetry arrives.
+
+A phase that joins the active set keeps trim zero until its first whole-cycle average in the set, and then joins the balancing set and the mean. Without that, the stale or zero average of a parked phase would pull the mean for a cycle. A phase that leaves the set, by a drop, a shed or a commit, loses its trim and integrator in the clock after the mask changes, so it comes back from zero.
+
+The frame pipeline forms the mean of the balancing set and the two gains in parallel and then updates one phase per clock through one shared step:
+
+====  =========================================================================
+step  work
+====  =========================================================================
+1     error ``MY - Y_p`` from a shift register of the snapshots, so no phase mux
+2     saturate to 18 bits in 1/16 LSB, select the phase's integrator
+3     ``E * KP`` and ``E * KI``, each as two partial products of half of E
+4     partial products added with the rounding constant, and for the integral with the integrator
+5     integrator clamp and write-back
+6     trim add
+7     trim clamp and write
+====  =========================================================================
+
+Every stage holds one multiply of at most 17 by 9 bits, or one add with a compare or a mux. Whole 17x17 and 18x18 multiplies left no margin at 450 MHz in synthesis, so the gain scale and the cycle-average scaling are split the same way. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
 
 Register commit
 ---------------

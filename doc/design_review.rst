@@ -209,8 +209,8 @@ Review of the later changes
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - Fixed. The sum is scaled by ``floor(2^30 / N)`` from a reciprocal table, so the average is the mean of its N samples.
+     - Phase test ``ema``, whose last round holds a constant current at PERIOD 115 and compares the average with the true mean.
    * - DR-32
      - A commit from 300 kHz to 4 MHz under 22.7 A collapsed into UVP. No report of an old-period cycle arrived after the activation, so DR-28 was not the cause. Phases that still carried the 300 kHz ripple above the new knee were cut in the first cycles, and each cut lowered the history by its whole mean loss. With an integrator of 0.05 command LSB per sample and error LSB, three cuts took 0.018 duty that the loop could not restore before UVP.
      - high

@@ -125,8 +125,9 @@ Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eigh
 ===============  ===========================================================================
 test             checks
 ===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT and the mean of the active phases
+ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
 balance          balance trims bring every phase within 5 % of the mean
+balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
 add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
 fast_add         the voltage loop's add-all request brings every phase back at once
 shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
@@ -230,10 +231,173 @@ sat_fault_2ph         two phases saturating together take a saturation fault and
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance               every phase within 5 % of the mean with power stages spread by 20 %
+balance_step          the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
+balance_mask          drops, adds and a shed under the balance law, with the trims of leaving and joining phases
+shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
+duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
+plant_step            the plant's differential-mode step against the hand figure
 detection             detection within two samples and false truncations, at four builds
 ====================  =======================================================================================
 
-The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
+The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
+
+Phase current characterization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The characterization tests are in ``tests_char.txt``. They measure rather than judge, so each one passes when its figures were produced and are finite, and prints them. ``char_spread`` starts six phases at 12 V to 0.75 V with L and the power-stage resistance spread by ±20 %, balance off. It measures the plant's phase means at 30 % and 40 % load after five L/R time constants, and then records every phase's whole-cycle current and delivered on-time over 100 cycles while it reads DUTY back to back (one read every three clocks). It repeats the last two steps with the balance law of the first two designs (BAL_GAIN 32, AVG_SHIFT 2). Rails at 4 MHz trip OVP in soft start, so every run starts at PERIOD 450 and commits its own period in run.
+
+We first checked the plant against a hand calculation. For two identical phases the difference of their currents obeys ``L d(i0 - i1)/dt = Vin (d0 - d1) - R (i0 - i1)``, so a one-clock step of one phase's on-time moves the difference by ``Vin / (PERIOD R)`` with time constant L/R. With Vin 12 V, L 150 nH and R = 0.6 mΩ + 3 mΩ, that is 41.7 µs and 7.41 A at PERIOD 450. ``char_plant`` drives the plant alone, open loop, and finds the time constant from the area above the step response.
+
+======  ===============  ===============  ==============  ==============
+PERIOD  step, hand       step, plant      L/R, hand       L/R, plant
+======  ===============  ===============  ==============  ==============
+1500    2.222 A          2.221 A          41.7 µs         40.0 µs
+450     7.407 A          7.407 A          41.7 µs         41.2 µs
+112     29.76 A          29.76 A          41.7 µs         41.5 µs
+======  ===============  ===============  ==============  ==============
+
+The plant is right. The check does show how stiff the differential mode is. One duty LSB (2^-16) held by one phase moves its mean by ``Vin / (65536 R)`` = 0.051 A at any period, and one clock of on-time moves it by 2.2 A at 300 kHz and by 30 A at 4 MHz.
+
+The spread and the wander with balance off, six phases, seed 1:
+
+========================================  ===============  ===============  ===============
+figure                                    300 kHz (1500)   1 MHz (450)      4 MHz (112)
+========================================  ===============  ===============  ===============
+spread of the phase means, 30 % load      181 %            122 %            58 %
+spread of the phase means, 40 % load      174 %            122 %            23 %
+DUTY range over 100 cycles                1539 LSB         601 LSB          382 LSB
+DUTY standard deviation                   287 LSB          127 LSB          31 LSB
+whole-cycle current, sigma per phase      0.35 to 0.53 A   0.11 to 0.46 A   0.04 to 0.07 A
+largest cycle-to-cycle current step       0.54 to 1.44 A   0.27 to 0.42 A   0.13 to 0.19 A
+delivered on-time, sigma per phase        1.8 to 2.1 clk   0.67 to 0.85     0.24 to 0.27
+mean on-time, lowest and highest phase    84.6, 92.2 clk   28.9, 30.1       8.06, 8.08
+output ripple, peak to peak, 40 % load    22.0 mV          5.8 mV           1.4 mV
+========================================  ===============  ===============  ===============
+
+With the old balance law switched on, the whole-cycle current sigma rose to 1.2 to 4.6 A at 300 kHz, 1.1 to 1.8 A at 1 MHz and 1.2 to 3.1 A at 4 MHz, and the spread 200 cycles later was 10.5 %, 32.4 % and 78.2 %.
+
+There are two sources, and neither is the plant or the truncation path (no pulse was truncated in these runs).
+
+- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. At 300 kHz the output ripple spans eleven error LSBs (2 mV each), which is why the command range is largest there. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case is with the voltage loop, and the figures above stand until the loop changes.
+- The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
+
+The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
+
+With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. The tests' own balance setting was replaced by each setting of the table in these runs, and the scoreboard reported no mismatch in any of them. L and resistance are spread ±20 %, in the simulator:
+
+========================  =====  ======  ===========  ===========  ===========
+test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
+========================  =====  ======  ===========  ===========  ===========
+``balance_step``, 6       10-40  1500    10.5 %       6.2 %        3.0 %
+``balance_step``, 6       30-80  1500    12.6 %       1.1 %        1.1 %
+``balance_step``, 6       10-40  450     2.9 %        1.8 %        1.4 %
+``balance_step``, 6       10-40  112     1.3 %        0.6 %        0.3 %
+``balance_step_s2``, 6    10-40  1500    15.7 %       4.2 %        4.9 %
+``balance_step_s3``, 6    10-40  1500    9.3 %        2.9 %        3.4 %
+``balance_step_p2``, 2    30-80  1500    6.7 %        0.1 %        0.3 %
+``balance_step_p4``, 4    10-40  1500    9.9 %        2.5 %        2.3 %
+``balance_step_p4``, 4    30-80  1500    11.0 %       0.6 %        3.3 %
+``balance_step_p8``, 8    10-40  1500    not run      6.9 %        4.3 %
+========================  =====  ======  ===========  ===========  ===========
+
+The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg that ran, which is every leg but the 1 MHz 10 % to 40 % leg of ``_p8``. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
+
+``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+
+======  ==============  ============================
+PERIOD  load step       worst phase from the mean
+======  ==============  ============================
+1500    10 % to 40 %    2.4 %
+450     10 % to 40 %    1.5 %
+112     10 % to 40 %    0.3 %
+450     30 % to 80 %    0.3 %
+======  ==============  ============================
+
+Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
+
+Power-stage plant
+~~~~~~~~~~~~~~~~~
+
+The plant steps every phase once per clock as ``L di/dt = vsw - Vout - R i``, where R is the inductor's DCR plus the power stage's on-resistance, and the switch node sits at Vin with the high side on, at zero with the low side on and on a body diode in the dead times. Vout is the output capacitor's voltage plus the drop across its ESR. Because Vout is common to every phase, the difference of two identical phases does not see it, and a one-clock step of one phase's on-time moves that phase against the others by ``Vin / (PERIOD R)`` with the time constant L/R.
+
+``plant_step`` checks this on the plant alone. It drives six phases with interleaved gate patterns of our own at a fixed on-time (8-clock dead times, a resistive load of 12 A per phase at 12 V), lets the rail settle, and then lengthens phase 0's on-time by one clock. It takes the cycle means of phase 0 minus the mean of the other five, reads the step from the settled value, and gets the time constant from how fast the remaining error shrinks between the first cycle and the cycle where 10 % is left, so the partial first cycle does not matter. The step must be within 2 % of the hand figure and the time constant within 3 %. The hand figures use L = 150 nH and R = 0.6 mΩ + 3 mΩ.
+
+======  ==============  ===============  ==========  ===========
+PERIOD  step, by hand   step, plant      L/R, hand   L/R, plant
+======  ==============  ===============  ==========  ===========
+1500    2.222 A         2.222 A          41.67 µs    41.66 µs
+450     7.407 A         7.407 A          41.67 µs    41.66 µs
+112     29.762 A        29.761 A         41.67 µs    41.66 µs
+======  ==============  ===============  ==========  ===========
+
+The same test repeats the step with L and R spread by ±20 % in shuffled order, on a phase chosen by the seed. Each phase then moves by ``(Vin dTon / PERIOD - dVout) / R_p``, with dVout the change of the mean output voltage, and every phase of every period landed on its hand figure to the milliampere (for example 5.700 A for a 4.03 mΩ phase stepped at PERIOD 450, and -0.853 A to -1.279 A for the others). The plant is right, so it was not changed.
+
+Current balance
+~~~~~~~~~~~~~~~
+
+The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
+
+Every case uses one register setting, the one the architecture document gives for 10-bit samples under Current balance: BAL_EN, BAL_GAIN 255, BAL_KI 200, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
+
+The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
+
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+balance_step     6       1     simulator  2.96        1.07        1.43      0.78      0.32      0.17
+                               Verilator  2.03        0.85        0.86      0.59      0.31      0.23
+balance_step_s2  6       2     simulator  4.91        0.84        0.94      0.40      0.27      0.18
+                               Verilator  3.10        1.94        0.71      0.51      0.46      0.29
+balance_step_s3  6       3     simulator  3.42        1.22        0.48      0.84      0.38      0.21
+                               Verilator  3.82        0.88        0.63      1.14      0.25      0.17
+balance_step_p2  2       4     simulator  1.52        0.25        0.39      0.15      0.07      0.05
+                               Verilator  0.08        0.14        0.13      0.30      0.13      0.04
+balance_step_p4  4       5     simulator  2.30        3.25        0.95      0.74      0.14      0.03
+                               Verilator  2.25        1.13        0.54      0.43      0.26      0.06
+balance_step_p8  8       6     simulator  4.27        1.19        1.96      0.58      0.34      0.08
+                               Verilator  3.92        1.41        0.54      0.78      0.43      0.16
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (4.91 % for seed 2 in the simulator, 4.27 % for eight phases), where the whole-cycle currents still wander from cycle to cycle with the command jitter of the voltage loop. At 1 MHz the worst figure is 1.96 % and at 4 MHz 0.46 %.
+
+Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
+
+The first setting of the specification (BAL_GAIN 68 and BAL_KI 27, TRIM_MAX 256) missed the target at 300 kHz in every build (up to 15.74 %) and at 1 MHz in three cases (up to 8.01 %), with no mismatch either. Those figures went back to the design, whose setting was then raised, and the test takes whatever setting the specification gives.
+
+Adds, drops and sheds
+~~~~~~~~~~~~~~~~~~~~~
+
+``balance_mask`` runs six phases at 1 MHz and 40 % load with the balance on and AUTO_PHASE on. After 60 frames at least one phase must carry a trim. DROP_TH is then raised until the set falls to MIN_PHASES (2), one phase per DWELL, and every phase out of the set must read a zero trim. ADD_TH is then lowered until every phase is back, and each added phase must read a zero trim in its first frame, because it joins the balancing set only after its first whole-cycle average. Last, one phase is cut on every cycle by a low knee with the peak backstop until it is shed, and it too must read a zero trim, before software clears its SHED bit and it returns. The test reads STATE after every change, so it also checks that each add and drop moves exactly one phase. Whether the mean is taken over the balancing set only is shown by the scoreboard, which holds every trim to the model.
+
+``shed_hold`` shows the third invariant at the top level. It sheds a phase chosen by the seed in the same way, restores its knee, and then runs twelve rounds of 30 frames. Each round commits a drop setting, an add setting or neither, moves the load to a random point between 20 % and 80 %, and has the nonlinear path engaged (NL_THRESH 10) so that load steps raise add-all requests. A watcher checks ``hs_on`` and ``ls_on`` of the shed phase in every clock from two periods after the shed until the SHED write, and STATE is read every three periods. The test fails if either gate is ever high, if the SHED bit drops or the phase appears in the mask, if the set did not both grow and shrink at least twice, or if the phase is not switching again three periods after software clears its bit. The log must hold exactly one shed entry and no fault.
+
+Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
+
+Both pass at seed 1 in the simulator and under Verilator, with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand, and all passed. ``shed_hold_s4`` stays in the list because seed 4 put an engaged error sample three clocks before a wrap, which showed that the model took the add-all request one frame earlier than the design. The specification now says that the loop raises the request VLOOP_LAT clocks after its sample's valid and that a frame takes the requests raised since the previous wrap, while the sequencer runs throughout, and the model follows it.
+
+Duty resolution
+~~~~~~~~~~~~~~~
+
+The target is that the duty averaged over 16 cycles is within 1/16 count of the command. ``duty_res`` measures it at the ports. It programs a compensator that only holds its preload (A1 = 2^22, every other coefficient zero), so the command D stays at the soft-start preload while the rail runs, and it keeps the detector from cutting as above. It then commits PERIOD 112, 127, 200, 333, 450, 700, 1024, 1499, 1500 and two random periods in run, first at 12 V to 0.75 V (D = 0x0AFC) and then at 5 V to 0.9 V (D = 0x1DF3). After three periods it records 40 pulses of every phase and checks every window of 16 consecutive on-times, measured as clocks of ``hs_on`` high, against ``D * PERIOD / 65536``. DUTY must read the same before and after the window. There is one test per build, from one to eight phases (``duty_res`` is six).
+
+The figures were measured with ``make test TESTS=top.duty_res`` (simulator) and ``make coverage TESTS=top.duty_res`` (Verilator). The limit is 0.0625 clocks.
+
+===========  ======  ================  ================  ================
+test         phases  16-cycle windows  worst, simulator  worst, Verilator
+===========  ======  ================  ================  ================
+duty_res_p1  1       550               0.0585            0.0585
+duty_res_p2  2       1100              0.0585            0.0585
+duty_res_p3  3       1650              0.0585            0.0585
+duty_res_p4  4       2200              0.0585            0.0620
+duty_res_p5  5       2750              0.0616            0.0585
+duty_res     6       3300              0.0585            0.0585
+duty_res_p7  7       3850              0.0585            0.0585
+duty_res_p8  8       4400              0.0585            0.0585
+===========  ======  ================  ================  ================
+
+Every window of every build is within the limit, in both simulators. A window of 16 on-times sums to ``floor(D * PERIOD / 4096)`` clocks exactly, so its mean falls short of the command by the fraction of ``D * PERIOD / 4096`` divided by 16, which is always below 1/16 clock. The figures are the largest fraction that the periods of each run happened to give, and the random periods differ between the simulators. The test fails on a fault, on a command that moves during a window and on a build that gives fewer than 20 windows per phase and period.
 
 Cover points
 ------------
@@ -266,6 +430,7 @@ cover point                                   written in                        
 ``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
 ``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
 ``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_phase_checker.c_trim_nonzero``           rtl/checkers/fg_phase_checker.sv  a nonzero balance trim on phase 0 in run
 ``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
 ``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
 ``fg_seq_checker.c_kill_timed_low``           rtl/checkers/fg_seq_checker.sv    the OVP kill kind

@@ -1,9 +1,10 @@
 // Whole-cycle current averages of the phases on one lane.
 // Each phase sums the first N = PERIOD/4 samples tagged with one cycle id, using the
-// PERIOD and reciprocal it latched at the start of that cycle. A drop marker counts as
-// a repeat of the phase's previous sample, and a phase out of the mask keeps no sum.
-// A shared multiply pipeline scales a finished sum to a cycle average in 1/256 units,
-// and the phase's running average then moves towards it by 2^-AVG_SHIFT.
+// N and the reciprocal 2^30/N that it latched at the start of that cycle. A drop marker
+// counts as a repeat of the phase's previous sample, and a phase out of the mask keeps
+// no sum. A shared multiply pipeline scales a finished sum to a cycle average in 1/256
+// units, which is kept as the phase's newest average, and the phase's running average
+// then moves towards it by 2^-AVG_SHIFT.
 module fg_phase_avg
   import fg_pkg::*;
 #(
@@ -15,7 +16,7 @@ module fg_phase_avg
     input logic rst_n,
 
     input logic [PERIOD_W-1:0] period,
-    input logic [ RECIP_W-1:0] period_recip,
+    input logic [ RECIP_W-1:0] sample_recip,
     input logic [ SHIFT_W-1:0] avg_shift,
 
     input logic                     sample_valid,
@@ -28,15 +29,19 @@ module fg_phase_avg
     input logic [SLOTS-1:0] start,
     input logic [CYC_W-1:0] cyc[SLOTS],
 
-    output logic signed [AVG_W-1:0] average[SLOTS]
+    output logic signed [AVG_W-1:0] average     [SLOTS],
+    output logic signed [AVG_W-1:0] newest      [SLOTS],
+    output logic        [SLOTS-1:0] newest_valid
 );
 
-  localparam int SAMPLES_W = PERIOD_W - 2;
   localparam int SUM_W = CUR_W + SAMPLES_W;
   localparam int SPLIT = 17;
   localparam int SUM_HI_W = SUM_W - SPLIT;
   localparam int RECIP_HI_W = RECIP_W - SPLIT;
   localparam int LL_W = 2 * SPLIT;
+  localparam int LL_SPLIT = SPLIT / 2;
+  localparam int LL_LO_W = SPLIT + LL_SPLIT;
+  localparam int LL_HI_W = 2 * SPLIT - LL_SPLIT;
   localparam int LH_W = SPLIT + RECIP_HI_W;
   localparam int HL_W = SUM_HI_W + SPLIT + 1;
   localparam int HH_W = SUM_HI_W + RECIP_HI_W + 1;
@@ -100,7 +105,7 @@ module fg_phase_avg
       if (start[k]) begin
         start_id     <= cyc[k] + 1'b1;
         start_target <= SAMPLES_W'(period >> 2);
-        start_recip  <= period_recip;
+        start_recip  <= sample_recip;
         prior_id     <= start_id;
         prior_target <= start_target;
         prior_recip  <= start_recip;
@@ -150,7 +155,7 @@ module fg_phase_avg
     end
   end
 
-  // Scale pipeline: Y = floor(S * RECIP / 2^22), in partial products of at most 17x17
+  // Scale pipeline: Y = floor(S * RN / 2^22), in partial products of at most 17x17
   logic                      scale_valid;
   logic        [ SLOT_W-1:0] scale_slot;
   logic signed [  SUM_W-1:0] scale_sum;
@@ -158,7 +163,8 @@ module fg_phase_avg
 
   logic                      product_valid;
   logic        [ SLOT_W-1:0] product_slot;
-  logic        [  SPLIT-1:0] product_ll;
+  logic        [LL_LO_W-1:0] product_ll_lo;
+  logic        [LL_HI_W-1:0] product_ll_hi;
   // The low half of the low product cannot reach the cycle average
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [   LL_W-1:0] low_product;
@@ -211,24 +217,26 @@ module fg_phase_avg
     scale_recip <= recip_next[sample_slot];
   end
 
-  assign low_product = scale_sum[SPLIT-1:0] * scale_recip[SPLIT-1:0];
-
   always_ff @(posedge clk) begin
     product_slot <= scale_slot;
-    product_ll <= low_product[LL_W-1:SPLIT];
+    product_ll_lo <= scale_sum[SPLIT-1:0] * scale_recip[LL_SPLIT-1:0];
+    product_ll_hi <= scale_sum[SPLIT-1:0] * scale_recip[SPLIT-1:LL_SPLIT];
     product_lh <= scale_sum[SPLIT-1:0] * scale_recip[RECIP_W-1:SPLIT];
     product_hl <= $signed(scale_sum[SUM_W-1:SPLIT]) * $signed({1'b0, scale_recip[SPLIT-1:0]});
     product_hh <= $signed(scale_sum[SUM_W-1:SPLIT]) * $signed({1'b0, scale_recip[RECIP_W-1:SPLIT]});
   end
 
-  // The upper half of the low product fits the empty low bits of the high
-  // product, so the sum needs only one adder. The low half cannot carry past
-  // bit 22 and is dropped. Every sum is
-  // kept modulo 2^MID_W, which holds the cycle average and its five dropped bits.
+  // The low product comes in two parts, because a whole 17x17 multiply left no
+  // margin. Its upper half fits the empty low bits of the high product, so the
+  // sum needs only one adder. The low half cannot carry past bit 22 and is
+  // dropped. Every sum is kept modulo 2^MID_W, which holds the cycle average
+  // and its five dropped bits.
+  assign low_product = LL_W'(product_ll_lo) + (LL_W'(product_ll_hi) << LL_SPLIT);
+
   always_ff @(posedge clk) begin
     partial_slot <= product_slot;
     partial_mid  <= MID_W'(product_hl) + MID_W'($signed({1'b0, product_lh}));
-    partial_top  <= MID_W'({product_hh, product_ll});
+    partial_top  <= MID_W'({product_hh, low_product[LL_W-1:SPLIT]});
   end
 
   assign scaled = partial_mid + partial_top;
@@ -236,6 +244,16 @@ module fg_phase_avg
   always_ff @(posedge clk) begin
     cycle_slot    <= partial_slot;
     cycle_average <= AVG_W'(scaled >>> SCALE_SHIFT);
+  end
+
+  // Newest cycle average per slot
+  for (genvar k = 0; k < SLOTS; k++) begin : g_newest
+    assign newest_valid[k] = cycle_valid && cycle_slot == SLOT_W'(k);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) newest[k] <= '0;
+      else if (newest_valid[k]) newest[k] <= cycle_average;
+    end
   end
 
   // Running average update

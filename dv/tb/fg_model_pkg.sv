@@ -100,6 +100,8 @@ package fg_model_pkg;
     int add_th = 'h1FFF;
     int drop_th = 0;
     int bal_gain = 0;
+    int bal_ki = 0;
+    int bal_shift = 0;
     int avg_shift = 4;
     int trim_max = 256;
     int dwell = 8;
@@ -169,6 +171,8 @@ package fg_model_pkg;
       c.add_th = add_th;
       c.drop_th = drop_th;
       c.bal_gain = bal_gain;
+      c.bal_ki = bal_ki;
+      c.bal_shift = bal_shift;
       c.avg_shift = avg_shift;
       c.trim_max = trim_max;
       c.dwell = dwell;
@@ -222,6 +226,7 @@ package fg_model_pkg;
       word[ADDR_ADD_TH] = 'h1FFF;
       word[ADDR_DROP_TH] = 0;
       word[ADDR_BALANCE] = (256 << 16) | (4 << 8);
+      word[ADDR_BAL_KI] = 0;
       word[ADDR_PHASE_TIMING] = 8;
       word[ADDR_VREF_TARGET] = 0;
       word[ADDR_SLEW] = (64 << 16) | 64;
@@ -274,7 +279,8 @@ package fg_model_pkg;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
         ADDR_DROP_TH: return 32'h3FFF;
-        ADDR_BALANCE: return 32'h07FF_07FF;
+        ADDR_BALANCE: return 32'h07FF_1FFF;
+        ADDR_BAL_KI: return 32'h0000_00FF;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
@@ -418,7 +424,9 @@ package fg_model_pkg;
       w = get(ADDR_BALANCE);
       s.bal_gain = w[7:0];
       s.avg_shift = w[10:8];
+      s.bal_shift = w[12:11];
       s.trim_max = w[26:16];
+      s.bal_ki = get(ADDR_BAL_KI) & 'hFF;
       w = get(ADDR_PHASE_TIMING);
       s.dwell = w[7:0];
       s.shed_count = w[15:8];
@@ -570,6 +578,25 @@ package fg_model_pkg;
     longint clock;
   } fg_shed_t;
 
+  // One step of a balance update in flight: the integrator read (BAL_READ),
+  // the integrator write (BAL_INTEG) or the trim write (BAL_TRIM)
+  typedef enum int {
+    BAL_READ,
+    BAL_INTEG,
+    BAL_TRIM
+  } fg_bal_kind_e;
+
+  typedef struct {
+    longint clock;
+    fg_bal_kind_e kind;
+    int phase;
+    longint e;
+    longint kp;
+    longint ki;
+    longint limit;
+    longint value;
+  } fg_bal_step_t;
+
   // ---------------------------------------------------------------------------
   // Clock-by-clock model of the whole block
   class fg_model;
@@ -580,7 +607,7 @@ package fg_model_pkg;
 
     // Latencies of the interface; a plusarg may override one for a trial
     int vloop_lat = VLOOP_LAT;
-    int phase_lat = 9;
+    int bal_lat = 12;
     int phase_avg_lat = 7;
     int precheck_lat = PRECHECK_LAT;
     int ton_valid_lat = 3;
@@ -734,7 +761,7 @@ package fg_model_pkg;
     longint acc_sum[8];
     int acc_count[8];
     int acc_n[8];
-    longint acc_recip[8];
+    longint acc_rn[8];
     bit acc_broken[8];
     int newest_id[8][2];
     int newest_period[8][2];
@@ -747,11 +774,20 @@ package fg_model_pkg;
     int frame_mask;
     int frame_shed;
     int frame_run[8];
-    int frame_trim[8];
     bit frame_running;
+    longint frame_y[8];
+    bit frame_ready[8];
+
+    // Balance: newest cycle averages, ready bits, trims and integrators, with
+    // the updates that land on later edges
+    longint cycle_y[8];
+    bit ready[8];
     int trim[8];
-    longint trim_at_q[$];
-    int trim_val_q[$][8];
+    longint integ[8];
+    longint yset_at[$];
+    int yset_phase[$];
+    longint yset_val[$];
+    fg_bal_step_t bal_steps[$];
     int add_run;
     int drop_run;
     int shed_run[8];
@@ -861,6 +897,9 @@ package fg_model_pkg;
         last_off_x[p] = 0;
         avg[p] = 0;
         trim[p] = 0;
+        integ[p] = 0;
+        cycle_y[p] = 0;
+        ready[p] = 0;
         shed_run[p] = 0;
         shed_flag[p] = 0;
         ocp_count[p] = 0;
@@ -894,8 +933,10 @@ package fg_model_pkg;
       ff_step_val_q.delete();
       seq_before_clock = SEQ_OFF;
       nl_request = 0;
-      trim_at_q.delete();
-      trim_val_q.delete();
+      yset_at.delete();
+      yset_phase.delete();
+      yset_val.delete();
+      bal_steps.delete();
       add_run = 0;
       drop_run = 0;
       seq = SEQ_OFF;
@@ -1054,6 +1095,7 @@ package fg_model_pkg;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
+      if (a == ADDR_BAL_KI) return 1;
       return 0;
     endfunction
 
@@ -1398,16 +1440,20 @@ package fg_model_pkg;
         acc_count[p] = 0;
         acc_broken[p] = 0;
         acc_n[p] = newest_period[p][which] / 4;
-        acc_recip[p] = (longint'(1) << 32) / newest_period[p][which];
+        acc_rn[p] = (longint'(1) << 30) / acc_n[p];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
 
       acc_sum[p] += x;
       acc_count[p]++;
       if (acc_count[p] == acc_n[p]) begin
+        longint y = (acc_sum[p] * acc_rn[p]) >>> 22;
         avg_at_q.push_back(it.lane_clock + phase_avg_lat);
         avg_phase_q.push_back(p);
-        avg_y_q.push_back((acc_sum[p] * acc_recip[p]) >>> 22);
+        avg_y_q.push_back(y);
+        yset_at.push_back(it.lane_clock + 5);
+        yset_phase.push_back(p);
+        yset_val.push_back(y);
       end
     endfunction
 
@@ -2142,10 +2188,6 @@ package fg_model_pkg;
         if (!loop_ready) note($sformatf("loop ready, first command %0d", duty));
         loop_ready = 1;
       end
-      while (trim_at_q.size() > 0 && trim_at_q[0] <= now) begin
-        void'(trim_at_q.pop_front());
-        trim = trim_val_q.pop_front();
-      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2302,12 +2344,121 @@ package fg_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Current balance
+
+    // Newest Vin code whose valid came before this clock, zero before any
+    function longint balance_vin();
+      for (int i = vin_at.size() - 1; i >= 0; i--) if (vin_at[i] < now) return vin_val[i];
+      return 0;
+    endfunction
+
+    // Frame at W over the balancing set: phases in the mask with a cycle
+    // average since they last joined. Phase p reads its integrator in clock
+    // W + 6 + p, writes it on the edge that ends W + 9 + p and writes its trim
+    // on the edge that ends W + BAL_LAT - 1 + p.
+    function void balance_frame();
+      longint sum, my, v, rv, rp, sc, kp, ki;
+      int n;
+      sum = 0;
+      n   = 0;
+      for (int p = 0; p < num_phases; p++)
+      if (frame_mask[p] && frame_ready[p]) begin
+        sum += frame_y[p];
+        n++;
+      end
+      if (n == 0) return;
+      my = (sum * count_recip_int(n)) >>> 16;
+
+      v  = balance_vin();
+      rv = (v < 32) ? 0 : (longint'(1) << 17) / (2 * (v / 32) + 1);
+      rp = ((longint'(1) << 32) / act.period) >>> 9;
+      sc = clamp((rp * rv) >>> 12, 0, (1 << 18) - 1);
+      kp = clamp(((longint'(act.bal_gain) * sc) << act.bal_shift) >>> 6, 0, (1 << 17) - 1);
+      ki = clamp(((longint'(act.bal_ki) * sc) << act.bal_shift) >>> 6, 0, (1 << 17) - 1);
+
+      for (int p = 0; p < num_phases; p++) begin
+        fg_bal_step_t step;
+        if (!(frame_mask[p] && frame_ready[p])) continue;
+        step.clock = now + 6 + p;
+        step.kind = BAL_READ;
+        step.phase = p;
+        step.e = clamp((my - frame_y[p]) >>> 4, -(1 << 17), (1 << 17) - 1);
+        step.kp = kp;
+        step.ki = ki;
+        step.limit = act.trim_max;
+        step.value = 0;
+        bal_steps.push_back(step);
+        if (trace)
+          note($sformatf("balance phase %0d: Y %0d MY %0d E %0d KP %0d KI %0d", p, frame_y[p], my,
+                         step.e, kp, ki));
+      end
+    endfunction
+
+    // Edge at the end of this clock: new cycle averages and ready bits, the
+    // steps of the balance updates, then the clears, which win over both
+    function void balance_edge();
+      bit clear_ready[8];
+      bit clear_trim[8];
+      fg_bal_step_t later[$];
+      for (int p = 0; p < 8; p++) begin
+        clear_ready[p] = !mask[p] || !run_clock;
+        clear_trim[p]  = clear_ready[p] || !act.bal_en;
+      end
+
+      while (yset_at.size() > 0 && yset_at[0] <= now + 1) begin
+        int p;
+        void'(yset_at.pop_front());
+        p = yset_phase.pop_front();
+        cycle_y[p] = yset_val.pop_front();
+        ready[p] = 1;
+      end
+
+      foreach (bal_steps[k]) begin
+        fg_bal_step_t step = bal_steps[k];
+        int p = step.phase;
+        if (step.clock > now) begin
+          later.push_back(step);
+          continue;
+        end
+        case (step.kind)
+          BAL_READ: begin
+            longint i_new, t_new;
+            i_new = clamp(integ[p] + ((step.e * step.ki + 512) >>> 10), -256 * step.limit,
+                          256 * step.limit);
+            t_new = clamp(((step.e * step.kp + 8192) >>> 14) + (i_new >>> 8), -step.limit,
+                          step.limit);
+            step.kind = BAL_INTEG;
+            step.clock = now + 3;
+            step.value = i_new;
+            later.push_back(step);
+            step.kind = BAL_TRIM;
+            step.clock = now + bal_lat - 1 - 6;
+            step.value = t_new;
+            later.push_back(step);
+          end
+          BAL_INTEG: if (!clear_trim[p]) integ[p] = step.value;
+          default: if (!clear_trim[p]) trim[p] = int'(step.value);
+        endcase
+      end
+      bal_steps = later;
+
+      for (int p = 0; p < 8; p++) begin
+        if (clear_ready[p]) ready[p] = 0;
+        if (clear_trim[p]) begin
+          trim[p]  = 0;
+          integ[p] = 0;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Frame evaluation: inputs of the wrap clock W, settings after its edge
     function void frame_snapshot();
       for (int p = 0; p < 8; p++) begin
         frame_avg[p]  = avg[p];
         frame_run[p]  = shed_at_report ? (shed_flag[p] ? 255 : 0) : shed_run[p];
-        frame_trim[p] = trim[p];
+        frame_y[p] = cycle_y[p];
+        frame_ready[p] = ready[p];
       end
       frame_mask = mask;
       frame_shed = shed_bits;
@@ -2318,7 +2469,6 @@ package fg_model_pkg;
       longint sum, m8, m, cr;
       int base, new_mask, shed_set, dwell, added;
       bit do_add, do_drop;
-      int new_trim[8];
 
       sum = 0;
       for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
@@ -2326,18 +2476,7 @@ package fg_model_pkg;
       m8 = (sum * cr) >>> 16;
       m  = m8 >>> 8;
 
-      // Balance
-      for (int p = 0; p < 8; p++) begin
-        new_trim[p] = 0;
-        if (p < num_phases && frame_mask[p] && act.bal_en && frame_running)
-          new_trim[p] = int'(clamp(
-              frame_trim[p] + ((longint'(act.bal_gain) * (m8 - frame_avg[p]) + 8192) >>> 14),
-              -act.trim_max,
-              act.trim_max
-          ));
-      end
-      trim_at_q.push_back(now + phase_lat);
-      trim_val_q.push_back(new_trim);
+      if (frame_running) balance_frame();
 
       // Sheds of this frame. A mark was made with the SHED_COUNT of its report
       // clock, so a new count activated at this edge does not void it.
@@ -2509,18 +2648,19 @@ package fg_model_pkg;
         knee_load_at = -1;
       end
       seq_step();
+
+      // A held nonlinear-path request is dropped when the sequencer stops
       if (!run_clock) begin
+        nl_request = 0;
         clear_loop();
         clear_pm_runs();
-        foreach (trim[p]) trim[p] = 0;
-        trim_at_q.delete();
-        trim_val_q.delete();
         foreach (shed_run[p]) begin
           shed_run[p]  = 0;
           shed_flag[p] = 0;
         end
       end
       if (preload_pending && preload_at <= now + 1) preload_apply();
+      balance_edge();
       if (wrap) begin
         wrap_edge();
         frame_eval();
@@ -2593,7 +2733,7 @@ package fg_model_pkg;
       this.num_phases = num_phases;
       model = new(num_phases, sample_width, window);
       if ($value$plusargs("FG_VLOOP_LAT=%d", value)) model.vloop_lat = value;
-      if ($value$plusargs("FG_PHASE_LAT=%d", value)) model.phase_lat = value;
+      if ($value$plusargs("FG_BAL_LAT=%d", value)) model.bal_lat = value;
       if ($value$plusargs("FG_PHASE_AVG_LAT=%d", value)) model.phase_avg_lat = value;
       if ($value$plusargs("FG_PRECHECK_LAT=%d", value)) model.precheck_lat = value;
       if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
@@ -2873,8 +3013,8 @@ package fg_model_pkg;
           model.mask_load_lead + 1);
       $display("  soft-start preload in the loop history from S+%0d", model.preload_lat);
       $display(
-          "  fixed latencies: VLOOP_LAT %0d, PHASE_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
-          model.vloop_lat, model.phase_lat, model.precheck_lat, model.sat_fault_lat);
+          "  fixed latencies: VLOOP_LAT %0d, BAL_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
+          model.vloop_lat, model.bal_lat, model.precheck_lat, model.sat_fault_lat);
       if (mismatches == 0) $display("  mismatches: none");
       else begin
         $display("  mismatches: %0d", mismatches);
