@@ -237,7 +237,7 @@ Shed bits and knee registers
 
 Writing one to a ``SHED`` bit clears it, and the phase may return to the active set at the next frame evaluation. A new shed of the same phase in the same clock wins and the bit stays set.
 
-A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value.
+A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value. A load also sets the knee floor from the loaded value (see Requests and learning).
 
 Current sensing
 ---------------
@@ -303,7 +303,13 @@ where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-A cycle teaches the correction when its slope tests were armed, it raised no truncation request, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. The ratio test does not take part: excluding cycles that pass it would teach only from early slopes below RATIO times the baseline, which drags the correction down with noise until the baseline collapses. BASE_BOUND limits how far a cycle that is saturated from its first sample can move the correction. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
+The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
+
+``B - floor(B / 4) <= F <= B + floor(B / 4)``
+
+The learned knee, the cycle's request and the ratio test take no part. The window is symmetric about the baseline, so noise on F is accepted alike above and below it and does not bias the correction. It also leaves out a cycle that is saturated from its first post-blanking sample, whose early slope is at least 1.6 times the healthy one. For example, with B = 160 (10 LSB per sample) a cycle teaches when F is 120 to 200, and with B = 0 only F = 0 teaches.
+
+The sample at n = 3 must be on the lane before the clock of the phase's next start, or the cycle does not teach. At that start the correction becomes
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
@@ -333,7 +339,9 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee. With x the confirming sample, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+
+For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
 PWM
 ---
