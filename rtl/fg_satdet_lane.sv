@@ -78,7 +78,6 @@ module fg_satdet_lane
     logic                       seen;
     logic [CYC_W-1:0]           seen_cyc;
     logic                       first;
-    logic                       clean;
   } window_t;
 
   // Prepared for the phase's next sample
@@ -108,12 +107,12 @@ module fg_satdet_lane
     logic                    decision;
     logic                    ratio_pass;
     logic                    curv_pass;
-    logic                    reach;
     logic                    confirm;
     logic                    teach;
     logic signed [SUM_W-1:0] s;
     logic signed [RCP_W-1:0] recip;
     logic signed [EXP_W+1:0] ec;
+    logic [BASE_W-1:0]       base;
     logic [SHIFT_W-1:0]      base_shift;
     logic [SHIFT_W-1:0]      knee_shift;
   } stage1_t;
@@ -136,6 +135,8 @@ module fg_satdet_lane
     logic signed [PIECE_W-1:0] prod_mid;
     logic signed [PART_W-1:0]  prod_lo;
     logic signed [EXP_W+1:0]   ec;
+    logic [BASE_W:0]           teach_lo;
+    logic [BASE_W:0]           teach_hi;
     logic [SHIFT_W-1:0]        base_shift;
   } stage2_t;
 
@@ -157,6 +158,9 @@ module fg_satdet_lane
     logic signed [SUM_W-1:0] quad;
     logic                    teach;
     logic signed [GAP_W-1:0] gap;
+    logic signed [GAP_W-1:0] early;
+    logic [BASE_W:0]         teach_lo;
+    logic [BASE_W:0]         teach_hi;
     logic [SHIFT_W-1:0]      base_shift;
   } stage3_t;
 
@@ -185,7 +189,6 @@ module fg_satdet_lane
   logic eq_b;
   logic hit_a;
   logic hit_b;
-  logic reach;
   logic blocked;
   logic peak_hit;
   logic cont;
@@ -216,7 +219,6 @@ module fg_satdet_lane
   assign eq_b = !eq_a && set_b.valid && sample_tag.cyc == set_b.cyc;
   assign hit_a = x_limit >= set_a.limit;
   assign hit_b = x_limit >= set_b.limit;
-  assign reach = eq_a ? hit_a : eq_b && hit_b;
   assign blocked = eq_a ? set_a.req : !eq_b || set_b.req;
   assign peak_hit = (eq_a && set_a.peak && hit_a) || (eq_b && set_b.peak && hit_b);
 
@@ -269,7 +271,7 @@ module fg_satdet_lane
   assign slope_hit = cont && thr_q.slope_en && thr_q.run_ok && ratio_pass
       && (curv_pass || thr_q.curv_recent);
   assign fire = post && !blocked && (peak_hit || slope_hit);
-  assign teach_now = post && cont && thr_q.teach_due && !reach && !curv_pass && (eq_a || eq_b);
+  assign teach_now = post && cont && thr_q.teach_due && !curv_pass && (eq_a || eq_b);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -323,13 +325,13 @@ module fg_satdet_lane
       p1.decision <= post && cont && thr_q.decision;
       p1.ratio_pass <= ratio_pass;
       p1.curv_pass <= curv_pass;
-      p1.reach <= reach;
       p1.confirm <= fire && slope_hit;
       p1.teach <= teach_now;
       p1.s <= s_sum;
       p1.recip <= recip;
       p1.ec <= (EXP_W + 2)'(eq_a ? set_a.expected : set_b.expected)
           + (EXP_W + 2)'(corr_int[slot_d]);
+      p1.base <= eq_a ? set_a.base : set_b.base;
       p1.base_shift <= eq_a ? set_a.base_shift : set_b.base_shift;
       p1.knee_shift <= eq_a ? set_a.knee_shift : set_b.knee_shift;
     end
@@ -371,7 +373,6 @@ module fg_satdet_lane
           win_next.curv_age = win_cur.curv_age + 1'b1;
         end
       end
-      win_next.clean = win_cur.clean && !p1.reach;
     end else if (p1.post) begin
       win_next.open      = 1'b1;
       win_next.cyc       = p1.cyc;
@@ -381,7 +382,6 @@ module fg_satdet_lane
       win_next.ratio_run = '0;
       win_next.curv_age  = '0;
       win_next.first     = !win_cur.seen || win_cur.seen_cyc != p1.cyc;
-      win_next.clean     = !p1.reach;
       win_next.seen      = 1'b1;
       win_next.seen_cyc  = p1.cyc;
     end
@@ -469,6 +469,8 @@ module fg_satdet_lane
       p2.prod_mid <= prod_mid;
       p2.prod_lo <= prod_lo;
       p2.ec <= p1.ec - (EXP_W + 2)'($signed({1'b0, round_half}));
+      p2.teach_lo <= (BASE_W + 1)'(p1.base) - (BASE_W + 1)'(p1.base >> 2);
+      p2.teach_hi <= (BASE_W + 1)'(p1.base) + (BASE_W + 1)'(p1.base >> 2);
       p2.base_shift <= p1.base_shift;
     end
   end
@@ -557,7 +559,7 @@ module fg_satdet_lane
       p3.run_ok <= 4'(p2.win.ratio_run) + 4'd1 >= 4'(p2.persist);
       p3.curv_recent <= p2.win.curv_age != '0
           && 5'(p2.win.curv_age) <= 5'(p2.persist) + 5'(WINDOW - 2);
-      p3.teach_due <= p2.win.open && p2.n == NUM_W'(3) && p2.win.first && p2.win.clean;
+      p3.teach_due <= p2.win.open && p2.n == NUM_W'(3) && p2.win.first;
       p3.ratio_k <= ratio_scaled >> 8;
       p3.ratio_up <= ratio_scaled[7:0] != '0;
       p3.curv_k <= curv_scaled >> 4;
@@ -566,6 +568,9 @@ module fg_satdet_lane
       p3.quad <= quad_next;
       p3.teach <= p2.teach;
       p3.gap <= GAP_W'(gap_sum >>> SLOPE_RECIP_SHIFT);
+      p3.early <= GAP_W'(readout_sum >>> SLOPE_RECIP_SHIFT);
+      p3.teach_lo <= p2.teach_lo;
+      p3.teach_hi <= p2.teach_hi;
       p3.base_shift <= p2.base_shift;
     end
   end
@@ -605,6 +610,15 @@ module fg_satdet_lane
   assign early_step = STEP_W'((GAP_W + 1)'(corr_int[p3.slot])
       + (GAP_W + 1)'(p3.gap >>> p3.base_shift));
 
+  // Early slope inside the teaching window around the cycle's baseline
+  logic signed [GAP_W-1:0] window_lo;
+  logic signed [GAP_W-1:0] window_hi;
+  logic in_window;
+
+  assign window_lo = GAP_W'(p3.teach_lo);
+  assign window_hi = GAP_W'(p3.teach_hi);
+  assign in_window = p3.early >= window_lo && p3.early <= window_hi;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       thr_q <= '0;
@@ -643,14 +657,13 @@ module fg_satdet_lane
         .knee_load    (knee_load[j]),
         .hit          (fire && slot_d == SLOT_W'(j)),
         .hit_newest   (eq_a),
-        .teach        (teach_now && slot_d == SLOT_W'(j)),
-        .teach_newest (eq_a),
         .off_valid    (take && !sample_tag.on && slot_d == SLOT_W'(j)),
         .off_current  (sample_current),
         .learn        (p1.confirm && p1.slot == SLOT_W'(j)),
         .learn_current(p1.x),
         .learn_shift  (p1.knee_shift),
-        .early_valid  (p3.teach && p3.slot == SLOT_W'(j)),
+        .early_valid  (p3.teach && in_window && p3.slot == SLOT_W'(j)),
+        .early_cyc    (p3.cyc),
         .early_step   (early_step),
         .newest       (newest[j]),
         .previous     (previous[j]),

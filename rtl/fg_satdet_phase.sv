@@ -33,14 +33,13 @@ module fg_satdet_phase
     // Events from the lane
     input logic                      hit,
     input logic                      hit_newest,
-    input logic                      teach,
-    input logic                      teach_newest,
     input logic                      off_valid,
     input logic signed [  CUR_W-1:0] off_current,
     input logic                      learn,
     input logic signed [  CUR_W-1:0] learn_current,
     input logic        [SHIFT_W-1:0] learn_shift,
     input logic                      early_valid,
+    input logic        [  CYC_W-1:0] early_cyc,
     input logic signed [ STEP_W-1:0] early_step,
 
     output cycle_t                      newest,
@@ -62,10 +61,11 @@ module fg_satdet_phase
   cycle_t fresh;
 
   logic [4:0] since;
-  logic eligible_q;
+  logic eligible;
   logic signed [STEP_W-1:0] early_q;
   logic signed [BASE_W-1:0] corr_q;
   logic signed [CUR_MAX_W-1:0] knee_q;
+  logic signed [CUR_MAX_W-1:0] floor_q;
   logic [TON_W-1:0] ton_q;
   logic signed [CUR_W-1:0] off_q;
   logic signed [CUR_W-1:0] snap_q;
@@ -133,11 +133,13 @@ module fg_satdet_phase
 
   assign bound = STEP_W'(previous_q.base_bound);
   assign expected_wide = STEP_W'(newest_q.expected);
+  // The finished cycle moved to the older record at the start
+  assign eligible = previous_q.valid && previous_q.armed && previous_q.teach;
   assign above = early_q > bound;
   assign below = early_q < -bound;
 
   always_comb begin
-    if (!eligible_q) begin
+    if (!eligible) begin
       corr_next = corr_q;
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(corr_q);
     end else if (above) begin
@@ -190,10 +192,10 @@ module fg_satdet_phase
         previous_d.req = 1'b1;
       end
     end
-    if (teach) begin
-      if (teach_newest) begin
+    if (early_valid) begin
+      if (newest_q.valid && newest_q.cyc == early_cyc) begin
         newest_d.teach = 1'b1;
-      end else begin
+      end else if (previous_q.valid && previous_q.cyc == early_cyc) begin
         previous_d.teach = 1'b1;
       end
     end
@@ -226,16 +228,12 @@ module fg_satdet_phase
     end
   end
 
-  // Correction learning: snapshot at the start, update three clocks later
+  // Correction learning, three clocks after the start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      eligible_q <= 1'b0;
       early_q <= '0;
-      corr_q <= '0;
+      corr_q  <= '0;
     end else begin
-      if (start) begin
-        eligible_q <= newest_q.valid && newest_q.armed && !newest_q.req && newest_q.teach;
-      end
       if (early_valid) begin
         early_q <= early_step;
       end
@@ -276,17 +274,20 @@ module fg_satdet_phase
     end
   end
 
-  // Learned knee; a load wins over a learning update
+  // Learned knee and its floor; a load wins over a learning update
   logic signed [CUR_MAX_W:0] knee_step;
+  logic signed [CUR_MAX_W-1:0] floor_init;
+  logic above_floor;
 
-  assign knee_step = ((CUR_MAX_W + 1)'(learn_current) - (CUR_MAX_W + 1)'(knee_q)) >>> learn_shift;
+  assign knee_step   = ((CUR_MAX_W + 1)'(learn_current) - (CUR_MAX_W + 1)'(knee_q)) >>> learn_shift;
+  assign floor_init  = knee_init - (knee_init >>> 2);
+  assign above_floor = CUR_MAX_W'(learn_current) >= floor_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      knee_q <= knee_init;
-    end else if (knee_load) begin
-      knee_q <= knee_init;
-    end else if (learn) begin
+    if (!rst_n || knee_load) begin
+      knee_q  <= knee_init;
+      floor_q <= floor_init;
+    end else if (learn && above_floor) begin
       knee_q <= CUR_MAX_W'((CUR_MAX_W + 1)'(knee_q) + knee_step);
     end
   end

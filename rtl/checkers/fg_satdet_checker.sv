@@ -155,6 +155,25 @@ module fg_satdet_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ready && knee_p != knee_q[p] |-> confirm_q[p] || load_q[p])
     else $error("phase %0d: knee changed without a confirmation or load", p);
+
+    // Floor of the seed in the knee after a reset or a load
+    logic signed [CUR_MAX_W-1:0] floor_p;
+    logic floor_known;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        floor_known <= 1'b0;
+        floor_p <= '0;
+      end else if (!floor_known || load_q[p]) begin
+        floor_known <= 1'b1;
+        floor_p <= knee_p - (knee_p >>> 2);
+      end
+    end
+
+    // Learning never lowers the knee below the floor
+    assert property (@(posedge clk) disable iff (!rst_n)
+        floor_known && !load_q[p] && knee_p < knee_q[p] |-> knee_p >= floor_p)
+    else $error("phase %0d: knee %0d learned below its floor %0d", p, knee_p, floor_p);
   end
 
   // Lane input: one phase per slot, in the slot its samples are due in
