@@ -103,6 +103,7 @@ module tb_satdet_env
   int noise_amp;
   int vin_jitter;
   int steep_percent;
+  int steep_from;
   int first_drop_percent;
   int learn_from;
   string dump_name;
@@ -152,6 +153,7 @@ module tb_satdet_env
     noise_amp = 2;
     vin_jitter = 1;
     steep_percent = 0;
+    steep_from = 0;
     first_drop_percent = 0;
     learn_from = NEVER;
   endfunction
@@ -215,8 +217,8 @@ module tb_satdet_env
   bit w_seen[NUM_PHASES];
   int w_seen_cyc[NUM_PHASES];
   bit w_first[NUM_PHASES];
-  bit w_clean[NUM_PHASES];
   int m_knee[NUM_PHASES];
+  int m_floor[NUM_PHASES];
   int m_corr[NUM_PHASES];
   int m_off[NUM_PHASES];
   int m_snap[NUM_PHASES];
@@ -248,6 +250,8 @@ module tb_satdet_env
   longint taught_corr[NUM_PHASES];
   int steep_kept[NUM_PHASES];
   int corr_worst[NUM_PHASES];
+  int cycles_after[NUM_PHASES];
+  int knee_low[NUM_PHASES];
 
   // Expected outputs for the next clock
   bit exp_valid;
@@ -293,6 +297,11 @@ module tb_satdet_env
   // floor(a / 2^s) for signed a
   function automatic longint floor_shift(longint a, int s);
     return a >>> s;
+  endfunction
+
+  // Lowest knee that learning may reach from a seed
+  function automatic int knee_floor(int seed);
+    return seed - int'(floor_shift(seed, 2));
   endfunction
 
   function automatic int q4_readout(longint s, int m);
@@ -342,8 +351,8 @@ module tb_satdet_env
       w_seen[p] = 0;
       w_seen_cyc[p] = 0;
       w_first[p] = 0;
-      w_clean[p] = 0;
       m_knee[p] = sext(int'(cfg_bus.phase[p].knee_init), CUR_MAX_W);
+      m_floor[p] = knee_floor(m_knee[p]);
       m_corr[p] = 0;
       m_off[p] = 0;
       m_snap[p] = 0;
@@ -425,7 +434,6 @@ module tb_satdet_env
       w_first[p] = !(w_seen[p] && w_seen_cyc[p] == int'(ev.tag.cyc));
       w_seen[p] = 1;
       w_seen_cyc[p] = ev.tag.cyc;
-      w_clean[p] = 1;
       w_open[p] = 1;
       w_cyc[p] = ev.tag.cyc;
     end
@@ -468,14 +476,18 @@ module tb_satdet_env
       dump_window(p, m, n, s, now_clock);
     end
 
-    // Early slope for the correction; the ratio test takes no part
-    if (idx >= 0 && n == 3 && w_first[p] && w_clean[p] && !reach && !curv_ok) begin
-      rec[p][idx].teach = 1;
-      rec[p][idx].early = q4_readout(s, 4);
-      if (ratio_ok && now_clock >= learn_from) steep_kept[p]++;
-    end
-    if (reach) begin
-      w_clean[p] = 0;
+    // Early slope for the correction, inside a quarter of the baseline either way. Neither
+    // the knee, the request nor the ratio test takes part.
+    if (idx >= 0 && n == 3 && w_first[p] && !curv_ok) begin
+      int early;
+      int base;
+      early = q4_readout(s, 4);
+      base  = rec[p][idx].base;
+      if (early >= base - base / 4 && early <= base + base / 4) begin
+        rec[p][idx].teach = 1;
+        rec[p][idx].early = early;
+        if (ratio_ok && now_clock >= learn_from) steep_kept[p]++;
+      end
     end
 
     peak_ok = idx >= 0 && rec[p][idx].peak && reach;
@@ -543,7 +555,7 @@ module tb_satdet_env
     // Correction snapshot at a start uses the state before this clock's samples
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (pwm_bus.start[p]) begin
-        m_eligible[p] = rec[p][0].valid && rec[p][0].armed && !rec[p][0].req && rec[p][0].teach;
+        m_eligible[p] = rec[p][0].valid && rec[p][0].armed && rec[p][0].teach;
       end
     end
 
@@ -617,8 +629,9 @@ module tb_satdet_env
       int knee_before;
       knee_before = m_knee[p];
       if (cfg_bus.knee_load[p]) begin
-        m_knee[p] = sext(int'(cfg_bus.phase[p].knee_init), CUR_MAX_W);
-      end else if (m_learn_due_flag[p]) begin
+        m_knee[p]  = sext(int'(cfg_bus.phase[p].knee_init), CUR_MAX_W);
+        m_floor[p] = knee_floor(m_knee[p]);
+      end else if (m_learn_due_flag[p] && m_learn_x_due[p] >= m_floor[p]) begin
         m_knee[p] = knee_before +
             int'(floor_shift(longint'(m_learn_x_due[p]) - knee_before, m_learn_shift_due[p]));
       end
@@ -821,7 +834,9 @@ module tb_satdet_env
       ph_knee_pos[p] = 0;
       ph_knee_time[p] = pb_first - 4;
       ph_s2[p] = ph_s1[p] * urand(knee_ratio_min, knee_ratio_max);
-    end else if (steep_percent != 0 && $urandom_range(0, 99) < steep_percent) begin
+    end else if (steep_percent != 0 && t >= steep_from && $urandom_range(
+            0, 99
+        ) < steep_percent) begin
       // Steep from one sample before the first post-blanking sample
       ph_knee_pos[p] = 0;
       ph_knee_time[p] = pb_first - 4;
@@ -1205,6 +1220,8 @@ module tb_satdet_env
       taught_corr[p] = 0;
       steep_kept[p] = 0;
       corr_worst[p] = 0;
+      cycles_after[p] = 0;
+      knee_low[p] = NEVER;
     end
     checked_clocks = 0;
     exp_valid = 0;
@@ -1325,6 +1342,8 @@ module tb_satdet_env
         distance = m_corr[p] - mismatch_target(p);
         if (distance < 0) distance = -distance;
         if (distance > corr_worst[p]) corr_worst[p] = distance;
+        if (m_knee[p] < knee_low[p]) knee_low[p] = m_knee[p];
+        if (pwm_bus.start[p]) cycles_after[p]++;
       end
     end
     if (now >= run_clocks) finish_test();
@@ -1462,7 +1481,7 @@ module tb_satdet_env
         budget = 270_000;
       end
       "learn_steep": begin
-        // Cycles steep from their first sample teach too, and BASE_BOUND holds the correction
+        // Cycles steep from their first sample fall outside the teaching window
         period = 300;
         ton_min = 40;
         ton_max = 140;
@@ -1477,6 +1496,36 @@ module tb_satdet_env
         learn_from = 40_000;
         run_clocks = 150_000;
         budget = 160_000;
+      end
+      "steep_run": begin
+        // Healthy cycles, then a long run of cycles saturated from their first sample
+        period = 300;
+        ton_min = 40;
+        ton_max = 140;
+        sat_percent = 0;
+        steep_percent = 100;
+        steep_from = 40_000;
+        knee_ratio_min = 1.6;
+        knee_ratio_max = 2.5;
+        slope_mismatch = 0.06;
+        learn_from = 40_000;
+        run_clocks = 200_000;
+        budget = 210_000;
+      end
+      "lock_in": begin
+        // Early knees confirm at low currents, with a seed inside the ramps
+        period = 360;
+        ratio = 'h13;
+        persist = 1;
+        ton_min = 60;
+        ton_max = 240;
+        sat_percent = 15;
+        knee_pos_min = 2;
+        knee_init_value = 600;
+        slope_mismatch = 0.06;
+        learn_from = 40_000;
+        run_clocks = 300_000;
+        budget = 310_000;
       end
       "first_drop": begin
         // Steep cycles whose first post-blanking sample is lost must not teach
@@ -1686,19 +1735,43 @@ module tb_satdet_env
                  base_shift, pooled);
         if (reason == "" && (pooled > 1.0 || pooled < -1.0)) reason = "correction biased";
       end
-      "learn_steep": begin
+      "learn_steep", "steep_run": begin
         int kept;
         kept = 0;
         for (int p = 0; p < NUM_PHASES; p++) begin
           kept += steep_kept[p];
           $display(
-              "%s: phase %0d taught %0d, %0d steep cycles taught, correction %0d, target %0d",
-              test_name, p, taught[p], steep_kept[p], m_corr[p], mismatch_target(p));
-          if (taught[p] < 50) reason = $sformatf("phase %0d taught too few cycles", p);
-          else if (m_corr[p] > 32'(base_bound) || m_corr[p] < -32'(base_bound))
-            reason = $sformatf("phase %0d correction beyond BASE_BOUND", p);
+              "%s: phase %0d taught %0d, %0d steep cycles taught, correction %0d, target %0d, worst distance %0d",
+              test_name, p, taught[p], steep_kept[p], m_corr[p], mismatch_target(p), corr_worst[p]);
+          if (scenario == "learn_steep" && taught[p] < 50)
+            reason = $sformatf("phase %0d taught too few cycles", p);
+          else if (corr_worst[p] > 16)
+            reason = $sformatf("phase %0d correction left the healthy slope by more than 1 LSB", p);
         end
-        if (reason == "" && kept < 100) reason = "too few steep cycles";
+        if (reason == "" && scenario == "learn_steep" && kept != 0)
+          reason = $sformatf("%0d steep cycles taught", kept);
+        if (reason == "" && saturated < 300) reason = "too few steep cycles";
+      end
+      "lock_in": begin
+        int floor_value;
+        floor_value = knee_floor(knee_init_value);
+        $display("%s: %0d confirmed, %0d false of %0d clean cycles", test_name, confirms,
+                 false_cycles, clean_cycles);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          $display(
+              "%s: phase %0d taught %0d of %0d cycles, correction %0d, target %0d, knee %0d, lowest %0d, floor %0d",
+              test_name, p, taught[p], cycles_after[p], m_corr[p], mismatch_target(p), m_knee[p],
+              knee_low[p], floor_value);
+          if (knee_low[p] < floor_value) reason = $sformatf("phase %0d knee below its floor", p);
+          else if (taught[p] * 10 < cycles_after[p] * 3)
+            reason = $sformatf("phase %0d stopped teaching", p);
+          else if (corr_worst[p] > 16)
+            reason = $sformatf("phase %0d correction left the healthy slope by more than 1 LSB", p);
+        end
+        if (reason != "");
+        else if (confirms < 200) reason = "too few confirmed knees";
+        else if (clean_cycles < 1000) reason = "too few clean cycles";
+        else if (false_cycles * 1000 > clean_cycles) reason = "false truncations above 0.1 %";
       end
       "first_drop": begin
         $display("%s: %0d cycles lost their first post-blanking sample", test_name, first_drops);
