@@ -285,7 +285,7 @@ Saturation detection
 Window and fit
 ~~~~~~~~~~~~~~
 
-The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
+The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. A blanked or off-time sample of the phase ends the window, so the next post-blanking sample starts a new one at n = 0 even when its cycle id has come round again after 16 starts without post-blanking samples (pulses cancelled by the pre-check, for example). The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
 
 - slope ``w_k = 2k - (m - 1)``, normalizer ``N_m = m (m^2 - 1) / 6`` (10, 20, 35, 56, 84 for m = 4 to 8),
 - quadratic ``q_k``: (1 -1 -1 1), (2 -1 -2 -1 2), (5 -1 -4 -4 -1 5), (5 0 -3 -4 -3 0 5), (7 1 -3 -5 -5 -3 1 7), normalizer ``NQ_m`` = 4, 14, 56, 84, 168,
