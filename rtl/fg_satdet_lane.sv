@@ -99,6 +99,7 @@ module fg_satdet_lane
     logic                    valid;
     logic                    drop;
     logic                    drop_post;
+    logic                    off;
     logic                    post;
     logic [SLOT_W-1:0]       slot;
     logic signed [CUR_W-1:0] x;
@@ -317,6 +318,7 @@ module fg_satdet_lane
       p1.valid <= take;
       p1.drop <= sample_drop && mine;
       p1.drop_post <= sample_drop && mine && sample_tag.on && !sample_tag.blanked;
+      p1.off <= take && !sample_tag.on;
       p1.post <= post;
       p1.slot <= slot_d;
       p1.x <= sample_current;
@@ -355,6 +357,12 @@ module fg_satdet_lane
       if (p1.drop_post) begin
         win_next.seen     = 1'b1;
         win_next.seen_cyc = p1.cyc;
+      end
+
+      // Nothing of the finished on-time can follow an off-time sample. Forgetting the cycle
+      // here keeps a reused cycle id from looking seen after 16 starts without samples.
+      if (p1.off) begin
+        win_next.seen = 1'b0;
       end
     end else if (p1.post && p1.cont) begin
       if (win_cur.n != '1) begin
