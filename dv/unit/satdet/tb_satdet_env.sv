@@ -417,6 +417,7 @@ module tb_satdet_env
       m_off[p]   = x;
       w_open[p]  = 0;
       w_first[p] = 0;
+      w_seen[p]  = 0;
       return;
     end
     if (ev.tag.blanked) begin
