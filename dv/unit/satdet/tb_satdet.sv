@@ -8,14 +8,15 @@ module tb_satdet;
 
   initial begin
     if ($value$plusargs("BUILD=%s", build_name)) begin
-      if (build_name != "b0" && build_name != "b1" && build_name != "b2" && build_name != "b3") begin
+      if (build_name != "b0" && build_name != "b1" && build_name != "b2" && build_name != "b3"
+          && build_name != "b4") begin
         $display("FAIL unknown build %s", build_name);
         $fatal(1);
       end
     end
   end
 
-  // Default build, one lane of one phase, two full lanes, a partial lane
+  // Default build, one lane of one phase, two full lanes, a partial lane, the small corner
   tb_satdet_env #(
       .NUM_PHASES(6),
       .SAMPLE_WIDTH(10),
@@ -49,6 +50,15 @@ module tb_satdet;
       .WINDOW(6),
       .NAME("b3")
   ) u_b3 (
+      .clk_free(clk)
+  );
+
+  tb_satdet_env #(
+      .NUM_PHASES(2),
+      .SAMPLE_WIDTH(8),
+      .WINDOW(4),
+      .NAME("b4")
+  ) u_b4 (
       .clk_free(clk)
   );
 

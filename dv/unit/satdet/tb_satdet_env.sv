@@ -1235,6 +1235,10 @@ module tb_satdet_env
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "knee_sweep";
       if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = test_name;
       configure_test();
+      void'($value$plusargs("BASE_Q4=%d", base_q4));
+      void'($value$plusargs("RATIO=%h", ratio));
+      void'($value$plusargs("CURV_MIN=%h", curv_min));
+      void'($value$plusargs("PERSIST=%d", persist));
       if (!$value$plusargs("DEBUG=%d", debug_level)) debug_level = 0;
       if ($value$plusargs("DUMP=%s", dump_name)) begin
         dump_fd = $fopen(dump_name, "w");
@@ -1452,7 +1456,7 @@ module tb_satdet_env
         sat_percent = 50;
         knee_pos_min = 2;
         slope_mismatch = 0.03;
-        run_clocks = (NUM_PHASES == 1) ? 700_000 : 160_000;
+        run_clocks = (NUM_PHASES == 1) ? 700_000 : (NUM_PHASES == 2) ? 400_000 : 160_000;
         budget = run_clocks + 10_000;
       end
       "learn": begin
