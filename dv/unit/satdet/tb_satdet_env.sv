@@ -104,6 +104,7 @@ module tb_satdet_env
   int vin_jitter;
   int steep_percent;
   int steep_from;
+  int short_block;
   int first_drop_percent;
   int learn_from;
   string dump_name;
@@ -154,6 +155,7 @@ module tb_satdet_env
     vin_jitter = 1;
     steep_percent = 0;
     steep_from = 0;
+    short_block = 0;
     first_drop_percent = 0;
     learn_from = NEVER;
   endfunction
@@ -251,6 +253,7 @@ module tb_satdet_env
   int steep_kept[NUM_PHASES];
   int corr_worst[NUM_PHASES];
   int cycles_after[NUM_PHASES];
+  int reuse_taught;
   int knee_low[NUM_PHASES];
 
   // Expected outputs for the next clock
@@ -488,6 +491,7 @@ module tb_satdet_env
         rec[p][idx].teach = 1;
         rec[p][idx].early = early;
         if (ratio_ok && now_clock >= learn_from) steep_kept[p]++;
+        if (short_block != 0 && ph_serial_of_cyc[p][ev.tag.cyc] % 32 == 15) reuse_taught++;
       end
     end
 
@@ -809,9 +813,12 @@ module tb_satdet_env
     int  pb_first;
     real mismatch;
     ph_serial[p]++;
-    ph_s[p] = t;
-    ph_r[p] = t + 1 + dt_lh;
+    ph_s[p]   = t;
+    ph_r[p]   = t + 1 + dt_lh;
     ph_ton[p] = $urandom_range(ton_min, ton_max);
+
+    // Fifteen pulses inside blanking, so the next cycle reuses the id of the last one sampled
+    if (short_block != 0 && ph_serial[p] % 32 < 15) ph_ton[p] = 2;
     ph_tv[p] = t + $urandom_range(tv_min, tv_max);
     ph_trunc_at[p] = NEVER;
     ph_blank[p] = blank;
@@ -1213,6 +1220,7 @@ module tb_satdet_env
     set_defaults();
     errors = 0;
     older_exact_hits = 0;
+    reuse_taught = 0;
     first_drops = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       ph_first_drop[p] = 0;
@@ -1517,6 +1525,18 @@ module tb_satdet_env
         run_clocks = 200_000;
         budget = 210_000;
       end
+      "id_reuse": begin
+        // Blocks of pulses shorter than blanking between normal ones
+        period = 300;
+        ton_min = 40;
+        ton_max = 140;
+        sat_percent = 0;
+        short_block = 1;
+        slope_mismatch = 0.06;
+        learn_from = 40_000;
+        run_clocks = 200_000;
+        budget = 210_000;
+      end
       "lock_in": begin
         // Early knees confirm at low currents, with a seed inside the ramps
         period = 360;
@@ -1756,6 +1776,16 @@ module tb_satdet_env
         if (reason == "" && scenario == "learn_steep" && kept != 0)
           reason = $sformatf("%0d steep cycles taught", kept);
         if (reason == "" && saturated < 300) reason = "too few steep cycles";
+      end
+      "id_reuse": begin
+        $display("%s: %0d cycles after a block of short pulses taught", test_name, reuse_taught);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          $display("%s: phase %0d correction %0d, target %0d, worst distance %0d", test_name, p,
+                   m_corr[p], mismatch_target(p), corr_worst[p]);
+          if (corr_worst[p] > 16)
+            reason = $sformatf("phase %0d correction left the healthy slope by more than 1 LSB", p);
+        end
+        if (reason == "" && reuse_taught < 20) reason = "too few cycles with a reused id taught";
       end
       "lock_in": begin
         int floor_value;
