@@ -221,3 +221,8 @@ Review of the later changes
      - medium
      - The early-slope window of DR-32 leaves such a cycle out, because its slope is at least 1.6 times the baseline.
      - Detector test ``steep_run``, in which the correction stays within one LSB per sample of the healthy slope through a run of such cycles.
+   * - DR-34
+     - A phase whose pulses were all cancelled by the pre-check for 15 cycles reused its cycle id on the 16th. A window that continued across the off-time would have taken the new samples as n = 14 and confirmed at once, and the teaching rule took the reused id for a cycle already seen, so that cycle did not teach.
+     - medium
+     - A blanked or off-time sample ends the window, as the specification now states, and an off-time sample clears the seen cycle.
+     - Detector test ``id_reuse``.

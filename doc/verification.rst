@@ -72,7 +72,7 @@ The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suff
 fg_satdet
 ~~~~~~~~~
 
-The testbench holds four builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, and b3 is five phases at 8 bits. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
 
 ===============  ===========================================================================
 test             checks
@@ -84,10 +84,13 @@ mode_lat1/31     short periods where the peak pre-check and the slope path meet,
 vref_ramp        a moving reference and Vin, which move the expected slope
 persist4         PERSIST 4
 detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
+detect_s8w4      the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample and RATIO 0x16
 learn            knee learning and the load of learned knees
 learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5   the same at BASE_SHIFT 5
-learn_steep      cycles saturated from their first sample teach the correction, and BASE_BOUND holds it
+learn_steep      cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
+steep_run        the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
+lock_in          knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
 first_drop       a cycle that loses its first post-blanking sample does not teach the correction
 drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
