@@ -160,6 +160,7 @@ offset   name          fields                                                   
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
+0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x10
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0E0    COEF_B        six words, as COEF_A                                        0
 =======  ============  ==========================================================  ==================
@@ -320,8 +321,10 @@ Tests and confirmation
 
 For a decision sample (n ≥ 3):
 
-- ratio test: ``256 S >= RATIO * B * N_m``;
+- ratio test: ``256 S >= (RATIO * B + SLOPE_MARGIN * D_m) * N_m``, with ``D_m`` = 16, 11, 9, 7, 6 for m = 4 to 8;
 - curvature test: ``16 Q >= CURV_MIN * NQ_m``.
+
+The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample, and the reset value adds 1 LSB per sample there and 0.38 LSB per sample at m = 8. SLOPE_MARGIN is latched at the start with the other detection settings.
 
 The sample confirms a knee when the cycle is in slope mode, the tests are armed, no request has been raised in this cycle, the ratio test passed on this sample and on the PERSIST - 1 decision samples before it in the same window run, and the curvature test passed on at least one of the last ``PERSIST + WINDOW - 1`` decision samples of the run, this one included. Requiring the curvature test on every sample of the run would make PERSIST = 4 unreachable at WINDOW = 4, because a bend stays inside a four-sample window for at most three samples.
 
