@@ -62,6 +62,7 @@ package fg_pkg;
   // Detection formats
   localparam int RATIO_W = 8;  // unsigned Q4.4
   localparam int CURV_W = 8;  // unsigned Q4.4, LSB per sample squared
+  localparam int MARGIN_W = 8;  // unsigned Q4.4, LSB per sample
   localparam int SLOPE_W = 18;  // signed Q13.4, LSB per sample
   localparam int SLOPE_FRAC = 4;
   localparam int INV_L_W = 16;
@@ -128,6 +129,7 @@ package fg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_OCP = 12'h090;
   localparam logic [APB_ADDR_W-1:0] ADDR_HICCUP = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_PGOOD = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SAT_MARGIN = 12'h09C;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SAMPLE_ERR = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_STALE = 12'h0A4;
@@ -247,6 +249,7 @@ package fg_pkg;
     logic [CUR_MAX_W-1:0]       knee_margin;
     logic [BASE_W-1:0]          base_bound;
     logic [VREF_SCALE_W-1:0]    vref_scale;
+    logic [MARGIN_W-1:0]        slope_margin;
     // Voltage loop
     logic                  coef_sel;
     logic                  nl_en;
@@ -308,6 +311,7 @@ package fg_pkg;
     c.base_shift = SHIFT_W'(3);
     c.base_bound = BASE_W'('h0100);
     c.vref_scale = VREF_SCALE_W'('h400);
+    c.slope_margin = MARGIN_W'('h10);
     c.nl_thresh = 8'd64;
     c.duty_max = DUTY_W'('hE000);
     c.add_th = CUR_MAX_W'('h1FFF);
@@ -389,6 +393,17 @@ package fg_pkg;
       6: return 56;
       7: return 84;
       default: return 168;
+    endcase
+  endfunction
+
+  // Ratio-test margin weight, round(16 sqrt(10 / N_m))
+  function automatic int margin_weight(input int m);
+    case (m)
+      4: return 16;
+      5: return 11;
+      6: return 9;
+      7: return 7;
+      default: return 6;
     endcase
   endfunction
 

@@ -77,6 +77,7 @@ module fg_regs
   localparam logic [WORD_W-1:0] W_OCP = ADDR_OCP[7:2];
   localparam logic [WORD_W-1:0] W_HICCUP = ADDR_HICCUP[7:2];
   localparam logic [WORD_W-1:0] W_PGOOD = ADDR_PGOOD[7:2];
+  localparam logic [WORD_W-1:0] W_SAT_MARGIN = ADDR_SAT_MARGIN[7:2];
   localparam logic [WORD_W-1:0] W_CNT_FIRST = ADDR_CNT_SAMPLE_ERR[7:2];
   localparam logic [WORD_W-1:0] W_COEF_A = ADDR_COEF_A[7:2];
   localparam logic [WORD_W-1:0] W_COEF_B = ADDR_COEF_B[7:2];
@@ -106,6 +107,7 @@ module fg_regs
   function automatic logic global_mapped(input logic [WORD_W-1:0] word);
     if (word <= W_DUTY) return 1'b1;
     if (word >= W_PERIOD && word <= W_PGOOD) return 1'b1;
+    if (word == W_SAT_MARGIN) return 1'b1;
     if (word >= W_CNT_FIRST && word <= W_CNT_LAST) return 1'b1;
     if (word >= W_COEF_A && word <= W_COEF_A_LAST) return 1'b1;
     if (word >= W_COEF_B && word <= W_COEF_B_LAST) return 1'b1;
@@ -365,6 +367,10 @@ module fg_regs
           word = merge(global_view[W_PGOOD], pwdata, byte_mask);
           prog_d.pg_win = word[PG_W-1:0];
           prog_d.pg_deb = word[8+:PG_W];
+        end
+        W_SAT_MARGIN: begin
+          word = merge(global_view[W_SAT_MARGIN], pwdata, byte_mask);
+          prog_d.slope_margin = word[MARGIN_W-1:0];
         end
         default: begin
           for (int k = 0; k < COEF_WORDS; k++) begin
@@ -641,6 +647,7 @@ module fg_regs
     global_view[W_OCP] = {12'h0, prog_q.ocp_deb, 2'h0, prog_q.ocp_limit};
     global_view[W_HICCUP] = {12'h0, prog_q.retry_max, prog_q.hiccup_time};
     global_view[W_PGOOD] = {16'h0, prog_q.pg_deb, prog_q.pg_win};
+    global_view[W_SAT_MARGIN] = 32'(prog_q.slope_margin);
 
     for (int k = 0; k < NUM_COUNTERS; k++) global_view[W_CNT_FIRST+WORD_W'(k)] = 32'(count_q[k]);
     global_view[W_COEF_A+0] = 32'($unsigned(prog_q.coef_a.b0));

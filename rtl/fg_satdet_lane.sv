@@ -113,6 +113,7 @@ module fg_satdet_lane
     logic signed [SUM_W-1:0] s;
     logic signed [RCP_W-1:0] recip;
     logic signed [EXP_W+1:0] ec;
+    logic [MT_W-1:0]         margin_term;
     logic [BASE_W-1:0]       base;
     logic [SHIFT_W-1:0]      base_shift;
     logic [SHIFT_W-1:0]      knee_shift;
@@ -300,7 +301,26 @@ module fg_satdet_lane
   logic signed [RCP_W-1:0] recip;
 
   assign m_less = thr_q.m - 1'b1;
-  assign s_sum  = SUM_W'(sample_current) * SUM_W'($signed({1'b0, m_less})) + thr_q.part;
+
+  // Ratio margin of the phase's next sample, whose window is one longer up to WINDOW
+  logic [NUM_W-1:0] m_following;
+  logic [4:0] margin_scale;
+  logic [MARGIN_W-1:0] margin_cycle;
+  logic [MT_W-1:0] margin_term;
+
+  assign m_following  = (thr_q.m >= NUM_W'(WINDOW)) ? NUM_W'(WINDOW) : thr_q.m + 1'b1;
+  assign margin_cycle = eq_a ? set_a.margin : set_b.margin;
+  assign margin_term  = MT_W'(margin_cycle) * MT_W'(margin_scale);
+
+  always_comb begin
+    margin_scale = 5'(margin_weight(8));
+    for (int size = 4; size < 8; size++) begin
+      if (m_following == NUM_W'(size)) begin
+        margin_scale = 5'(margin_weight(size));
+      end
+    end
+  end
+  assign s_sum = SUM_W'(sample_current) * SUM_W'($signed({1'b0, m_less})) + thr_q.part;
 
   always_comb begin
     recip = RCP_W'(slope_recip(8));
@@ -333,6 +353,7 @@ module fg_satdet_lane
       p1.recip <= recip;
       p1.ec <= (EXP_W + 2)'(eq_a ? set_a.expected : set_b.expected)
           + (EXP_W + 2)'(corr_int[slot_d]);
+      p1.margin_term <= margin_term;
       p1.base <= eq_a ? set_a.base : set_b.base;
       p1.base_shift <= eq_a ? set_a.base_shift : set_b.base_shift;
       p1.knee_shift <= eq_a ? set_a.knee_shift : set_b.knee_shift;
@@ -466,7 +487,8 @@ module fg_satdet_lane
       p2.found <= look_a || look_b;
       p2.slope <= look_a ? newest[p1.slot].slope && newest[p1.slot].armed
           : previous[p1.slot].slope && previous[p1.slot].armed;
-      p2.ratio_base <= look_a ? newest[p1.slot].ratio_base : previous[p1.slot].ratio_base;
+      p2.ratio_base <= (look_a ? newest[p1.slot].ratio_base : previous[p1.slot].ratio_base)
+          + RB_W'(p1.margin_term);
       p2.curv_min <= look_a ? newest[p1.slot].curv_min : previous[p1.slot].curv_min;
       p2.persist <= look_a ? newest[p1.slot].persist : previous[p1.slot].persist;
       p2.teach <= p1.teach;

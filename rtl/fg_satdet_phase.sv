@@ -98,6 +98,7 @@ module fg_satdet_phase
     fresh.limit = limit_now;
     fresh.expected = expected;
     fresh.ratio = active.ratio;
+    fresh.margin = active.slope_margin;
     fresh.curv_min = active.curv_min;
     fresh.persist = active.persist;
     fresh.backstop = active.peak_backstop;

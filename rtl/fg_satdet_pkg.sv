@@ -4,7 +4,8 @@ package fg_satdet_pkg;
 
   localparam int EXP_W = 15;  // expected slope, Q.4, at most 32767
   localparam int BOUND_W = BASE_W - 1;  // correction bound, kept inside the signed range
-  localparam int RB_W = RATIO_W + BASE_W;  // RATIO times baseline
+  localparam int RB_W = RATIO_W + BASE_W + 1;  // RATIO times baseline, plus the margin term
+  localparam int MT_W = MARGIN_W + 5;  // SLOPE_MARGIN times its window weight
   localparam int LIMIT_W = CUR_MAX_W + 1;  // KNEE - KNEE_MARGIN
   localparam int STEP_W = 20;  // correction after an early slope, before the clamp
 
@@ -22,6 +23,7 @@ package fg_satdet_pkg;
     logic [BASE_W-1:0]         base;
     logic [RB_W-1:0]           ratio_base;
     logic [RATIO_W-1:0]        ratio;
+    logic [MARGIN_W-1:0]       margin;
     logic [CURV_W-1:0]         curv_min;
     logic [PERSIST_W-1:0]      persist;
     logic                      backstop;

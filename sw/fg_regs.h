@@ -40,6 +40,7 @@
 #define FG_OCP                  0x090u
 #define FG_HICCUP               0x094u
 #define FG_PGOOD                0x098u
+#define FG_SAT_MARGIN           0x09Cu
 
 /* Event counters; any write clears */
 #define FG_CNT_SAMPLE_ERR       0x0A0u
@@ -197,6 +198,10 @@
 #define FG_BASE_SHIFT_SHIFT     24
 #define FG_BASE_SHIFT_MASK      0x7u
 
+/* SAT_MARGIN: LSB per sample at a four-sample fit, Q4.4 */
+#define FG_SLOPE_MARGIN_SHIFT   0
+#define FG_SLOPE_MARGIN_MASK    0xFFu
+
 /* Currents are 14-bit fields, sign-extended from the trimmed-current width */
 #define FG_CURRENT_MASK         0x3FFFu
 
@@ -300,6 +305,7 @@
 #define FG_OCP_RESET            0x00041FFFu
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
+#define FG_SAT_MARGIN_RESET     0x00000010u
 #define FG_GAIN_RESET           0x00000800u
 #define FG_OFFSET_RESET         0x00000000u
 #define FG_INV_L_RESET          0x00000000u
