@@ -69,6 +69,7 @@ module tb_satdet_env
   int adc_lat;
   int ratio;
   int curv_min;
+  int slope_margin;
   int persist;
   int backstop;
   int knee_shift;
@@ -120,6 +121,7 @@ module tb_satdet_env
     adc_lat = 4;
     ratio = 'h18;
     curv_min = 'h04;
+    slope_margin = 'h10;
     persist = 2;
     backstop = 0;
     knee_shift = 2;
@@ -182,6 +184,7 @@ module tb_satdet_env
     int expected;
     int base;
     int ratio;
+    int margin;
     int curv_min;
     int persist;
     bit backstop;
@@ -285,6 +288,12 @@ module tb_satdet_env
       7: return q7[k];
       default: return q8[k];
     endcase
+  endfunction
+
+  // Margin weight D_m of the specification
+  function automatic int window_margin(int m);
+    int table_d[9] = '{0, 0, 0, 0, 16, 11, 9, 7, 6};
+    return table_d[m];
   endfunction
 
   function automatic int quad_norm(int m);
@@ -457,7 +466,8 @@ module tb_satdet_env
         q += longint'(quad_weight(m, k)) * w_x[p][n+1-m+k];
       end
       if (idx >= 0) begin
-        ratio_ok = 256 * s >= longint'(rec[p][idx].ratio) * rec[p][idx].base * (m * (m * m - 1) / 6);
+        ratio_ok = 256 * s >= (longint'(rec[p][idx].ratio) * rec[p][idx].base
+            + rec[p][idx].margin * window_margin(m)) * (m * (m * m - 1) / 6);
         curv_ok = 16 * q >= longint'(rec[p][idx].curv_min) * quad_norm(m);
       end
       w_ratio[p].push_back(ratio_ok);
@@ -659,6 +669,7 @@ module tb_satdet_env
         fresh.expected = m_expected[p];
         fresh.limit = knee_at_start[p] - sext(int'(cfg_bus.active.knee_margin), CUR_MAX_W);
         fresh.ratio = cfg_bus.active.ratio;
+        fresh.margin = cfg_bus.active.slope_margin;
         fresh.curv_min = cfg_bus.active.curv_min;
         fresh.persist = cfg_bus.active.persist;
         fresh.backstop = cfg_bus.active.peak_backstop;
@@ -999,6 +1010,7 @@ module tb_satdet_env
     c.adc_lat = ADC_LAT_W'(adc_lat);
     c.ratio = RATIO_W'(ratio);
     c.curv_min = CURV_W'(curv_min);
+    c.slope_margin = MARGIN_W'(slope_margin);
     c.persist = PERSIST_W'(persist);
     c.peak_backstop = backstop[0];
     c.knee_shift = SHIFT_W'(knee_shift);
@@ -1246,6 +1258,7 @@ module tb_satdet_env
       void'($value$plusargs("BASE_Q4=%d", base_q4));
       void'($value$plusargs("RATIO=%h", ratio));
       void'($value$plusargs("CURV_MIN=%h", curv_min));
+      void'($value$plusargs("SLOPE_MARGIN=%h", slope_margin));
       void'($value$plusargs("PERSIST=%d", persist));
       if (!$value$plusargs("DEBUG=%d", debug_level)) debug_level = 0;
       if ($value$plusargs("DUMP=%s", dump_name)) begin
