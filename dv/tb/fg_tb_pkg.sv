@@ -62,11 +62,13 @@ package fg_tb_pkg;
     return value;
   endfunction
 
-  // Current sense: every width spans the same range, -6.4 A at code zero to
-  // about 44.8 A at full scale, as a board scales its ADC to the phase current.
-  // That is 200 mA per LSB at 8 bits, 50 mA at 10 and 12.5 mA at 12.
+  // Current sense: the board puts the positive full scale at about twice the
+  // 10 A knee, so every width spans -3.2 A to 22.4 A. That is 100 mA per LSB at
+  // 8 bits, 25 mA at 10 and 6.25 mA at 12.
+  localparam real SENSE_SPAN = 25.6;
+
   function automatic real isense_lsb(int sample_width);
-    return 0.05 * real'(1 << 12) / real'(1 << (sample_width + 2));
+    return SENSE_SPAN / real'(1 << sample_width);
   endfunction
 
   // ADC code of zero amps, so negative currents stay in range
