@@ -165,10 +165,14 @@
     task body();
       bit ok;
       max_hold_rail(vin, 1.0, 1500, 270, 220e-9);
-      env.plant.gload = 40.0;
+      env.plant.gload = real'(num_phases) * 6.7;
+
+      // The pinned loop starts open-loop, so a slow ramp keeps the inrush of a
+      // single phase inside the sense range
+      cfg.ss_interval = 48;
       reset_dut();
       apply_settings();
-      start_up(1.0, 0.0, 80000, ok);
+      start_up(1.0, 0.0, 150000, ok);
       if (!ok) return;
 
       run_leg("300 kHz", 1500, 270, 12, 4, 0, 60000, 90000);
@@ -360,29 +364,30 @@
     endtask
   endclass
 
-  // Detection rate and false truncations with +-2 LSB sense noise. Saturating
-  // segments place a random knee in every phase; clean segments keep the knee
-  // out of reach and give the cycles for the false-truncation bound. A
-  // saturating cycle counts when its knee sample has at least two post-blanking
-  // samples before it and two useful samples after it, and it is detected when
-  // the confirming sample is the knee sample or one of the two after it.
-  // Detector settings and segment counts come per build from the test list.
+  // Detection rate and false truncations with +-2 LSB sense noise. In
+  // saturating segments half of the cycles get a knee, and clean segments have
+  // none. A saturating cycle counts when its knee sample has at least two
+  // post-blanking samples before it and two useful samples after it, and it is
+  // detected when the confirming sample is the knee sample or one of the two
+  // after it. Every cycle without a knee, or cut before its knee, is a clean one.
   class fg_test_detection extends fg_test_base;
-    int segments = 8;
-    int clean_segments = 10;
     int segment_clocks = 50000;
+    int max_segments = 40;
+    int segments;
+    int clean_segments;
+    int least_saturating = 300;
+    int least_clean = 2000;
     int eligible;
     int detected;
     int clean;
     int false_cuts;
     int false_prechecks;
     int late_or_missed;
+    bit knees_on;
 
     function new(string name = "detection");
       super.new(name);
-      void'($value$plusargs("SEGMENTS=%d", segments));
-      void'($value$plusargs("CLEAN_SEGMENTS=%d", clean_segments));
-      budget_clocks = 120000 + longint'(segments + clean_segments) * segment_clocks;
+      budget_clocks = 120000 + longint'(max_segments) * segment_clocks;
     endfunction
 
     function void score();
@@ -420,26 +425,47 @@
       env.mon.pulses.delete();
     endfunction
 
-    task run_segment(bit saturating);
-      real mean, vmin, vmax;
+    // In a saturating segment every other cycle, at random, gets a knee of its
+    // own, placed on the ramp seen at the rise so that the knee sample has two
+    // post-blanking samples before it and two useful samples after it. The
+    // knee is set before any post-blanking strobe of the pulse.
+    task place_knees();
+      bit was_high[8];
+      forever begin
+        @(negedge vif.clk);
+        #2;
+        for (int p = 0; p < num_phases; p++) begin
+          bit high = (vif.hs_on[p] === 1'b1);
+          if (high && !was_high[p]) begin
+            if (knees_on && urand() < 0.5) begin
+              real slope = (env.plant.vin - env.plant.vout) * TCLK / env.plant.l0[p];
+              real first = real'(cfg.blank + 8);
+              real last = real'(cfg.max_on - cfg.adc_lat - 17);
+              if (last < first) last = first;
+              env.plant.isat_nominal[p] = env.plant.il[p] + slope * (first + (last - first) * urand());
+              env.plant.sat_ratio[p] = 1.6 + 0.9 * urand();
+            end else env.plant.isat_nominal[p] = 100.0;
+          end
+          was_high[p] = high;
+        end
+      end
+    endtask
 
-      // New load, then a knee inside the measured ripple or none at all
+    task run_segment(bit saturating);
+      // New load, settled with no knee
+      knees_on = 0;
       for (int p = 0; p < num_phases; p++) begin
         env.plant.isat_nominal[p] = 100.0;
         env.mon.expected_width[p] = 0;
       end
       env.mon.keep_pulses = 0;
-      env.plant.gload = real'(num_phases) * (2.0 + 3.0 * urand()) / 0.9;
-      wait_clocks(4000);
-      measure_vout(4000, mean, vmin, vmax);
-      for (int p = 0; p < num_phases; p++) begin
-        if (saturating) begin
-          env.plant.isat_nominal[p] = env.il_min[p] + (0.3 + 0.5 * urand()) *
-              (env.il_max[p] - env.il_min[p]);
-          env.plant.sat_ratio[p] = 1.6 + 0.9 * urand();
-        end
-        env.mon.expected_width[p] = cfg.max_on;
-      end
+      // The valley current stays positive, because the plant's inductor also
+      // saturates below minus its knee current
+      env.plant.gload = real'(num_phases) * (4.0 + 4.0 * urand()) / 0.9;
+      wait_clocks(8000);
+
+      for (int p = 0; p < num_phases; p++) env.mon.expected_width[p] = cfg.max_on;
+      knees_on = saturating;
       env.mon.pulses.delete();
       env.mon.keep_pulses = 1;
       wait_clocks(segment_clocks - 8000);
@@ -450,43 +476,55 @@
       bit  ok;
       real vin;
       real rate, false_rate;
-      int least_saturating, least_clean;
 
       vin = 7.0 + 5.0 * urand();
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
       cfg.blank = 8;
+
+      // One detector setting at every build, the reset values elsewhere
       cfg.ratio = 'h13;
-      cfg.curv_min = 'h04;
       cfg.persist = 1;
-      void'($value$plusargs("RATIO=%h", cfg.ratio));
-      void'($value$plusargs("CURV_MIN=%h", cfg.curv_min));
-      void'($value$plusargs("PERSIST=%d", cfg.persist));
-      void'($value$plusargs("BASE_SHIFT=%d", cfg.base_shift));
-      void'($value$plusargs("BASE_BOUND=%h", cfg.base_bound));
       env.adc.noise_lsb = 2;
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
       note($sformatf(
-           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h, %0d saturating and %0d clean segments",
+           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
            vin,
            cfg.max_on,
            cfg.ratio,
            cfg.curv_min,
            cfg.persist,
            cfg.base_shift,
-           cfg.base_bound,
-           segments,
-           clean_segments
+           cfg.base_bound
            ));
       reset_dut();
       apply_settings();
       start_up(1.1, 0.0, 80000, ok);
       if (!ok) return;
       env.mon.clear_counts();
+      fork
+        place_knees();
+      join_none
 
-      // Clean and saturating segments interleaved, so both see the same Vin drift
-      for (int segment = 0; segment < segments + clean_segments; segment++)
-        run_segment((segment * segments) % (segments + clean_segments) < segments);
+      // Clean and saturating segments interleaved, so both see the same Vin
+      // drift. The kind that is further from its least count runs next, until
+      // both counts and at least 6 saturating and 8 clean segments are reached.
+      segments = 0;
+      clean_segments = 0;
+      while ((eligible < least_saturating || clean < least_clean || segments < 6 ||
+              clean_segments < 8) && segments + clean_segments < max_segments) begin
+        bit saturating;
+        if (segments >= 6 && clean_segments < 8) saturating = 0;
+        else if (clean_segments >= 8 && segments < 6) saturating = 1;
+        else
+          saturating = real'(eligible) / real'(least_saturating) <
+              real'(clean) / real'(least_clean);
+        run_segment(saturating);
+        if (saturating) segments++;
+        else clean_segments++;
+      end
+      note($sformatf("%0d saturating and %0d clean segments, %0d clocks", segments, clean_segments,
+                     env.clock));
 
       rate = (eligible > 0) ? real'(detected) / real'(eligible) : 0.0;
       false_rate = (clean > 0) ? real'(false_cuts) / real'(clean) : 1.0;
@@ -536,14 +574,128 @@
             ));
       check(env.mon.total(env.mon.n_unmatched) == 0, $sformatf(
             "%0d truncation records matched no pulse", env.mon.total(env.mon.n_unmatched)));
-      least_saturating = (num_phases >= 4) ? 500 : 100 * num_phases;
-      least_clean = 1000 * num_phases < 3000 ? 1000 * num_phases : 3000;
       check(eligible >= least_saturating, $sformatf("only %0d saturating cycles", eligible));
       check(rate >= 0.98, $sformatf("detection within 2 samples %.2f%%, target 98%%", 100.0 * rate
             ));
       check(clean >= least_clean, $sformatf("only %0d unsaturated cycles", clean));
       check(false_rate <= 0.001, $sformatf(
             "false truncations %.3f%%, limit 0.1%%", 100.0 * false_rate));
+    endtask
+  endclass
+
+  // Peak-limit fallback at 4 MHz, 12 V in and 0.55 V out. The on-time is too
+  // short for any post-blanking sample, so only the pre-check can cut. The load
+  // is swept so that each phase's valley current moves through the knee, and
+  // every cycle in which the plant's inductor saturated must have been cut.
+  class fg_test_peak_fallback extends fg_test_base;
+    function new(string name = "peak_fallback");
+      super.new(name);
+      budget_clocks = 700000;
+    endfunction
+
+    task body();
+      bit  ok;
+      int  knee_code;
+      int  ton;
+      int  cycles = 0;
+      int  saturated = 0;
+      int  cut = 0;
+      int  missed = 0;
+      int  cancelled;
+      int  near = 0;
+      real highest = -100.0;
+      real isat = 6.0;
+
+      ton = round_real(112.0 * 0.55 / 12.0);
+      max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.adc.noise_lsb = 2;
+      env.plant.iload = real'(num_phases) * (isat - 3.0);
+      env.plant.gload = 0.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+
+      for (int p = 0; p < num_phases; p++) env.mon.expected_width[p] = ton;
+      env.mon.clear_counts();
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+
+      // Mean phase current from 3 A below the knee to 2 A above it
+      for (int step = 0; step < 200; step++) begin
+        env.plant.iload = real'(num_phases) * (isat - 3.0 + 5.0 * urand());
+        wait_clocks(3000);
+        foreach (env.mon.pulses[k]) begin
+          fg_pulse_t pulse = env.mon.pulses[k];
+          cycles++;
+          if (pulse.truncated) cut++;
+          else begin
+            if (pulse.peak > highest) highest = pulse.peak;
+            if (pulse.peak >= isat - 0.2) near++;
+          end
+          if (pulse.saturated) begin
+            saturated++;
+            if (!pulse.truncated) begin
+              missed++;
+              if (missed <= 5)
+                fail($sformatf(
+                     "phase %0d pulse %0d to %0d saturated uncut, from %.2f A to %.2f A",
+                     pulse.phase,
+                     pulse.rise,
+                     pulse.fall,
+                     pulse.rise_current,
+                     pulse.peak
+                     ));
+            end
+          end
+        end
+        env.mon.pulses.delete();
+      end
+
+      cancelled = env.mon.total(env.mon.n_precheck_cancel) + env.mon.total(
+          env.mon.n_request_cancel);
+      note($sformatf(
+           "TON %0d, knee %.1f A (code %0d): %0d pulses and %0d cancelled cycles, %0d pulses saturated (%0d of them cut), %0d cut in all, %0d saturated uncut",
+           ton,
+           isat,
+           knee_code,
+           cycles,
+           cancelled,
+           saturated,
+           saturated - missed,
+           cut + cancelled,
+           missed
+           ));
+      note($sformatf(
+           "uncut pulses: highest peak %.3f A, %0d within 0.2 A of the knee", highest, near));
+      note($sformatf(
+           "requests: %0d pre-check cancellations, %0d pre-check cuts, %0d peak cuts, %0d slope cuts",
+           env.mon.total(
+               env.mon.n_precheck_cancel
+           ),
+           env.mon.total(
+               env.mon.n_precheck_cut
+           ),
+           env.mon.total(
+               env.mon.n_peak
+           ),
+           env.mon.total(
+               env.mon.n_slope
+           )
+           ));
+      check(missed == 0, $sformatf("%0d of %0d saturating cycles not cut", missed,
+                                   saturated + cancelled));
+      check(cut + cancelled >= 200 * num_phases, $sformatf("only %0d cycles cut", cut + cancelled));
+      check(cycles - cut >= 200 * num_phases, $sformatf("only %0d cycles uncut", cycles - cut));
+      check(near >= 20 * num_phases, $sformatf(
+            "only %0d uncut pulses came within 0.2 A of the knee", near));
+      check(env.mon.total(env.mon.n_slope) == 0, "a slope cut in peak mode");
     endtask
   endclass
 
@@ -567,6 +719,10 @@
       end
       "detection": begin
         fg_test_detection t = new();
+        return t;
+      end
+      "peak_fallback": begin
+        fg_test_peak_fallback t = new();
         return t;
       end
       default: return null;
