@@ -201,7 +201,7 @@ test                  checks
 regulate              start-up, regulation within 10 mV, load steps up and down, pgood
 random_init           start-up and regulation after a reset from a random start state
 reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
-latency               TRUNC_LAT from the confirming sample to ``hs_on`` low on every phase
+latency               truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
 commit_every_pos      a commit at every position of the frame activates on the right wrap
 max_duty_4mhz         maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
 blank_knee            a knee inside blanking is cut by the peak backstop
@@ -222,10 +222,54 @@ sat_fault_2ph         two phases saturating together take a saturation fault and
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance               every phase within 5 % of the mean with power stages spread by 20 %
-detection             detection within two samples and false truncations, at four builds
+detection             detection within two samples and false truncations (see below)
+peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 ====================  =======================================================================================
 
-The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
+Saturation detection at the top level
+-------------------------------------
+
+The latency and detection targets hold only if they hold at every tested build, on every seed and in both simulators. ``latency`` and ``detection`` therefore run once at each of the 18 builds of the Makefile's ``BUILDS`` list, and twice more at the default build with other seeds. A line's suffix names its build the same way (``latency_p1`` is one phase, ``detection_s8`` is 8-bit samples, ``detection_p8s12w8`` is eight phases, 12 bits and window 8, and ``_seed2`` and ``_seed3`` are the default build). ``detection_p1s10w5`` stays as the case in which the false-confirmation lock-in was first seen. ``peak_fallback`` runs at the default build and at eight phases (``peak_fallback_p8``). Every line also runs under Verilator in ``make coverage``, and a miss there is a miss of the target.
+
+Current-sense scale
+~~~~~~~~~~~~~~~~~~~
+
+The plant's current ADC spans 25.6 A over its codes at every sample width, from -3.2 A at code zero (OFFSET is one eighth of the codes) to 22.4 A at full scale. One LSB is 25.6 A / 2^SAMPLE_WIDTH, which is 100 mA at 8 bits, 25 mA at 10 bits and 6.25 mA at 12 bits. The ±2 LSB sense noise of the target is taken in these LSBs.
+
+A board sizes its sense range to the knee current of its inductor, which is 10 A in our plant, and we put the positive full scale at a little over twice the knee. Past the knee the current climbs at up to 2.5 times the normal slope until the cut lands. At 12 V in and 0.55 V out that adds about 9 A in the 21 clocks from a knee just after a strobe to ``hs_on`` low (up to 4 clocks to the next strobe, two more samples to confirm, ADC_LAT 4 and TRUNC_LAT 5), and the sense must still read it. The rule is the same at every width and was not chosen per build.
+
+Detector settings
+~~~~~~~~~~~~~~~~~
+
+``detection`` uses RATIO 0x13 (1.19) and PERSIST 1 at every build, with every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND at its reset value. The target asks for the knee within two samples at a knee slope as low as 1.6 times the baseline, and a window that straddles the knee sees only part of the steeper slope, so RATIO must sit well below 1.6. We put it about a third of the way from the baseline to 1.6. PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT starts at the top of the current range and INV_L is set for the plant's nominal 150 nH.
+
+Note that the fit lags more at long windows. Two samples after the knee sample, with a knee of exactly 1.6 that falls on the knee sample, the noiseless fit reaches 1 + 0.6 (3m - 5) / N_m of the baseline, which is 1.42, 1.30, 1.22, 1.17 and 1.14 for m = 4 to 8. At WINDOW 7 and 8 the weakest knees can therefore be confirmed later than two samples with this RATIO, whatever the noise.
+
+``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
+
+Stimulus and scoring
+~~~~~~~~~~~~~~~~~~~~
+
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. Every other cycle without a knee, or cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+
+``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 5 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured.
+
+``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut, and the test also needs at least 200 cut and 200 uncut cycles per phase and 20 uncut pulses per phase that came within 0.2 A of the knee.
+
+Clock budgets
+~~~~~~~~~~~~~
+
+=============  ============  ==========================================================
+test           budget        used
+=============  ============  ==========================================================
+latency        1,200,000     about 610,000, in three legs
+detection      2,120,000     718,000 at three phases or more, 1,268,000 at one phase
+peak_fallback  700,000       about 620,000
+=============  ============  ==========================================================
+
+The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
 
 Cover points
 ------------
