@@ -503,6 +503,8 @@ package fg_model_pkg;
     int persist;
     bit peak_backstop;
     int knee_shift;
+    int base_shift;
+    int base_bound;
 
     // First request of the cycle
     bit raised;
@@ -518,7 +520,6 @@ package fg_model_pkg;
     bit first_broken;
     longint early_slope;
     bit curv3_failed;
-    bit knee_in_first4;
 
     // Scoreboard bookkeeping
     fg_trunc_rec trunc;
@@ -651,6 +652,7 @@ package fg_model_pkg;
     int curv_last[8];
     int dec_count[8];
     int knee[8];
+    longint knee_floor[8];
     longint corr[8];
     longint last_off_x[8];
     longint vin_first = -1;
@@ -810,6 +812,7 @@ package fg_model_pkg;
         curv_last[p] = -100;
         dec_count[p] = 0;
         knee[p] = act.knee_init[p];
+        knee_floor[p] = knee_floor_of(act.knee_init[p]);
         corr[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
@@ -1300,8 +1303,15 @@ package fg_model_pkg;
         restart_window(p);
         return;
       end
-      if (!post) return;
+      if (!post) begin
+        win_open[p] = 0;
+        return;
+      end
       detect(it);
+    endfunction
+
+    function longint knee_floor_of(longint seed);
+      return seed - floor_div(seed, 4);
     endfunction
 
     // Whole-cycle average: the first N samples tagged with one cycle id. A drop
@@ -1410,7 +1420,6 @@ package fg_model_pkg;
       // Learning record of the first run
       if (!c.first_broken && c.first_count < 4) begin
         c.first_count++;
-        if (it.x >= c.knee_limit) c.knee_in_first4 = 1;
         if (c.first_count == 4 && n == 3) begin
           c.early_slope  = slope_readout(sum_s, 4);
           c.curv3_failed = !curv_ok;
@@ -1455,7 +1464,8 @@ package fg_model_pkg;
         c.trig_lane_clock = it.lane_clock;
         c.trig_x = it.x;
         push_request(p, it.cyc, now + 1);
-        if (confirm) knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+        if (confirm && it.x >= knee_floor[p])
+          knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
       end
     endfunction
 
@@ -1714,6 +1724,8 @@ package fg_model_pkg;
       c.persist = act.persist;
       c.peak_backstop = act.peak_backstop;
       c.knee_shift = act.knee_shift;
+      c.base_shift = act.base_shift;
+      c.base_bound = act.base_bound;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
 
@@ -1785,13 +1797,17 @@ package fg_model_pkg;
 
     function void learn_correction(int p, fg_cycle c);
       longint delta, bound;
-      longint half;
-      if (!c.armed || c.raised || c.first_count < 4 || !c.curv3_failed || c.knee_in_first4) return;
+      longint half, spread;
+      if (!c.armed || c.first_count < 4 || !c.curv3_failed) return;
 
-      // Rounded to nearest
-      half  = (act.base_shift == 0) ? 0 : longint'(1) << (act.base_shift - 1);
-      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << act.base_shift);
-      bound   = act.base_bound > 32767 ? 32767 : act.base_bound;
+      // Early slope within a quarter of the cycle's baseline
+      spread = c.baseline >>> 2;
+      if (c.early_slope < c.baseline - spread || c.early_slope > c.baseline + spread) return;
+
+      // Rounded to nearest, with the finished cycle's settings
+      half  = (c.base_shift == 0) ? 0 : longint'(1) << (c.base_shift - 1);
+      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << c.base_shift);
+      bound   = c.base_bound > 32767 ? 32767 : c.base_bound;
       corr[p] = clamp(corr[p] + delta, -bound, bound);
       note($sformatf(
            "phase %0d learns from cycle %0d: early slope %0d expected %0d correction %0d",
@@ -2276,7 +2292,11 @@ package fg_model_pkg;
         end
       end
       if (knee_load_at == now) begin
-        for (int p = 0; p < num_phases; p++) if (knee_load[p]) knee[p] = act.knee_init[p];
+        for (int p = 0; p < num_phases; p++)
+          if (knee_load[p]) begin
+            knee[p] = act.knee_init[p];
+            knee_floor[p] = knee_floor_of(act.knee_init[p]);
+          end
         knee_load_at = -1;
       end
       seq_step();
