@@ -93,6 +93,7 @@ module fg_satdet_lane
     logic signed [THR_W-1:0] ratio_thr;
     logic signed [THR_W-1:0] curv_thr;
     logic signed [SUM_W-1:0] part;
+    logic [MARGIN_W-1:0]     margin;
   } thr_t;
 
   typedef struct packed {
@@ -128,6 +129,7 @@ module fg_satdet_lane
     logic                      slope;
     logic [RB_W-1:0]           ratio_base;
     logic [CURV_W-1:0]         curv_min;
+    logic [MARGIN_W-1:0]       margin;
     logic [PERSIST_W-1:0]      persist;
     logic                      teach;
     logic                      decision;
@@ -157,6 +159,7 @@ module fg_satdet_lane
     logic [KC_W-1:0]         curv_k;
     logic                    curv_up;
     logic signed [SUM_W-1:0] part;
+    logic [MARGIN_W-1:0]     margin;
     logic signed [SUM_W-1:0] quad;
     logic                    teach;
     logic signed [GAP_W-1:0] gap;
@@ -309,7 +312,7 @@ module fg_satdet_lane
   logic [MT_W-1:0] margin_term;
 
   assign m_following  = (thr_q.m >= NUM_W'(WINDOW)) ? NUM_W'(WINDOW) : thr_q.m + 1'b1;
-  assign margin_cycle = eq_a ? set_a.margin : set_b.margin;
+  assign margin_cycle = thr_q.margin;
   assign margin_term  = MT_W'(margin_cycle) * MT_W'(margin_scale);
 
   always_comb begin
@@ -433,8 +436,13 @@ module fg_satdet_lane
 
   assign n_next = (win_next.n == '1) ? win_next.n : win_next.n + 1'b1;
   assign m_next = (n_next >= NUM_W'(WINDOW - 1)) ? NUM_W'(WINDOW) : n_next + 1'b1;
-  assign look_a = newest[p1.slot].valid && newest[p1.slot].cyc == win_next.cyc;
-  assign look_b = !look_a && previous[p1.slot].valid && previous[p1.slot].cyc == win_next.cyc;
+  // After a post-blanking sample the window holds the sample's own cycle, so the records are
+  // looked up by p1.cyc rather than through the window update, which settles late
+  logic [CYC_W-1:0] look_cyc;
+
+  assign look_cyc = p1.post ? p1.cyc : win_cur.cyc;
+  assign look_a   = newest[p1.slot].valid && newest[p1.slot].cyc == look_cyc;
+  assign look_b   = !look_a && previous[p1.slot].valid && previous[p1.slot].cyc == look_cyc;
 
   // S times the Q.4 reciprocal, as three partial products. We split S in two for the upper
   // reciprocal bits because the full-width product there missed the clock. The rounding
@@ -490,6 +498,7 @@ module fg_satdet_lane
       p2.ratio_base <= (look_a ? newest[p1.slot].ratio_base : previous[p1.slot].ratio_base)
           + RB_W'(p1.margin_term);
       p2.curv_min <= look_a ? newest[p1.slot].curv_min : previous[p1.slot].curv_min;
+      p2.margin <= look_a ? newest[p1.slot].margin : previous[p1.slot].margin;
       p2.persist <= look_a ? newest[p1.slot].persist : previous[p1.slot].persist;
       p2.teach <= p1.teach;
       p2.decision <= p1.decision;
@@ -595,6 +604,7 @@ module fg_satdet_lane
       p3.curv_k <= curv_scaled >> 4;
       p3.curv_up <= curv_scaled[3:0] != '0;
       p3.part <= part_next;
+      p3.margin <= p2.margin;
       p3.quad <= quad_next;
       p3.teach <= p2.teach;
       p3.gap <= GAP_W'(gap_sum >>> SLOPE_RECIP_SHIFT);
@@ -664,6 +674,7 @@ module fg_satdet_lane
       thr_q.ratio_thr <= saturate(ratio_raw);
       thr_q.curv_thr <= saturate(curv_raw);
       thr_q.part <= p3.part;
+      thr_q.margin <= p3.margin;
     end
   end
 
