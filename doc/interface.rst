@@ -324,7 +324,7 @@ For a decision sample (n ≥ 3):
 - ratio test: ``256 S >= (RATIO * B + SLOPE_MARGIN * D_m) * N_m``, with ``D_m`` = 16, 11, 9, 7, 6 for m = 4 to 8;
 - curvature test: ``16 Q >= CURV_MIN * NQ_m``.
 
-The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample, and the reset value adds 1 LSB per sample there and 0.38 LSB per sample at m = 8. SLOPE_MARGIN is latched at the start with the other detection settings.
+The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample, and the reset value adds 1 LSB per sample there and 0.38 LSB per sample at m = 8. A board sets SLOPE_MARGIN to about 1.5 times that standard deviation for its own sense noise, which is what the reset value does for ±2 LSB. A larger margin trades detection speed at small healthy slopes for fewer false confirmations. SLOPE_MARGIN is latched at the start with the other detection settings.
 
 The sample confirms a knee when the cycle is in slope mode, the tests are armed, no request has been raised in this cycle, the ratio test passed on this sample and on the PERSIST - 1 decision samples before it in the same window run, and the curvature test passed on at least one of the last ``PERSIST + WINDOW - 1`` decision samples of the run, this one included. Requiring the curvature test on every sample of the run would make PERSIST = 4 unreachable at WINDOW = 4, because a bend stays inside a four-sample window for at most three samples.
 
