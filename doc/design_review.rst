@@ -229,5 +229,5 @@ Review of the later changes
    * - DR-35
      - With the lock-in broken, the coverage simulator still cut 6 of 5605 clean cycles at the default build (0.107%) and 9 of 1492 on one phase at WINDOW 5 (0.603%), most at n = 3. There the four-sample fit has a noise of 0.63 LSB per sample against a ratio margin of about 1.7 LSB per sample at RATIO 0x13, and the first decisions of every on-time draw on it.
      - high
-     - The ratio threshold carries SLOPE_MARGIN times a window-size weight that follows the noise of the fit, 1 LSB per sample at m = 4 by default.
+     - The ratio threshold carries SLOPE_MARGIN times a window-size weight that follows the noise of the fit, 1.5 LSB per sample at m = 4 by default. The specification gives software a rule for RATIO by WINDOW, because a full eight-sample fit reaches only 1.14 times the baseline two samples after a knee of 1.6, below the RATIO of 0x13 that suits a four-sample window.
      - Top-level tests ``detection``, ``detection_p1s10w5`` and ``detection_p8s12w8`` in both simulators, detector tests ``detect_w4``, ``detect_w6``, ``detect_w8`` and ``detect_s8w4``.

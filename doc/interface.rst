@@ -160,7 +160,7 @@ offset   name          fields                                                   
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
-0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x10
+0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0E0    COEF_B        six words, as COEF_A                                        0
 =======  ============  ==========================================================  ==================
@@ -324,9 +324,15 @@ For a decision sample (n ≥ 3):
 - ratio test: ``256 S >= (RATIO * B + SLOPE_MARGIN * D_m) * N_m``, with ``D_m`` = 16, 11, 9, 7, 6 for m = 4 to 8;
 - curvature test: ``16 Q >= CURV_MIN * NQ_m``.
 
-The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample, and the reset value adds 1 LSB per sample there and 0.38 LSB per sample at m = 8. A board sets SLOPE_MARGIN to about 1.5 times that standard deviation for its own sense noise, which is what the reset value does for ±2 LSB. A larger margin trades detection speed at small healthy slopes for fewer false confirmations. SLOPE_MARGIN is latched at the start with the other detection settings.
+The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample. The reset value adds 1.5 LSB per sample there, about 2.4 standard deviations, and 0.56 LSB per sample at m = 8. SLOPE_MARGIN is latched at the start with the other detection settings.
 
 The sample confirms a knee when the cycle is in slope mode, the tests are armed, no request has been raised in this cycle, the ratio test passed on this sample and on the PERSIST - 1 decision samples before it in the same window run, and the curvature test passed on at least one of the last ``PERSIST + WINDOW - 1`` decision samples of the run, this one included. Requiring the curvature test on every sample of the run would make PERSIST = 4 unreachable at WINDOW = 4, because a bend stays inside a four-sample window for at most three samples.
+
+Software chooses RATIO by WINDOW and SLOPE_MARGIN by the sense noise, because the two do different jobs. A fit over a full window lags a fresh knee. Two samples after a knee of slope ratio r that falls on a sample, the noiseless fit reaches ``1 + (r - 1)(3m - 5) / N_m`` of the baseline, which for r = 1.6 is 1.42 at m = 4 and only 1.14 at m = 8. To confirm such a knee within two samples, RATIO must lie below that figure for m = WINDOW, and we place it about halfway:
+
+``RATIO = 16 + floor(4.8 (3 WINDOW - 5) / N_WINDOW)``, which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8.
+
+The noise is then left to the margin term, which is largest where the fit is shortest. SLOPE_MARGIN is set to about 2.4 standard deviations of the four-sample slope for the board's own sense noise, so 0x18 for ±2 LSB at any sample width.
 
 Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
 
