@@ -311,7 +311,7 @@ package fg_pkg;
     c.base_shift = SHIFT_W'(3);
     c.base_bound = BASE_W'('h0100);
     c.vref_scale = VREF_SCALE_W'('h400);
-    c.slope_margin = MARGIN_W'('h10);
+    c.slope_margin = MARGIN_W'('h18);
     c.nl_thresh = 8'd64;
     c.duty_max = DUTY_W'('hE000);
     c.add_th = CUR_MAX_W'('h1FFF);

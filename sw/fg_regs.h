@@ -305,7 +305,7 @@
 #define FG_OCP_RESET            0x00041FFFu
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
-#define FG_SAT_MARGIN_RESET     0x00000010u
+#define FG_SAT_MARGIN_RESET     0x00000018u
 #define FG_GAIN_RESET           0x00000800u
 #define FG_OFFSET_RESET         0x00000000u
 #define FG_INV_L_RESET          0x00000000u
