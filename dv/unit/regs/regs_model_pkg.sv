@@ -172,7 +172,7 @@ package regs_model_pkg;
       add('h090, 'hF_3FFF, 'h4_1FFF, 1);
       add('h094, 'hF_FFFF, 'h3_0400);
       add('h098, 'hFFFF, 'h1010);
-      add('h09C, 'hFF, 'h10);
+      add('h09C, 'hFF, 'h18);
       for (int k = 0; k < 6; k++) begin
         add(addr_t'('h0C0 + 4 * k), 'hFF_FFFF, 0);
         add(addr_t'('h0E0 + 4 * k), 'hFF_FFFF, 0);

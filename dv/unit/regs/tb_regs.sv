@@ -397,7 +397,7 @@ module tb_regs;
     expected[ADDR_OCP] = 'h4_1FFF;
     expected[ADDR_HICCUP] = 'h3_0400;
     expected[ADDR_PGOOD] = 'h1010;
-    expected[ADDR_SAT_MARGIN] = 'h10;
+    expected[ADDR_SAT_MARGIN] = 'h18;
     for (int p = 0; p < NUM_PHASES; p++) begin
       expected[phase_reg(p, PH_GAIN)] = 'h800;
       expected[phase_reg(p, PH_KNEE_INIT)] = 'h1FFF;
