@@ -121,7 +121,7 @@ module tb_satdet_env
     adc_lat = 4;
     ratio = 'h18;
     curv_min = 'h04;
-    slope_margin = 'h10;
+    slope_margin = 'h18;
     persist = 2;
     backstop = 0;
     knee_shift = 2;
@@ -1469,8 +1469,9 @@ module tb_satdet_env
         budget = 160_000;
       end
       "detect": begin
+        // RATIO by the specification's rule for the build's window
         period = 240;
-        ratio = 'h13;
+        ratio = 16 + (48 * (3 * WINDOW - 5)) / (10 * (WINDOW * (WINDOW * WINDOW - 1) / 6));
         persist = 1;
         ton_min = 60;
         ton_max = 200;
