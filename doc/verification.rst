@@ -83,7 +83,7 @@ long_adc         ADC_LAT 31 with long pulses
 mode_lat1/31     short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
 vref_ramp        a moving reference and Vin, which move the expected slope
 persist4         PERSIST 4
-detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
+detect_w4/6/8    detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
 detect_s8w4      the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
 learn            knee learning and the load of learned knees
 learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
