@@ -234,5 +234,5 @@ Review of the later changes
    * - DR-36
      - At 8-bit samples with the sense scale of the test plan (100 mA per LSB) and Vin near 7 V, the healthy slope is about 3.6 LSB per sample against 0.63 LSB of noise on a four-sample slope. A knee of 1.6 cannot be told from noise within two samples at both figures. With the margin and the RATIO rule, ``detection_s8`` reaches 86.4% with 2.17% false and ``detection_p2s8w4`` 93.6% with no false cut.
      - medium
-     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. An ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
+     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. By a simple estimate, an ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
      - Top-level tests ``detection_s8`` and ``detection_p2s8w4``, detector test ``detect_s8w4`` at a healthy slope of 6 LSB per sample, which passes.
