@@ -481,9 +481,11 @@
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
       cfg.blank = 8;
 
-      // One detector setting at every build, the reset values elsewhere
+      // One detector setting at every build, the reset values elsewhere, and
+      // the knee seeded at the inductor's rating
       cfg.ratio = 'h13;
       cfg.persist = 1;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.adc.noise_lsb = 2;
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
