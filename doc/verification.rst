@@ -244,7 +244,7 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` uses RATIO 0x13 (1.19) and PERSIST 1 at every build, with every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND at its reset value. The target asks for the knee within two samples at a knee slope as low as 1.6 times the baseline, and a window that straddles the knee sees only part of the steeper slope, so RATIO must sit well below 1.6. We put it about a third of the way from the baseline to 1.6. PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT starts at the top of the current range and INV_L is set for the plant's nominal 150 nH.
+``detection`` uses RATIO 0x13 (1.19) and PERSIST 1 at every build, with every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND at its reset value. The target asks for the knee within two samples at a knee slope as low as 1.6 times the baseline, and a window that straddles the knee sees only part of the steeper slope, so RATIO must sit well below 1.6. We put it about a third of the way from the baseline to 1.6. PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
 
 Note that the fit lags more at long windows. Two samples after the knee sample, with a knee of exactly 1.6 that falls on the knee sample, the noiseless fit reaches 1 + 0.6 (3m - 5) / N_m of the baseline, which is 1.42, 1.30, 1.22, 1.17 and 1.14 for m = 4 to 8. At WINDOW 7 and 8 the weakest knees can therefore be confirmed later than two samples with this RATIO, whatever the noise.
 
