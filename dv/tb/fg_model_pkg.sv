@@ -58,6 +58,17 @@ package fg_model_pkg;
     return s;
   endfunction
 
+  // Weight of SLOPE_MARGIN in the ratio test, D_m
+  function automatic longint margin_weight(int m);
+    case (m)
+      4: return 16;
+      5: return 11;
+      6: return 9;
+      7: return 7;
+      default: return 6;
+    endcase
+  endfunction
+
   function automatic longint slope_readout(longint s, int m);
     return floor_div(s * slope_recip(m) + 32768, 65536);
   endfunction
@@ -85,6 +96,7 @@ package fg_model_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int base_bound = 'h100;
+    int slope_margin = 'h10;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -150,6 +162,7 @@ package fg_model_pkg;
       c.base_shift = base_shift;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
+      c.slope_margin = slope_margin;
       c.vref_scale = vref_scale;
       c.coef_sel = coef_sel;
       c.nl_en = nl_en;
@@ -221,6 +234,7 @@ package fg_model_pkg;
       word[ADDR_OCP] = (4 << 16) | 'h1FFF;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
+      word[ADDR_SAT_MARGIN] = 'h10;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -274,6 +288,7 @@ package fg_model_pkg;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
+        ADDR_SAT_MARGIN: return 32'h00FF;
         default: return 0;
       endcase
     endfunction
@@ -428,6 +443,7 @@ package fg_model_pkg;
       w = get(ADDR_PGOOD);
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
+      s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -505,6 +521,7 @@ package fg_model_pkg;
     int knee_shift;
     int base_shift;
     int base_bound;
+    int slope_margin;
 
     // First request of the cycle
     bit raised;
@@ -991,6 +1008,7 @@ package fg_model_pkg;
       if (a >= ADDR_PHASE_BASE) return a < ADDR_PHASE_BASE + PHASE_STRIDE * num_phases;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
+      if (a == ADDR_SAT_MARGIN) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
@@ -1409,7 +1427,9 @@ package fg_model_pkg;
         m = (n + 1 < window) ? n + 1 : window;
         sum_s = slope_sum(win_x[p], m);
         sum_q = curv_sum(win_x[p], m);
-        ratio_ok = 256 * sum_s >= longint'(c.ratio) * c.baseline * slope_norm(m);
+        ratio_ok = 256 * sum_s >=
+            (longint'(c.ratio) * c.baseline + longint'(c.slope_margin) * margin_weight(m)) *
+            slope_norm(m);
         curv_ok = 16 * sum_q >= longint'(c.curv_min) * curv_norm(m);
         dec_count[p]++;
         if (ratio_ok) ratio_run[p]++;
@@ -1726,6 +1746,7 @@ package fg_model_pkg;
       c.knee_shift = act.knee_shift;
       c.base_shift = act.base_shift;
       c.base_bound = act.base_bound;
+      c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
 
