@@ -12,9 +12,14 @@
       budget_clocks = 1200000;
     endfunction
 
+    // A steep knee, so the slope legs cut at every sample width and window
+    // with the reset thresholds; this test times the cut, not the detection
     function void place_knee(int p, bit peak_mode, real amps);
       if (peak_mode) cfg.knee_init[p] = current_code(amps, sample_width);
-      else env.plant.isat_nominal[p] = amps;
+      else begin
+        env.plant.isat_nominal[p] = amps;
+        env.plant.sat_ratio[p] = 3.0;
+      end
     endfunction
 
     // Each phase gets its own knee inside its own current ramp, so every phase
