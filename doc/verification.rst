@@ -244,9 +244,9 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` uses RATIO 0x13 (1.19) and PERSIST 1 at every build, with every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND at its reset value. The target asks for the knee within two samples at a knee slope as low as 1.6 times the baseline, and a window that straddles the knee sees only part of the steeper slope, so RATIO must sit well below 1.6. We put it about a third of the way from the baseline to 1.6. PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
+``detection`` uses RATIO 0x13 (1.19) and PERSIST 1 at every build, with every other field of SAT_CFG, SAT_MARGIN, KNEE_MARGIN and BASE_BOUND at its reset value. The target asks for the knee within two samples at a knee slope as low as 1.6 times the baseline, and a window that straddles the knee sees only part of the steeper slope, so RATIO must sit well below 1.6. We put it about a third of the way from the baseline to 1.6. PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
 
-Note that the fit lags more at long windows. Two samples after the knee sample, with a knee of exactly 1.6 that falls on the knee sample, the noiseless fit reaches 1 + 0.6 (3m - 5) / N_m of the baseline, which is 1.42, 1.30, 1.22, 1.17 and 1.14 for m = 4 to 8. At WINDOW 7 and 8 the weakest knees can therefore be confirmed later than two samples with this RATIO, whatever the noise.
+Note that the fit lags more at long windows. Two samples after the knee sample, with a knee of exactly 1.6 that falls on the knee sample, the noiseless fit reaches 1 + 0.6 (3m - 5) / N_m of the baseline, which is 1.42, 1.30, 1.22, 1.17 and 1.14 for m = 4 to 8. At WINDOW 7 and 8 the weakest knees can therefore be confirmed later than two samples with this RATIO, whatever the noise, and the noise margin of SAT_MARGIN comes on top of it.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
 
@@ -257,7 +257,7 @@ Stimulus and scoring
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. Every other cycle without a knee, or cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
-``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 5 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured.
+``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured.
 
 ``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut, and the test also needs at least 200 cut and 200 uncut cycles per phase and 20 uncut pulses per phase that came within 0.2 A of the knee.
 
@@ -267,9 +267,9 @@ Clock budgets
 =============  ============  ==========================================================
 test           budget        used
 =============  ============  ==========================================================
-latency        1,200,000     about 610,000, in three legs
-detection      2,120,000     718,000 at three phases or more, 1,268,000 at one phase
-peak_fallback  700,000       about 620,000
+latency        1,200,000     447,000 to 464,000, in three legs
+detection      2,120,000     718,000 at two phases or more, 1,268,000 at one phase
+peak_fallback  700,000       619,000
 =============  ============  ==========================================================
 
 The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
