@@ -96,7 +96,7 @@ package fg_model_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int base_bound = 'h100;
-    int slope_margin = 'h10;
+    int slope_margin = 'h18;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -234,7 +234,7 @@ package fg_model_pkg;
       word[ADDR_OCP] = (4 << 16) | 'h1FFF;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
-      word[ADDR_SAT_MARGIN] = 'h10;
+      word[ADDR_SAT_MARGIN] = 'h18;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
