@@ -486,9 +486,9 @@
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
       cfg.blank = 8;
 
-      // One detector setting at every build, the reset values elsewhere, and
+      // RATIO by the window rule, PERSIST 1, the reset values elsewhere, and
       // the knee seeded at the inductor's rating
-      cfg.ratio = 'h13;
+      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.persist = 1;
       for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.adc.noise_lsb = 2;
