@@ -244,9 +244,7 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` uses RATIO 0x13 (1.19) and PERSIST 1 at every build, with every other field of SAT_CFG, SAT_MARGIN, KNEE_MARGIN and BASE_BOUND at its reset value. The target asks for the knee within two samples at a knee slope as low as 1.6 times the baseline, and a window that straddles the knee sees only part of the steeper slope, so RATIO must sit well below 1.6. We put it about a third of the way from the baseline to 1.6. PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
-
-Note that the fit lags more at long windows. Two samples after the knee sample, with a knee of exactly 1.6 that falls on the knee sample, the noiseless fit reaches 1 + 0.6 (3m - 5) / N_m of the baseline, which is 1.42, 1.30, 1.22, 1.17 and 1.14 for m = 4 to 8. At WINDOW 7 and 8 the weakest knees can therefore be confirmed later than two samples with this RATIO, whatever the noise, and the noise margin of SAT_MARGIN comes on top of it.
+``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, and PERSIST 1. Every other field of SAT_CFG, SAT_MARGIN (0x18, the specification's value for ±2 LSB of noise), KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
 
@@ -255,11 +253,11 @@ Stimulus and scoring
 
 ``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
 
-A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. Every other cycle without a knee, or cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
 ``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured.
 
-``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut, and the test also needs at least 200 cut and 200 uncut cycles per phase and 20 uncut pulses per phase that came within 0.2 A of the knee.
+``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut. So that the check cannot pass idly, the run also needs at least 200 cut and 200 uncut cycles per phase built, counted over all phases, and 20 uncut pulses per phase that came within 0.2 A of the knee.
 
 Clock budgets
 ~~~~~~~~~~~~~
@@ -273,6 +271,73 @@ peak_fallback  700,000       619,000
 =============  ============  ==========================================================
 
 The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN and the RATIO rule by window. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
+
+=================  ====  ====================  =================  ====================  ================
+test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
+=================  ====  ====================  =================  ====================  ================
+detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
+detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
+detection_seed3    3     1674/1677 (99.82 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
+detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   not run               not run
+detection_p2       42    523/526 (99.43 %)     0/2078 (0.000 %)   558/560 (99.64 %)     0/2048 (0.000 %)
+detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   not run               not run
+detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   not run               not run
+detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   not run               not run
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   not run               not run
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   not run               not run
+detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  not run               not run
+detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   not run               not run
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   not run               not run
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   not run               not run
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   not run               not run
+detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   not run               not run
+detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   not run               not run
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   not run               not run
+detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   not run               not run
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   not run               not run
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   not run               not run
+=================  ====  ====================  =================  ====================  ================
+
+Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
+
+===============  ====  =========  =========
+test             seed  simulator  Verilator
+===============  ====  =========  =========
+latency          1     5, 5, 5    5, 5, 5
+latency_seed2    2     5, 5, 5    5, 5, 5
+latency_seed3    3     5, 5, 5    5, 5, 5
+latency_p1       11    5, 5, 5    not run
+latency_p2       12    5, 5, 5    5, 5, 5
+latency_p3       13    5, 5, 5    not run
+latency_p4       14    5, 5, 5    not run
+latency_p5       15    5, 5, 5    not run
+latency_p7       16    5, 5, 5    not run
+latency_p8       17    5, 5, 5    not run
+latency_s8       18    5, 5, 5    not run
+latency_s9       19    5, 5, 5    not run
+latency_s11      20    5, 5, 5    not run
+latency_s12      21    5, 5, 5    not run
+latency_w4       22    5, 5, 5    not run
+latency_w5       23    5, 5, 5    not run
+latency_w7       24    5, 5, 5    not run
+latency_w8       25    5, 5, 5    not run
+latency_p2s8w4   26    5, 5, 5    not run
+latency_p8s12w8  27    5, 5, 5    not run
+===============  ====  =========  =========
+
+For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
+
+================  ====  ==========================================================  ==========================================================
+test              seed  simulator                                                   Verilator
+================  ====  ==========================================================  ==========================================================
+peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
+peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  not run
+================  ====  ==========================================================  ==========================================================
 
 Cover points
 ------------
