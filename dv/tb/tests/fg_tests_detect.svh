@@ -447,7 +447,8 @@
               real first = real'(cfg.blank + 8);
               real last = real'(cfg.max_on - cfg.adc_lat - 17);
               if (last < first) last = first;
-              env.plant.isat_nominal[p] = env.plant.il[p] + slope * (first + (last - first) * urand());
+              env.plant.isat_nominal[p] = env.plant.il[p] +
+                  slope * (first + (last - first) * urand());
               env.plant.sat_ratio[p] = 1.6 + 0.9 * urand();
             end else env.plant.isat_nominal[p] = 100.0;
           end
