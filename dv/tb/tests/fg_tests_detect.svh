@@ -12,9 +12,14 @@
       budget_clocks = 1200000;
     endfunction
 
+    // A steep knee, so the slope legs cut at every sample width and window
+    // with the reset thresholds; this test times the cut, not the detection
     function void place_knee(int p, bit peak_mode, real amps);
       if (peak_mode) cfg.knee_init[p] = current_code(amps, sample_width);
-      else env.plant.isat_nominal[p] = amps;
+      else begin
+        env.plant.isat_nominal[p] = amps;
+        env.plant.sat_ratio[p] = 3.0;
+      end
     endfunction
 
     // Each phase gets its own knee inside its own current ramp, so every phase
@@ -442,7 +447,8 @@
               real first = real'(cfg.blank + 8);
               real last = real'(cfg.max_on - cfg.adc_lat - 17);
               if (last < first) last = first;
-              env.plant.isat_nominal[p] = env.plant.il[p] + slope * (first + (last - first) * urand());
+              env.plant.isat_nominal[p] = env.plant.il[p] +
+                  slope * (first + (last - first) * urand());
               env.plant.sat_ratio[p] = 1.6 + 0.9 * urand();
             end else env.plant.isat_nominal[p] = 100.0;
           end
@@ -481,9 +487,11 @@
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
       cfg.blank = 8;
 
-      // One detector setting at every build, the reset values elsewhere
-      cfg.ratio = 'h13;
+      // RATIO by the window rule, PERSIST 1, the reset values elsewhere, and
+      // the knee seeded at the inductor's rating
+      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.persist = 1;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.adc.noise_lsb = 2;
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
