@@ -246,3 +246,28 @@ Review of the later changes
      - high
      - ERR_AVG makes the b terms use the mean of the last 2^ERR_AVG errors. At ERR_AVG 4 the command's standard deviation under 24 A falls from 119 to 16 LSB at 1 MHz.
      - Loop test ``err_avg``.
+   * - DR-39
+     - False slope confirmations fed on themselves. Each one pulled the learned knee down into the ripple, cycles whose first samples reached the lowered knee stopped teaching, and the correction was taught only by cycles whose noise pulled their samples low. Under the coverage simulator's random stream this gave 0.214% false truncations at the default build and 14.6% on the single phase at WINDOW 5.
+     - high
+     - A confirmation moves the knee only when its sample is at or above a floor of three quarters of the loaded KNEE_INIT, so one update and the whole fall are bounded. Teaching ignores the knee and the cycle's request, and a cycle teaches only when its early slope lies within a quarter of its baseline, a window symmetric about it.
+     - Detector tests ``lock_in`` and ``learn``, top-level tests ``detection`` and ``detection_p1s10w5`` in both simulators.
+   * - DR-40
+     - A cycle that is saturated from its first post-blanking sample shows no bend in its early window and, with the knee out of reach, taught the correction. A run of such cycles pulled the correction up as far as BASE_BOUND.
+     - medium
+     - The early-slope window of DR-39 leaves such a cycle out, because its slope is at least 1.6 times the baseline.
+     - Detector test ``steep_run``, in which the correction stays within one LSB per sample of the healthy slope through a run of such cycles.
+   * - DR-41
+     - A phase whose pulses were all cancelled by the pre-check for 15 cycles reused its cycle id on the 16th. A window that continued across the off-time would have taken the new samples as n = 14 and confirmed at once, and the teaching rule took the reused id for a cycle already seen, so that cycle did not teach.
+     - medium
+     - A blanked or off-time sample ends the window, as the specification now states, and an off-time sample clears the seen cycle.
+     - Detector test ``id_reuse``.
+   * - DR-42
+     - With the lock-in broken, the coverage simulator still cut 6 of 5605 clean cycles at the default build (0.107%) and 9 of 1492 on one phase at WINDOW 5 (0.603%), most at n = 3. There the four-sample fit has a noise of 0.63 LSB per sample against a ratio margin of about 1.7 LSB per sample at RATIO 0x13, and the first decisions of every on-time draw on it.
+     - high
+     - The ratio threshold carries SLOPE_MARGIN times a window-size weight that follows the noise of the fit, 1.5 LSB per sample at m = 4 by default. The specification gives software a rule for RATIO by WINDOW, because a full eight-sample fit reaches only 1.14 times the baseline two samples after a knee of 1.6, below the RATIO of 0x13 that suits a four-sample window.
+     - Top-level tests ``detection``, ``detection_p1s10w5`` and ``detection_p8s12w8`` in both simulators, detector tests ``detect_w4``, ``detect_w6``, ``detect_w8`` and ``detect_s8w4``.
+   * - DR-43
+     - At 8-bit samples with the sense scale of the test plan (100 mA per LSB) and Vin near 7 V, the healthy slope is about 3.6 LSB per sample against 0.63 LSB of noise on a four-sample slope. A knee of 1.6 cannot be told from noise within two samples at both figures. With the margin and the RATIO rule, ``detection_s8`` reaches 86.4% with 2.17% false and ``detection_p2s8w4`` 93.6% with no false cut.
+     - medium
+     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. By a simple estimate, an ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
+     - Top-level tests ``detection_s8`` and ``detection_p2s8w4``, detector test ``detect_s8w4`` at a healthy slope of 6 LSB per sample, which passes.

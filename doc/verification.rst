@@ -72,7 +72,7 @@ The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suff
 fg_satdet
 ~~~~~~~~~
 
-The testbench holds four builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, and b3 is five phases at 8 bits. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
 
 ===============  ===========================================================================
 test             checks
@@ -83,11 +83,14 @@ long_adc         ADC_LAT 31 with long pulses
 mode_lat1/31     short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
 vref_ramp        a moving reference and Vin, which move the expected slope
 persist4         PERSIST 4
-detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
+detect_w4/6/8    detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
+detect_s8w4      the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
 learn            knee learning and the load of learned knees
 learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5   the same at BASE_SHIFT 5
-learn_steep      cycles saturated from their first sample teach the correction, and BASE_BOUND holds it
+learn_steep      cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
+steep_run        the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
+lock_in          knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
 first_drop       a cycle that loses its first post-blanking sample does not teach the correction
 drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
@@ -202,7 +205,7 @@ test                  checks
 regulate              start-up, regulation within 10 mV, load steps up and down, pgood
 random_init           start-up and regulation after a reset from a random start state
 reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
-latency               TRUNC_LAT from the confirming sample to ``hs_on`` low on every phase
+latency               truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
 commit_every_pos      a commit at every position of the frame activates on the right wrap
 max_duty_4mhz         maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
 blank_knee            a knee inside blanking is cut by the peak backstop
@@ -236,7 +239,8 @@ balance_mask          drops, adds and a shed under the balance law, with the tri
 shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
 duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
 plant_step            the plant's differential-mode step against the hand figure
-detection             detection within two samples and false truncations, at four builds
+detection             detection within two samples and false truncations (see below)
+peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 ====================  =======================================================================================
 
 The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
@@ -398,6 +402,116 @@ duty_res_p8  8       4400              0.0585            0.0585
 ===========  ======  ================  ================  ================
 
 Every window of every build is within the limit, in both simulators. A window of 16 on-times sums to ``floor(D * PERIOD / 4096)`` clocks exactly, so its mean falls short of the command by the fraction of ``D * PERIOD / 4096`` divided by 16, which is always below 1/16 clock. The figures are the largest fraction that the periods of each run happened to give, and the random periods differ between the simulators. The test fails on a fault, on a command that moves during a window and on a build that gives fewer than 20 windows per phase and period.
+
+Saturation detection at the top level
+-------------------------------------
+
+The latency and detection targets hold only if they hold at every tested build, on every seed and in both simulators. ``latency`` and ``detection`` therefore run once at each of the 18 builds of the Makefile's ``BUILDS`` list, and twice more at the default build with other seeds. A line's suffix names its build the same way (``latency_p1`` is one phase, ``detection_s8`` is 8-bit samples, ``detection_p8s12w8`` is eight phases, 12 bits and window 8, and ``_seed2`` and ``_seed3`` are the default build). ``detection_p1s10w5`` stays as the case in which the false-confirmation lock-in was first seen. ``peak_fallback`` runs at the default build and at eight phases (``peak_fallback_p8``). Every line also runs under Verilator in ``make coverage``, and a miss there is a miss of the target.
+
+Current-sense scale
+~~~~~~~~~~~~~~~~~~~
+
+The plant's current ADC spans 25.6 A over its codes at every sample width, from -3.2 A at code zero (OFFSET is one eighth of the codes) to 22.4 A at full scale. One LSB is 25.6 A / 2^SAMPLE_WIDTH, which is 100 mA at 8 bits, 25 mA at 10 bits and 6.25 mA at 12 bits. The ±2 LSB sense noise of the target is taken in these LSBs.
+
+A board sizes its sense range to the knee current of its inductor, which is 10 A in our plant, and we put the positive full scale at a little over twice the knee. Past the knee the current climbs at up to 2.5 times the normal slope until the cut lands. At 12 V in and 0.55 V out that adds about 9 A in the 21 clocks from a knee just after a strobe to ``hs_on`` low (up to 4 clocks to the next strobe, two more samples to confirm, ADC_LAT 4 and TRUNC_LAT 5), and the sense must still read it. The rule is the same at every width and was not chosen per build.
+
+Detector settings
+~~~~~~~~~~~~~~~~~
+
+``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, and PERSIST 1. Every other field of SAT_CFG, SAT_MARGIN (0x18, the specification's value for ±2 LSB of noise), KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+
+``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
+
+Stimulus and scoring
+~~~~~~~~~~~~~~~~~~~~
+
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+
+``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured.
+
+``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut. So that the check cannot pass idly, the run also needs at least 200 cut and 200 uncut cycles per phase built, counted over all phases, and 20 uncut pulses per phase that came within 0.2 A of the knee.
+
+Clock budgets
+~~~~~~~~~~~~~
+
+=============  ============  ==========================================================
+test           budget        used
+=============  ============  ==========================================================
+latency        1,200,000     447,000 to 464,000, in three legs
+detection      2,120,000     718,000 at two phases or more, 1,268,000 at one phase
+peak_fallback  700,000       619,000
+=============  ============  ==========================================================
+
+The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN and the RATIO rule by window. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
+
+=================  ====  ====================  =================  ====================  ================
+test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
+=================  ====  ====================  =================  ====================  ================
+detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
+detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
+detection_seed3    3     1674/1677 (99.82 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
+detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   not run               not run
+detection_p2       42    523/526 (99.43 %)     0/2078 (0.000 %)   558/560 (99.64 %)     0/2048 (0.000 %)
+detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   not run               not run
+detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   not run               not run
+detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   not run               not run
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   not run               not run
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   not run               not run
+detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  not run               not run
+detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   not run               not run
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   not run               not run
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   not run               not run
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   not run               not run
+detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   not run               not run
+detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   not run               not run
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   not run               not run
+detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   not run               not run
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   not run               not run
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   not run               not run
+=================  ====  ====================  =================  ====================  ================
+
+Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
+
+===============  ====  =========  =========
+test             seed  simulator  Verilator
+===============  ====  =========  =========
+latency          1     5, 5, 5    5, 5, 5
+latency_seed2    2     5, 5, 5    5, 5, 5
+latency_seed3    3     5, 5, 5    5, 5, 5
+latency_p1       11    5, 5, 5    not run
+latency_p2       12    5, 5, 5    5, 5, 5
+latency_p3       13    5, 5, 5    not run
+latency_p4       14    5, 5, 5    not run
+latency_p5       15    5, 5, 5    not run
+latency_p7       16    5, 5, 5    not run
+latency_p8       17    5, 5, 5    not run
+latency_s8       18    5, 5, 5    not run
+latency_s9       19    5, 5, 5    not run
+latency_s11      20    5, 5, 5    not run
+latency_s12      21    5, 5, 5    not run
+latency_w4       22    5, 5, 5    not run
+latency_w5       23    5, 5, 5    not run
+latency_w7       24    5, 5, 5    not run
+latency_w8       25    5, 5, 5    not run
+latency_p2s8w4   26    5, 5, 5    not run
+latency_p8s12w8  27    5, 5, 5    not run
+===============  ====  =========  =========
+
+For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
+
+================  ====  ==========================================================  ==========================================================
+test              seed  simulator                                                   Verilator
+================  ====  ==========================================================  ==========================================================
+peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
+peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  not run
+================  ====  ==========================================================  ==========================================================
 
 Cover points
 ------------
