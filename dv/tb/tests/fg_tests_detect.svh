@@ -22,6 +22,15 @@
       end
     endfunction
 
+    // Peak-test bands of each phase's own knee
+    function void set_knee_bands();
+      real lsb = isense_lsb(sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        env.mon.peak_hi[p] = (real'(cfg.knee_init[p]) - 0.5 + 0.01) * lsb;
+        env.mon.peak_lo[p] = (real'(cfg.knee_init[p]) - 0.5 - 0.01) * lsb;
+      end
+    endfunction
+
     // Each phase gets its own knee inside its own current ramp, so every phase
     // cuts part of its pulses whatever the current sharing is
     task run_leg(string label, int period, int max_on, int blank, int adc_lat, bit peak_mode,
@@ -64,11 +73,7 @@
       end
       if (peak_mode) begin
         apply_settings();
-        for (int p = 0; p < num_phases; p++) begin
-          real lsb = isense_lsb(sample_width);
-          env.mon.peak_hi[p] = (real'(cfg.knee_init[p]) - 0.5 + 0.01) * lsb;
-          env.mon.peak_lo[p] = (real'(cfg.knee_init[p]) - 0.5 - 0.01) * lsb;
-        end
+        set_knee_bands();
       end
       wait_clocks(settle_clocks / 4);
 
@@ -97,11 +102,7 @@
         if (settled) break;
         if (peak_mode) begin
           apply_settings();
-          for (int p = 0; p < num_phases; p++) begin
-            real lsb = isense_lsb(sample_width);
-            env.mon.peak_hi[p] = (real'(cfg.knee_init[p]) - 0.5 + 0.01) * lsb;
-            env.mon.peak_lo[p] = (real'(cfg.knee_init[p]) - 0.5 - 0.01) * lsb;
-          end
+          set_knee_bands();
         end
       end
       note($sformatf("%s: Vout %.3f V, load %.1f A", label, env.plant.vout, env.plant.load_current()
@@ -119,7 +120,28 @@
         check(raw[15:0] <= 2, $sformatf(
               "%s phase %0d: COUNT %0d after the clearing write", label, p, raw[15:0]));
       end
+      env.clear_window();
       wait_clocks(measure_clocks);
+
+      // A phase whose current drifted away from its knee gets a lower one and
+      // more time
+      for (int round = 0; round < 3; round++) begin
+        bit short = 0;
+        for (int p = 0; p < num_phases; p++) begin
+          if (env.mon.n_measured[p] >= min_measured) continue;
+          short = 1;
+          place_knee(p, peak_mode, env.il_min[p] + 0.3 * (env.il_max[p] - env.il_min[p]));
+          note($sformatf("%s phase %0d: %0d cuts so far, knee lowered", label, p,
+                         env.mon.n_measured[p]));
+        end
+        if (!short) break;
+        if (peak_mode) begin
+          apply_settings();
+          set_knee_bands();
+        end
+        env.clear_window();
+        wait_clocks(measure_clocks / 2);
+      end
       for (int p = 0; p < num_phases; p++) begin
         regs.read_phase(p, PH_COUNT, raw);
         counted[p] = int'(raw[15:0]);
