@@ -277,31 +277,33 @@ Measured figures
 
 The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN and the RATIO rule by window. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
 
-=================  ====  ====================  =================  ====================  ================
+=================  ====  ====================  =================  ====================  =================
 test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
-=================  ====  ====================  =================  ====================  ================
+=================  ====  ====================  =================  ====================  =================
 detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
 detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
 detection_seed3    3     1674/1677 (99.82 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
-detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   not run               not run
+detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
 detection_p2       42    523/526 (99.43 %)     0/2078 (0.000 %)   558/560 (99.64 %)     0/2048 (0.000 %)
-detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   not run               not run
-detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   not run               not run
-detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   not run               not run
-detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   not run               not run
-detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   not run               not run
-detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  not run               not run
-detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   not run               not run
-detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   not run               not run
-detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   not run               not run
-detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   not run               not run
-detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   not run               not run
-detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   not run               not run
-detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   not run               not run
-detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   not run               not run
-detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   not run               not run
-detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   not run               not run
-=================  ====  ====================  =================  ====================  ================
+detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
+detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
+detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1394/1397 (99.79 %)   0/5129 (0.000 %)
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
+detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  1600/1711 (93.51 %)   20/6129 (0.326 %)
+detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
+detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1678/1688 (99.41 %)   0/6120 (0.000 %)
+detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
+detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   2199/2204 (99.77 %)   0/8231 (0.000 %)
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
+=================  ====  ====================  =================  ====================  =================
+
+The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection target in both simulators and are listed in the known issues. Every other run meets both figures on its seed in both simulators.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
@@ -311,24 +313,26 @@ test             seed  simulator  Verilator
 latency          1     5, 5, 5    5, 5, 5
 latency_seed2    2     5, 5, 5    5, 5, 5
 latency_seed3    3     5, 5, 5    5, 5, 5
-latency_p1       11    5, 5, 5    not run
+latency_p1       11    5, 5, 5    5, 5, 5
 latency_p2       12    5, 5, 5    5, 5, 5
-latency_p3       13    5, 5, 5    not run
-latency_p4       14    5, 5, 5    not run
-latency_p5       15    5, 5, 5    not run
-latency_p7       16    5, 5, 5    not run
-latency_p8       17    5, 5, 5    not run
-latency_s8       18    5, 5, 5    not run
-latency_s9       19    5, 5, 5    not run
-latency_s11      20    5, 5, 5    not run
-latency_s12      21    5, 5, 5    not run
-latency_w4       22    5, 5, 5    not run
-latency_w5       23    5, 5, 5    not run
-latency_w7       24    5, 5, 5    not run
-latency_w8       25    5, 5, 5    not run
-latency_p2s8w4   26    5, 5, 5    not run
-latency_p8s12w8  27    5, 5, 5    not run
+latency_p3       13    5, 5, 5    5, 5, 5
+latency_p4       14    5, 5, 5    5, 5, 5
+latency_p5       15    5, 5, 5    5, 5, 5
+latency_p7       16    5, 5, 5    5, 5, 5
+latency_p8       17    5, 5, 5    5, 5, 5
+latency_s8       18    5, 5, 5    5, 5, 5
+latency_s9       19    5, 5, 5    5, 5, 5
+latency_s11      20    5, 5, 5    5, 5, 5
+latency_s12      21    5, 5, 5    5, 5, 5
+latency_w4       22    5, 5, 5    5, 5, 5
+latency_w5       23    5, 5, 5    5, 5, 5
+latency_w7       24    5, 5, 5    5, 5, 5
+latency_w8       25    5, 5, 5    5, 5, 5
+latency_p2s8w4   26    5, 5, 5    5, 5, 5
+latency_p8s12w8  27    5, 5, 5    5, 5, 5
 ===============  ====  =========  =========
+
+Every cut measured took 5 clocks (TRUNC_LAT). Under Verilator, phase 3 of ``latency_p5`` drifted away from its knee in the 1 MHz leg and reached its five cuts only after the test lowered the knee once.
 
 For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
 
@@ -336,7 +340,7 @@ For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-
 test              seed  simulator                                                   Verilator
 ================  ====  ==========================================================  ==========================================================
 peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
-peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  not run
+peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  9350 of 42858 cut, 0 uncut at the knee, uncut peak 5.957 A
 ================  ====  ==========================================================  ==========================================================
 
 Cover points
