@@ -356,11 +356,14 @@ def main():
         key = build_key(test, parameters)
         jobs[test["key"]] = (test, key, plusargs, problems)
         builds.setdefault(key, (test, parameters))
-    threads = max(1, options.jobs // max(1, len(builds)) + 1)
+    # Builds run a few at a time with two compile jobs each, so that 20 or more builds
+    # of the top testbench do not share the memory at once
+    parallel_builds = max(1, min(len(builds), options.jobs // 2))
+    threads = 2
 
     start = time.time()
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(len(builds)) as build_pool, \
+    with concurrent.futures.ThreadPoolExecutor(parallel_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(options.jobs) as test_pool:
         built = {key: build_pool.submit(build, key, test, parameters, folder, threads,
                                         options.build_timeout)
