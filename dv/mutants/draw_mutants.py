@@ -7,6 +7,7 @@ lines that already have a row.
 """
 
 import argparse
+import hashlib
 import pathlib
 import re
 import subprocess
@@ -69,7 +70,10 @@ def shuf(items, count, seed):
         return []
     seed_file = ROOT / "build" / "mutant-seed.bin"
     seed_file.parent.mkdir(exist_ok=True)
-    seed_file.write_bytes((seed * 4096).encode()[:65536])
+    # shuf reads only the first bytes of its random source for a short list, so every byte is
+    # drawn from a hash of the whole seed to keep seeds with a common prefix apart
+    stream = b"".join(hashlib.sha256(f"{seed}/{block}".encode()).digest() for block in range(2048))
+    seed_file.write_bytes(stream)
     result = subprocess.run(["shuf", f"--random-source={seed_file}"], input="\n".join(items) + "\n",
                             capture_output=True, text=True, check=True)
     return result.stdout.split()
@@ -86,6 +90,8 @@ def main():
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()
             if line and not line.startswith(("#", "id\t"))]
     taken = {(row[2], row[3]) for row in rows}
+    # Rows keep the line numbers of their draw, so a line is also taken when its text has a row
+    taken_text = {(row[2], row[6]) for row in rows}
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     added = []
@@ -98,14 +104,15 @@ def main():
                 if picked == wanted:
                     break
                 file, number, operator, _ = pick.split(":")
-                if (file, number) in taken:
-                    continue
                 text = (ROOT / file).read_text().splitlines()[int(number) - 1]
+                if (file, number) in taken or (file, text.strip()) in taken_text:
+                    continue
                 _, pattern, replacement = next(op for op in OPERATORS if op[0] == operator)
                 new = re.sub(pattern, replacement, text, count=1)
                 if new == text:
                     continue
                 taken.add((file, number))
+                taken_text.add((file, text.strip()))
                 added.append([f"M{next_id:02d}", unit, file, number, kind, operator, text.strip(),
                               new.strip(), f"{unit}."])
                 next_id += 1
