@@ -1986,7 +1986,6 @@ package fg_model_pkg;
         if (hold) begin
           bound_samples++;
           e_hist = e_kept;
-          void'(e_win.pop_front());
           held_part = part;
           history_held = 1;
           ff_sum = 0;
