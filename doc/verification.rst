@@ -358,23 +358,23 @@ DVFS ramps of 0.55 V to 0.9 V and back under 12 A with FF_EN (``dvfs_track``), w
 ======  ======  ========  ==========
 input   PERIOD  ramp up   ramp down
 ======  ======  ========  ==========
-5 V     1500    9.7 mV    9.3 mV
-12 V    1500    10.2 mV   10.6 mV
-5 V     450     17.4 mV   18.4 mV
-12 V    450     30.6 mV   26.4 mV
-5 V     112     7.2 mV    6.5 mV
+5 V     1500    7.1 mV    12.3 mV
+12 V    1500    11.6 mV   12.7 mV
+5 V     450     18.0 mV   18.2 mV
+12 V    450     28.5 mV   28.6 mV
+5 V     112     7.2 mV    6.9 mV
 12 V    112     7.6 mV    6.6 mV
 ======  ======  ========  ==========
 
-Under Verilator the worst distance is 30.8 mV (12 V, PERIOD 450, ramp up).
+Under Verilator the worst distance is 29.9 mV (12 V, PERIOD 450, ramp down).
 
 Precharged starts at PERIOD 450 with no load up to RUN (``precharge_levels``), against the bounds min(precharge, target) - 15 mV and max(precharge, target) + 40 mV. No start tripped a protection, and every start regulated within 10 mV once the 3 A load came on.
 
 =========  ======  ==================  ======================================
 precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 =========  ======  ==================  ======================================
-0 V        5 V     0 to 0.7102 V       0.7101 to 0.7453 V
-0 V        12 V    0 to 0.7173 V       0.7170 to 0.7469 V
+0 V        5 V     0 to 0.7103 V       0.7102 to 0.7472 V
+0 V        12 V    0 to 0.7160 V       0.7156 to 0.7468 V
 0.40 V     5 V     0.4000 to 0.7105 V  0.7104 to 0.7453 V
 0.40 V     12 V    0.4000 to 0.7169 V  0.7165 to 0.7466 V
 0.72 V     5 V     0.7200 to 0.7459 V  0.7344 to 0.7473 V
