@@ -373,7 +373,6 @@
       int spurious_start;
       int dropped_start[8];
       real isat = 8.0;
-      real mean, vmin, vmax;
       max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
       env.plant.gload   = real'(num_phases) * isat / 0.85;
       env.adc.noise_lsb = 1;
@@ -382,12 +381,12 @@
       start_up(1.1, 0.0, 60000, ok);
       if (!ok) return;
 
-      // Knee at 60% of every phase's own ramp
+      // Every phase saturates at isat. A knee placed from a measured ramp can
+      // land past the last useful strobe once the rail settles, and then no
+      // pulse is ever cut, so the knee is fixed in amperes instead.
       wait_clocks(6000);
-      measure_vout(4000, mean, vmin, vmax);
-      for (int p = 0; p < num_phases; p++)
-        env.plant.isat_nominal[p] = env.il_min[p] + 0.6 * (env.il_max[p] - env.il_min[p]);
-      wait_clocks(4000);
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = isat;
+      wait_clocks(8000);
 
       // Counters cleared, then the faulty ADC switched on
       clear_counter("CNT_SAMPLE_ERR");
