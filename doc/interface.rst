@@ -542,7 +542,7 @@ For the phase with index p, I_p is written on the edge that ends clock W + 9 + p
 
 In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
-While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. After reset the mask holds every built phase.
+While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set and logged on that edge, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
 
 The interleave offset of an active phase with rank k (the number of active phases of lower index) is ``floor(k * PERIOD * CR / 65536)``, with the PERIOD that is active after the wrap edge where the mask takes effect. Inactive phases have offset zero.
 

@@ -757,7 +757,6 @@ package fg_model_pkg;
     // A frame resolved while running whose wrap edge finds the sequencer
     // stopped: set means its sheds still land there, clear means the idle
     // reload discards them
-    bit shed_across_stop;
 
     // Superseded loop rules, for showing that a test tells them apart
     bit probe_new_period;
@@ -2605,7 +2604,8 @@ package fg_model_pkg;
       end
 
       if (idle_load) begin
-        if (shed_across_stop && mask_pending && shed_next != 0) begin
+        // A shed resolved while running still lands after a stop
+        if (mask_pending && shed_next != 0) begin
           shed_bits |= shed_next;
           status |= (1 << ST_SHED);
           for (int p = 0; p < num_phases; p++)
@@ -2801,7 +2801,6 @@ package fg_model_pkg;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
       model.nl_keep_shortfall = $test$plusargs("FG_NL_KEEP_SHORTFALL");
-      model.shed_across_stop = $test$plusargs("FG_SHED_ACROSS_STOP");
       model.probe_new_period = $test$plusargs("FG_LOSS_NEW_PERIOD");
       model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
       model.probe_duty_max_bound = $test$plusargs("FG_BOUND_DUTY_MAX");
