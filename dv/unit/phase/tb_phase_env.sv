@@ -950,6 +950,13 @@ module tb_phase_env
       level[p] = int'($urandom_range(CUR_HI - CUR_LO)) + CUR_LO;
       if (round % 3 == 0)
         for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
+
+      // One phase at the opposite end of the range from the rest, which
+      // saturates the balance error on the widest builds
+      if (round % 3 == 2) begin
+        for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
+        level[0] = (round % 2) ? CUR_LO : CUR_HI;
+      end
       frames(3);
     end
   endtask
