@@ -97,6 +97,7 @@ package fg_model_pkg;
     int drop_th = 0;
     int bal_gain = 0;
     int bal_ki = 0;
+    int bal_shift = 0;
     int avg_shift = 4;
     int trim_max = 256;
     int dwell = 8;
@@ -163,6 +164,7 @@ package fg_model_pkg;
       c.drop_th = drop_th;
       c.bal_gain = bal_gain;
       c.bal_ki = bal_ki;
+      c.bal_shift = bal_shift;
       c.avg_shift = avg_shift;
       c.trim_max = trim_max;
       c.dwell = dwell;
@@ -269,7 +271,7 @@ package fg_model_pkg;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
         ADDR_DROP_TH: return 32'h3FFF;
-        ADDR_BALANCE: return 32'h07FF_07FF;
+        ADDR_BALANCE: return 32'h07FF_1FFF;
         ADDR_BAL_KI: return 32'h0000_00FF;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
@@ -410,6 +412,7 @@ package fg_model_pkg;
       w = get(ADDR_BALANCE);
       s.bal_gain = w[7:0];
       s.avg_shift = w[10:8];
+      s.bal_shift = w[12:11];
       s.trim_max = w[26:16];
       s.bal_ki = get(ADDR_BAL_KI) & 'hFF;
       w = get(ADDR_PHASE_TIMING);
@@ -695,6 +698,7 @@ package fg_model_pkg;
     int duty_val_q[$];
     longint shortfall_p;
     bit nl_request;
+    longint nl_raise_at[$];
     bit loop_ready;
 
     // Soft-start preload
@@ -872,6 +876,7 @@ package fg_model_pkg;
       preload_duty = 0;
       clear_loop();
       nl_request = 0;
+      nl_raise_at.delete();
       yset_at.delete();
       yset_phase.delete();
       yset_val.delete();
@@ -1879,7 +1884,7 @@ package fg_model_pkg;
         if (engaged) begin
           g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
           if (e < 0) g = -g;
-          nl_request = 1;
+          nl_raise_at.push_back(now + vloop_lat);
         end
         d = clamp((u + g + 32768) >>> 16, 0, act.duty_max);
         recip = (longint'(1) << 32) / act.period;
@@ -2145,8 +2150,8 @@ package fg_model_pkg;
       rv = (v < 32) ? 0 : (longint'(1) << 17) / (2 * (v / 32) + 1);
       rp = ((longint'(1) << 32) / act.period) >>> 9;
       sc = clamp((rp * rv) >>> 12, 0, (1 << 18) - 1);
-      kp = clamp((longint'(act.bal_gain) * sc) >>> 6, 0, (1 << 17) - 1);
-      ki = clamp((longint'(act.bal_ki) * sc) >>> 6, 0, (1 << 17) - 1);
+      kp = clamp(((longint'(act.bal_gain) * sc) << act.bal_shift) >>> 6, 0, (1 << 17) - 1);
+      ki = clamp(((longint'(act.bal_ki) * sc) << act.bal_shift) >>> 6, 0, (1 << 17) - 1);
 
       for (int p = 0; p < num_phases; p++) begin
         fg_bal_step_t step;
@@ -2416,7 +2421,16 @@ package fg_model_pkg;
         knee_load_at = -1;
       end
       seq_step();
+
+      // A nonlinear-path request is raised VLOOP_LAT after its sample and is
+      // held for the next frame only while the sequencer keeps running
+      while (nl_raise_at.size() > 0 && nl_raise_at[0] <= now) begin
+        void'(nl_raise_at.pop_front());
+        nl_request = 1;
+      end
       if (!run_clock) begin
+        nl_request = 0;
+        nl_raise_at.delete();
         clear_loop();
         clear_pm_runs();
         foreach (shed_run[p]) begin
