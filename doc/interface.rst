@@ -432,15 +432,16 @@ The gains are scaled by Vin and the period, so that one setting gives the same r
 - ``RV = 0`` when V is below 32, and ``RV = floor(2^17 / (2 * floor(V / 32) + 1))`` otherwise;
 - ``RP = floor(RECIP / 2^9)`` with ``RECIP = floor(2^32 / PERIOD)``;
 - ``SC = min(2^18 - 1, floor(RP * RV / 2^12))``, which is close to ``2^32 / (PERIOD * V)``;
-- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC * 2^BAL_SHIFT / 64))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC * 2^BAL_SHIFT / 64))``.
+- ``KP = min(2^17 - 1, floor(BAL_GAIN * SC / 256))`` and ``KI = min(2^17 - 1, floor(BAL_KI * SC / 256))``. BAL_SHIFT acts after the multiply below, so the clamp is reached only for a Vin code below about 300 at PERIOD 112.
 
-Each phase p of B then takes, in this order:
+Each phase p of B then takes, in this order, with s = BAL_SHIFT:
 
-- the error ``E = clamp(floor((MY - Y_p) / 16), -2^17, 2^17 - 1)`` in 1/16 current LSB;
-- the integrator ``I_p = clamp(I_p + floor((E * KI + 2^9) / 2^10), -256 * TRIM_MAX, 256 * TRIM_MAX)``, where the I_p on the right is its value in clock W + 6 + p;
-- the trim ``T_p = clamp(floor((E * KP + 2^13) / 2^14) + floor(I_p / 256), -TRIM_MAX, TRIM_MAX)``, with the new I_p.
+- the error ``E = clamp(floor((MY - Y_p) / 16), -2^17, 2^17 - 1)`` in 1/16 current LSB, except for the highest-index phase of B, which takes ``E = clamp(-S, -2^17, 2^17 - 1)`` with S the sum of the E of the other phases of B. The errors of a frame therefore add up to zero, and the integrators cannot drift together through the rounding of E;
+- the integral error ``EI``, which is zero when E is positive and the phase had a report marked truncated in clocks W' + 1 to W (W' the previous wrap clock), and E otherwise;
+- the integrator ``I_p = clamp(floor((256 * I_p + EI * KI * 2^s + 2^7) / 2^8), -256 * TRIM_MAX, 256 * TRIM_MAX)``, where the I_p on the right is its value in clock W + 6 + p;
+- the trim ``T_p = clamp(floor((E * KP * 2^s + 2^11) / 2^12) + floor(I_p / 256), -TRIM_MAX, TRIM_MAX)``, with the new I_p.
 
-For the phase with index p, I_p is written on the edge that ends clock W + 9 + p and T_p on the edge that ends clock W + 11 + p, so its new trim is on the trim output from clock W + 12 + p (``BAL_LAT`` for phase 0). A frame updates nothing when the sequencer does not run in clock W. Phases that are in the mask but not in B keep their T and I.
+For the phase with index p, I_p is written on the edge that ends clock W + 10 + p and T_p on the edge that ends clock W + 12 + p, so its new trim is on the trim output from clock W + 13 + p (``BAL_LAT`` for phase 0). A frame updates nothing when the sequencer does not run in clock W, and once a clear condition of the next paragraph other than the mask has held in a clock after W, the writes of that frame in later clocks are dropped too, so a restart inside a frame never brings back its old trims. Phases that are in the mask but not in B keep their T and I.
 
 In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
@@ -488,7 +489,7 @@ LANE_LAT        3       sample valid at the ports, to the lane
 EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expected slope
 PREP_CLOCKS     32      commit copy, to earliest activation
 VLOOP_LAT       6       accepted error valid, to the duty command
-BAL_LAT         12      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
+BAL_LAT         13      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the peak-mode pre-check request
 PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history

@@ -48,15 +48,16 @@ module fg_phase
   localparam int VIN_SPLIT_W = VIN_RECIP_W / 2;
   localparam int SCALE_PROD_W = SCALE_FULL_W - 12;
   localparam int GAIN_FULL_W = SCALE_W + BAL_GAIN_W;
-  localparam int GAIN_PROD_W = GAIN_FULL_W + 3 - 6;
+  localparam int GAIN_PROD_W = GAIN_FULL_W - 8;
   localparam int PROD_W = ERR_W + BAL_K_W + 1;
   localparam int SPLIT_W = ERR_W / 2;
   localparam int PART_HI_W = ERR_W - SPLIT_W + BAL_K_W + 1;
   localparam int PART_LO_W = SPLIT_W + BAL_K_W;
-  localparam int STEP_SUM_W = PROD_W + 2;
+  localparam int STEP_SUM_W = PROD_W + 5;
   localparam int INTEG_W = TRIM_W + 8;
-  localparam int INTEG_SUM_W = PROD_W - 10 + 1;
-  localparam int PROP_W = PROD_W - 14 + 1;
+  localparam int INTEG_SUM_W = STEP_SUM_W - 8;
+  localparam int PROP_W = STEP_SUM_W - 12;
+  localparam int NEG_SUM_W = ERR_W + 3;
   localparam int TRIM_SUM_W = PROP_W + 1;
   localparam int RANK_W = 3;
   localparam int SPAN_W = PERIOD_W + RANK_W;
@@ -96,12 +97,16 @@ module fg_phase
     return ERR_W'(shifted);
   endfunction
 
-  // Gain of the balance step, floor(product * 2^shift / 64) limited to BAL_K_W bits
-  function automatic logic [BAL_K_W-1:0] gain_saturate(input logic [GAIN_FULL_W-1:0] product,
-                                                       input logic [BAL_SHIFT_W-1:0] shift);
-    logic [GAIN_PROD_W-1:0] gain;
-    gain = GAIN_PROD_W'(({product, 3'b000} >> (3 - shift)) >> 6);
+  // Gain of the balance step limited to BAL_K_W bits
+  function automatic logic [BAL_K_W-1:0] gain_saturate(input logic [GAIN_PROD_W-1:0] gain);
     return (|gain[GAIN_PROD_W-1:BAL_K_W]) ? '1 : gain[BAL_K_W-1:0];
+  endfunction
+
+  // The last error of a frame, clamped like the others
+  function automatic logic signed [ERR_W-1:0] sum_saturate(input logic signed [NEG_SUM_W-1:0] sum);
+    if (sum > NEG_SUM_W'(2 ** (ERR_W - 1) - 1)) return {1'b0, {(ERR_W - 1) {1'b1}}};
+    if (sum < -NEG_SUM_W'(2 ** (ERR_W - 1))) return {1'b1, {(ERR_W - 1) {1'b0}}};
+    return ERR_W'(sum);
   endfunction
 
   function automatic logic [PERIOD_W-1:0] reset_offset(input int p);
@@ -321,8 +326,8 @@ module fg_phase
   logic [SCALE_FULL_W-1:0] scale_part_lo;
   logic [SCALE_PROD_W-1:0] scale_product;
   logic [     SCALE_W-1:0] scale;
-  logic [ GAIN_FULL_W-1:0] kp_product;
-  logic [ GAIN_FULL_W-1:0] ki_product;
+  logic [ GAIN_PROD_W-1:0] kp_product;
+  logic [ GAIN_PROD_W-1:0] ki_product;
   logic [     BAL_K_W-1:0] kp;
   logic [     BAL_K_W-1:0] ki;
 
@@ -343,10 +348,10 @@ module fg_phase
     scale_part_lo <= SCALE_FULL_W'(scale_vin[VIN_SPLIT_W-1:0]) * SCALE_FULL_W'(scale_period);
     scale_product <= SCALE_PROD_W'((scale_part_hi + scale_part_lo) >> 12);
     scale <= (|scale_product[SCALE_PROD_W-1:SCALE_W]) ? '1 : scale_product[SCALE_W-1:0];
-    kp_product <= GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale);
-    ki_product <= GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale);
-    kp <= gain_saturate(kp_product, cfg.active.bal_shift);
-    ki <= gain_saturate(ki_product, cfg.active.bal_shift);
+    kp_product <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_gain) * GAIN_FULL_W'(scale)) >> 8);
+    ki_product <= GAIN_PROD_W'((GAIN_FULL_W'(cfg.active.bal_ki) * GAIN_FULL_W'(scale)) >> 8);
+    kp <= gain_saturate(kp_product);
+    ki <= gain_saturate(ki_product);
   end
 
   // Mean of the balancing set
@@ -398,6 +403,9 @@ module fg_phase
   logic        [INDEX_W-1:0] issue_index;
   logic signed [  AVG_W-1:0] newest_shift    [NUM_PHASES];
   mask_t                     balancing_shift;
+  mask_t                     trunc_seen;
+  mask_t                     trunc_shift;
+  logic                      frame_live;
 
   assign issue = issue_index != INDEX_W'(NUM_PHASES);
 
@@ -412,45 +420,78 @@ module fg_phase
     else if (issue) for (int p = 0; p + 1 < NUM_PHASES; p++) newest_shift[p] <= newest_shift[p+1];
   end
 
+  // Truncated reports since the previous frame hold back positive integral steps
+  mask_t trunc_report;
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_trunc_report
+    assign trunc_report[p] = pwm.report_valid[p] && pwm.report[p].trunc;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       balancing_shift <= '0;
+      trunc_shift     <= '0;
+      trunc_seen      <= '0;
     end else if (pwm.wrap) begin
       balancing_shift <= seq.run ? balancing : '0;
-    end else if (issue) begin
-      for (int p = 0; p + 1 < NUM_PHASES; p++) balancing_shift[p] <= balancing_shift[p+1];
-      balancing_shift[NUM_PHASES-1] <= 1'b0;
+      trunc_shift     <= trunc_seen | trunc_report;
+      trunc_seen      <= '0;
+    end else begin
+      trunc_seen <= trunc_seen | trunc_report;
+      if (issue) begin
+        for (int p = 0; p + 1 < NUM_PHASES; p++) begin
+          balancing_shift[p] <= balancing_shift[p+1];
+          trunc_shift[p]     <= trunc_shift[p+1];
+        end
+        balancing_shift[NUM_PHASES-1] <= 1'b0;
+        trunc_shift[NUM_PHASES-1]     <= 1'b0;
+      end
     end
   end
 
-  // Step pipeline, stages a to g
+  // A clear after the wrap also drops the frame's later writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) frame_live <= 1'b0;
+    else if (pwm.wrap) frame_live <= seq.run;
+    else if (!seq.run || !cfg.active.bal_en) frame_live <= 1'b0;
+  end
+
+  // Step pipeline, stages a to h
   logic                          a_valid;
+  logic                          a_last;
+  logic                          a_trunc;
   logic        [    INDEX_W-1:0] a_index;
   logic signed [     DIFF_W-5:0] a_diff;
   logic                          b_valid;
+  logic                          b_last;
+  logic                          b_trunc;
   logic        [    INDEX_W-1:0] b_index;
   logic signed [      ERR_W-1:0] b_error;
   logic signed [    INTEG_W-1:0] b_integ;
   logic                          c_valid;
   logic        [    INDEX_W-1:0] c_index;
-  logic signed [  PART_HI_W-1:0] c_prop_hi;
-  logic        [  PART_LO_W-1:0] c_prop_lo;
-  logic signed [  PART_HI_W-1:0] c_integ_hi;
-  logic        [  PART_LO_W-1:0] c_integ_lo;
-  logic signed [ STEP_SUM_W-1:0] prop_sum;
-  logic signed [ STEP_SUM_W-1:0] integ_sum;
+  logic signed [      ERR_W-1:0] c_error;
+  logic signed [      ERR_W-1:0] c_integ_error;
   logic signed [    INTEG_W-1:0] c_integ;
+  logic signed [  NEG_SUM_W-1:0] neg_sum;
   logic                          d_valid;
   logic        [    INDEX_W-1:0] d_index;
-  logic signed [INTEG_SUM_W-1:0] d_integ_sum;
-  logic signed [     PROP_W-1:0] d_prop;
+  logic signed [  PART_HI_W-1:0] d_prop_hi;
+  logic        [  PART_LO_W-1:0] d_prop_lo;
+  logic signed [  PART_HI_W-1:0] d_integ_hi;
+  logic        [  PART_LO_W-1:0] d_integ_lo;
+  logic signed [    INTEG_W-1:0] d_integ;
   logic                          e_valid;
   logic        [    INDEX_W-1:0] e_index;
-  logic signed [    INTEG_W-1:0] e_integ;
+  logic signed [INTEG_SUM_W-1:0] e_integ_sum;
   logic signed [     PROP_W-1:0] e_prop;
   logic                          f_valid;
   logic        [    INDEX_W-1:0] f_index;
-  logic signed [ TRIM_SUM_W-1:0] f_trim_sum;
+  logic signed [    INTEG_W-1:0] f_integ;
+  logic signed [     PROP_W-1:0] f_prop;
+  logic                          g_valid;
+  logic        [    INDEX_W-1:0] g_index;
+  logic signed [ TRIM_SUM_W-1:0] g_trim_sum;
 
   logic signed [    INTEG_W-1:0] integ         [NUM_PHASES];
   logic signed [    INTEG_W-1:0] integ_read    [2**INDEX_W];
@@ -458,9 +499,22 @@ module fg_phase
   logic signed [ TRIM_SUM_W-1:0] trim_limit;
   logic signed [    INTEG_W-1:0] integ_clamped;
   logic signed [     TRIM_W-1:0] trim_clamped;
+  logic signed [      ERR_W-1:0] frame_error;
+  logic signed [ STEP_SUM_W-1:0] prop_sum;
+  logic signed [ STEP_SUM_W-1:0] integ_sum;
+  logic        [BAL_SHIFT_W-1:0] shift;
 
   assign integ_limit = INTEG_SUM_W'({1'b0, cfg.active.trim_max, 8'h00});
   assign trim_limit  = TRIM_SUM_W'({1'b0, cfg.active.trim_max});
+  assign shift       = cfg.active.bal_shift;
+
+  for (genvar i = 0; i < 2 ** INDEX_W; i++) begin : g_integ_read
+    if (i < NUM_PHASES) begin : g_built
+      assign integ_read[i] = integ[i];
+    end else begin : g_empty
+      assign integ_read[i] = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -470,6 +524,7 @@ module fg_phase
       d_valid <= 1'b0;
       e_valid <= 1'b0;
       f_valid <= 1'b0;
+      g_valid <= 1'b0;
     end else begin
       a_valid <= issue && balancing_shift[0];
       b_valid <= a_valid;
@@ -477,57 +532,69 @@ module fg_phase
       d_valid <= c_valid;
       e_valid <= d_valid;
       f_valid <= e_valid;
+      g_valid <= f_valid;
     end
+  end
+
+  // The highest-index phase of the set takes minus the sum of the others, so
+  // the errors of a frame add up to zero and the integrators cannot drift
+  // together on the rounding of E.
+  assign frame_error = b_last ? sum_saturate(neg_sum) : b_error;
+
+  always_ff @(posedge clk) begin
+    if (pwm.wrap) neg_sum <= '0;
+    else if (b_valid) neg_sum <= neg_sum - NEG_SUM_W'(b_error);
   end
 
   // Each product is kept as two partial products of half the error, which the
   // next stage adds together with the rounding constant and, for the integral
   // step, the integrator itself. A whole 18x18 multiply took most of a clock.
   always_comb begin
-    prop_sum = (STEP_SUM_W'(c_prop_hi) <<< SPLIT_W) + STEP_SUM_W'($signed({1'b0, c_prop_lo})) +
-        STEP_SUM_W'(2 ** 13);
-    integ_sum = (STEP_SUM_W'(c_integ) <<< 10) + (STEP_SUM_W'(c_integ_hi) <<< SPLIT_W) +
-        STEP_SUM_W'($signed({1'b0, c_integ_lo})) + STEP_SUM_W'(2 ** 9);
+    prop_sum = (STEP_SUM_W'(d_prop_hi) <<< (SPLIT_W + int'(shift))) +
+        (STEP_SUM_W'($signed({1'b0, d_prop_lo})) <<< shift) + STEP_SUM_W'(2 ** 11);
+    integ_sum = (STEP_SUM_W'(d_integ_hi) <<< (SPLIT_W + int'(shift))) +
+        (STEP_SUM_W'($signed({1'b0, d_integ_lo})) <<< shift) + (STEP_SUM_W'(d_integ) <<< 8) +
+        STEP_SUM_W'(2 ** 7);
   end
 
   always_ff @(posedge clk) begin
     a_index <= issue_index;
+    a_last <= balancing_shift[0] && (balancing_shift & ~mask_t'(1)) == '0;
+    a_trunc <= trunc_shift[0];
     a_diff <= (DIFF_W - 4)'((DIFF_W'(balance_mean) - DIFF_W'(newest_shift[0])) >>> 4);
     b_index <= a_index;
+    b_last <= a_last;
+    b_trunc <= a_trunc;
     b_error <= error_saturate(a_diff);
     b_integ <= integ_read[a_index];
     c_index <= b_index;
-    c_prop_hi <= $signed(b_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, kp});
-    c_prop_lo <= b_error[SPLIT_W-1:0] * kp;
-    c_integ_hi <= $signed(b_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, ki});
-    c_integ_lo <= b_error[SPLIT_W-1:0] * ki;
+    c_error <= frame_error;
+    c_integ_error <= (b_trunc && frame_error > 0) ? '0 : frame_error;
     c_integ <= b_integ;
     d_index <= c_index;
-    d_integ_sum <= INTEG_SUM_W'(integ_sum >>> 10);
-    d_prop <= PROP_W'(prop_sum >>> 14);
+    d_prop_hi <= $signed(c_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, kp});
+    d_prop_lo <= c_error[SPLIT_W-1:0] * kp;
+    d_integ_hi <= $signed(c_integ_error[ERR_W-1:SPLIT_W]) * $signed({1'b0, ki});
+    d_integ_lo <= c_integ_error[SPLIT_W-1:0] * ki;
+    d_integ <= c_integ;
     e_index <= d_index;
-    e_integ <= integ_clamped;
-    e_prop <= d_prop;
+    e_integ_sum <= INTEG_SUM_W'(integ_sum >>> 8);
+    e_prop <= PROP_W'(prop_sum >>> 12);
     f_index <= e_index;
-    f_trim_sum <= TRIM_SUM_W'(e_prop) + TRIM_SUM_W'(e_integ >>> 8);
+    f_integ <= integ_clamped;
+    f_prop <= e_prop;
+    g_index <= f_index;
+    g_trim_sum <= TRIM_SUM_W'(f_prop) + TRIM_SUM_W'(f_integ >>> 8);
   end
 
   always_comb begin
-    if (d_integ_sum > integ_limit) integ_clamped = INTEG_W'(integ_limit);
-    else if (d_integ_sum < -integ_limit) integ_clamped = INTEG_W'(-integ_limit);
-    else integ_clamped = INTEG_W'(d_integ_sum);
+    if (e_integ_sum > integ_limit) integ_clamped = INTEG_W'(integ_limit);
+    else if (e_integ_sum < -integ_limit) integ_clamped = INTEG_W'(-integ_limit);
+    else integ_clamped = INTEG_W'(e_integ_sum);
 
-    if (f_trim_sum > trim_limit) trim_clamped = TRIM_W'(trim_limit);
-    else if (f_trim_sum < -trim_limit) trim_clamped = TRIM_W'(-trim_limit);
-    else trim_clamped = TRIM_W'(f_trim_sum);
-  end
-
-  for (genvar i = 0; i < 2 ** INDEX_W; i++) begin : g_integ_read
-    if (i < NUM_PHASES) begin : g_built
-      assign integ_read[i] = integ[i];
-    end else begin : g_empty
-      assign integ_read[i] = '0;
-    end
+    if (g_trim_sum > trim_limit) trim_clamped = TRIM_W'(trim_limit);
+    else if (g_trim_sum < -trim_limit) trim_clamped = TRIM_W'(-trim_limit);
+    else trim_clamped = TRIM_W'(g_trim_sum);
   end
 
   // Clears win over a step of the same phase in the same clock
@@ -540,9 +607,9 @@ module fg_phase
       if (!rst_n || hold_zero) begin
         integ[p]  <= '0;
         trim_q[p] <= '0;
-      end else begin
-        if (d_valid && d_index == INDEX_W'(p)) integ[p] <= integ_clamped;
-        if (f_valid && f_index == INDEX_W'(p)) trim_q[p] <= trim_clamped;
+      end else if (frame_live) begin
+        if (e_valid && e_index == INDEX_W'(p)) integ[p] <= integ_clamped;
+        if (g_valid && g_index == INDEX_W'(p)) trim_q[p] <= trim_clamped;
       end
     end
   end

@@ -310,6 +310,11 @@ module tb_phase_env
   longint bal_wrap;
   int     snap_vin;
   bit     snap_ready     [NUM_PHASES];
+  bit     snap_trunc     [NUM_PHASES];
+  bit     trunc_seen     [NUM_PHASES];
+  longint bal_integ_error[NUM_PHASES];
+  int     bal_shift;
+  bit     frame_live;
   longint snap_newest    [NUM_PHASES];
   int     balance_writes;
 
@@ -385,6 +390,11 @@ module tb_phase_env
     pend_when = -1;
     vin_held = 0;
     bal_wrap = -100;
+    frame_live = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      trunc_seen[p] = 1'b0;
+      snap_trunc[p] = 1'b0;
+    end
     model_clock = 0;
   endtask
 
@@ -470,14 +480,16 @@ module tb_phase_env
   // Mean of the balancing set, gains scaled by Vin and PERIOD, and each
   // phase's error; the integrator and trim follow at their own clocks
   task automatic balance_plan(input cfg_t c);
-    longint sum, my, rv, rp, sc;
-    int n;
-    n   = 0;
-    sum = 0;
+    longint sum, my, rv, rp, sc, others;
+    int n, last;
+    n    = 0;
+    sum  = 0;
+    last = -1;
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (snap_mask[p] && snap_ready[p]) begin
         n++;
         sum += snap_newest[p];
+        last = p;
       end
     end
     my = floor_div(sum * longint'(count_recip(4'(n))), 64'sd1 << 16);
@@ -485,18 +497,28 @@ module tb_phase_env
     rp = longint'(cfg.period_recip) >> 9;
     sc = (rp * rv) >> 12;
     if (sc > 262143) sc = 262143;
-    bal_kp = ((longint'(c.bal_gain) * sc) << c.bal_shift) >> 6;
-    bal_ki = ((longint'(c.bal_ki) * sc) << c.bal_shift) >> 6;
+    bal_kp = (longint'(c.bal_gain) * sc) >> 8;
+    bal_ki = (longint'(c.bal_ki) * sc) >> 8;
     if (bal_kp > 131071) bal_kp = 131071;
     if (bal_ki > 131071) bal_ki = 131071;
+    bal_shift = int'(c.bal_shift);
     bal_wrap = model_clock - 1;
+    others = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       longint e;
       bal_step[p] = snap_run && snap_mask[p] && snap_ready[p];
       e = floor_div(my - snap_newest[p], 16);
       if (e > 131071) e = 131071;
       if (e < -131072) e = -131072;
+      if (bal_step[p] && p == last) begin
+        e = -others;
+        if (e > 131071) e = 131071;
+        if (e < -131072) e = -131072;
+      end else if (bal_step[p]) begin
+        others += e;
+      end
       bal_error[p] = e;
+      bal_integ_error[p] = (snap_trunc[p] && e > 0) ? 0 : e;
     end
   endtask
 
@@ -505,20 +527,22 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       longint limit;
       if (bal_step[p] && model_clock == bal_wrap + 6 + p) bal_read[p] = m_integ[p];
-      if (bal_step[p] && model_clock == bal_wrap + 9 + p) begin
+      if (bal_step[p] && model_clock == bal_wrap + 10 + p) begin
         limit = longint'(cfg.active.trim_max) * 256;
-        bal_integ[p] = bal_read[p] + floor_div(bal_error[p] * bal_ki + 512, 1024);
+        bal_integ[p] =
+            floor_div(256 * bal_read[p] + (bal_integ_error[p] * bal_ki << bal_shift) + 128, 256);
         if (bal_integ[p] > limit) bal_integ[p] = limit;
         if (bal_integ[p] < -limit) bal_integ[p] = -limit;
-        m_integ[p] = bal_integ[p];
+        if (frame_live) m_integ[p] = bal_integ[p];
       end
-      if (bal_step[p] && model_clock == bal_wrap + 11 + p) begin
+      if (bal_step[p] && model_clock == bal_wrap + 12 + p) begin
         longint t;
         limit = longint'(cfg.active.trim_max);
-        t = floor_div(bal_error[p] * bal_kp + 8192, 16384) + floor_div(bal_integ[p], 256);
+        t = floor_div((bal_error[p] * bal_kp << bal_shift) + 2048, 4096) +
+            floor_div(bal_integ[p], 256);
         if (t > limit) t = limit;
         if (t < -limit) t = -limit;
-        m_trim[p]   = int'(t);
+        if (frame_live) m_trim[p] = int'(t);
         bal_step[p] = 1'b0;
         balance_writes++;
       end
@@ -527,6 +551,8 @@ module tb_phase_env
         m_trim[p]  = 0;
       end
     end
+    if (pwm.wrap) frame_live = run;
+    else if (!run || !cfg.active.bal_en) frame_live = 1'b0;
   endtask
 
   task automatic check_outputs();
@@ -659,6 +685,18 @@ module tb_phase_env
       evaluate();
       pend_when  = int'(model_clock) + SAT_LAT - 2;
       snap_valid = 1'b0;
+    end
+
+    // Truncated reports since the previous frame
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      bit truncated;
+      truncated = pwm.report_valid[p] && pwm.report[p].trunc;
+      if (wrap) begin
+        snap_trunc[p] = trunc_seen[p] || truncated;
+        trunc_seen[p] = 1'b0;
+      end else begin
+        trunc_seen[p] = trunc_seen[p] || truncated;
+      end
     end
 
     // Snapshot of this wrap clock
