@@ -1108,6 +1108,118 @@ module tb_phase_env
                 ));
   endtask
 
+  // 20,000 frames at 4 MHz and 5 V with noisy currents: the errors of a frame
+  // sum to zero, so the trims must not drift together towards a clamp
+  task automatic t_balance_drift();
+    cfg_t c;
+    longint total;
+    int worst;
+    budget = 2400000;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = CUR_HI / 3;
+    plant_trim = 1'b1;
+    plant_shift = 8;
+    noise = 2;
+    vin_level = 31;
+    c = cfg.active;
+    c.period = 11'd112;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd255;
+    c.bal_ki = 8'd200;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    repeat (20000) @(posedge clk iff pwm.wrap);
+    total = 0;
+    worst = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int t;
+      t = int'($signed(phases.trim[p]));
+      total += t;
+      if (t < 0) t = -t;
+      if (t > worst) worst = t;
+    end
+    $display("balance_drift: mean trim %0d / %0d, largest %0d after 20000 frames", total,
+             NUM_PHASES, worst);
+    expect_true(total <= 4 * NUM_PHASES && total >= -4 * NUM_PHASES, $sformatf(
+                "trims drifted together: sum %0d over %0d phases", total, NUM_PHASES));
+    expect_true(worst < 1023, "a trim sits on TRIM_MAX");
+  endtask
+
+  // A phase that truncates every cycle while it runs below the mean: its
+  // integrator must not wind up, though its proportional term still acts
+  task automatic t_trunc_hold();
+    cfg_t   c;
+    longint integ_worst;
+    budget = 150000;
+    if (NUM_PHASES < 2) return;
+    base_levels(CUR_HI / 3);
+    level[0] = CUR_HI / 3 - CUR_HI / 10;
+    plant_trim = 1'b0;
+    reports_on = 1'b1;
+    report_every = 40;
+    for (int p = 0; p < NUM_PHASES; p++) trunc_mode[p] = (p == 0) ? 1 : 0;
+    c = cfg.active;
+    c.period = 11'd200;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd16;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    integ_worst = 0;
+    repeat (300) begin
+      @(posedge clk iff pwm.wrap);
+      if (longint'(dut.integ[0]) > integ_worst) integ_worst = longint'(dut.integ[0]);
+    end
+    $display("trunc_hold: phase 0 trim %0d, integrator at most %0d", $signed(phases.trim[0]),
+             integ_worst);
+    expect_true(integ_worst <= 0, $sformatf("truncating phase's integrator rose to %0d", integ_worst
+                ));
+    expect_true($signed(phases.trim[0]) > 0, "no proportional action on the truncating phase");
+  endtask
+
+  // A stop and restart a few clocks after a wrap: the frame's writes are
+  // dropped, so no trim comes back before new averages
+  task automatic t_restart();
+    cfg_t c;
+    budget = 100000;
+    base_levels(CUR_HI / 3);
+    level[0] = CUR_HI / 4;
+    c = cfg.active;
+    c.period = 11'd300;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd64;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    frames(20);
+    expect_true(phases.trim[0] != '0, "no trim before the stop");
+    for (int round = 0; round < 4; round++) begin
+      @(posedge clk iff pwm.wrap);
+      clocks(2 + 2 * round);
+      seq.run = 1'b0;
+      clocks(1 + round);
+      seq.run = 1'b1;
+      clocks(30);
+      for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(phases.trim[p] == '0, $sformatf(
+                  "round %0d: phase %0d trim %0d after a restart inside the frame",
+                  round,
+                  p,
+                  $signed(
+                      phases.trim[p]
+                  )
+                  ));
+      frames(12);
+    end
+  endtask
+
+  task automatic base_levels(input int base);
+    for (int p = 0; p < NUM_PHASES; p++)
+      level[p] = base + (base * (int'($urandom_range(40)) - 20)) / 100;
+  endtask
+
   task automatic t_fast_add();
     cfg_t c;
     budget = 100000;
@@ -1564,6 +1676,9 @@ module tb_phase_env
       "balance":          t_balance();
       "add_drop":         t_add_drop();
       "balance_add_drop": t_balance_add_drop();
+      "balance_drift":    t_balance_drift();
+      "trunc_hold":       t_trunc_hold();
+      "restart":          t_restart();
       "fast_add":         t_fast_add();
       "shed":             t_shed();
       "shed_sat":         t_shed_sat();
