@@ -101,7 +101,7 @@ Current balance
 
 The differential mode of the phases is what the balance has to control, and it is stiff and slow. For phase p, ``L di_p/dt = Vin d_p - Vout - R_p i_p``, and Vout is common to every phase, so a duty offset between two phases sets their current difference to ``Vin * dd / R`` with time constant L/R. On the reference board (12 V, 150 nH, 3.6 mΩ) that is 0.051 A per duty LSB of 2^-16, or 7.4 A per clock of on-time at 1 MHz, and L/R is 42 µs, which is 12.5 cycles at 300 kHz and 168 cycles at 4 MHz. A resistance spread of ±20 % needs trims of only about ±16 duty LSB at 40 % load, so the trims are small and the loop around them must not wander.
 
-We use proportional and integral action on each phase's own whole-cycle average. At every frame (once per switching period), each phase of the balancing set compares its newest cycle average Y_p with the mean of the set, and its trim becomes ``KP * E`` plus an integrator that accumulates ``KI * E``. The integrator removes a steady offset, for example one that the duty command carries at a phase's own start position, and the proportional term gives the damping. Because the whole set is evaluated on one wrap, the errors of one frame add up to zero and the trims cannot drift together against the voltage loop. A phase's newest average is at most one period old at the frame, which at the bandwidth below costs a few degrees of phase.
+We use proportional and integral action on each phase's own whole-cycle average. At every frame (once per switching period), each phase of the balancing set compares its newest cycle average Y_p with the mean of the set, and its trim becomes ``KP * E`` plus an integrator that accumulates ``KI * E``. The integrator removes a steady offset, for example one that the duty command carries at a phase's own start position, and the proportional term gives the damping. The whole set is evaluated on one wrap, and the highest-index phase of the set takes minus the sum of the other errors, so the errors of one frame add up to exactly zero. Without that last step each error is rounded down by 15/32 of its LSB on average, the integrators drift together (the voltage loop absorbs their common part, so nothing stops it), and at 4 MHz and 5 V one of them reached the clamp within about 1.2 ms. A phase's newest average is at most one period old at the frame, which at the bandwidth below costs a few degrees of phase.
 
 The gains are divided by Vin and PERIOD. Written in switching cycles, the closed balance loop is then
 
@@ -113,11 +113,13 @@ BAL_EN should be set before the rail is enabled. The law has no limit on the ste
 
 TRIM_MAX must leave room for the command offsets as well as the resistance spread. At 300 kHz the offsets reach about 260 duty LSB, so we use TRIM_MAX 1023 rather than the reset value of 256, on which two trims sat in a 30 % to 80 % step.
 
-BAL_SHIFT multiplies both gains by 2^BAL_SHIFT. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 255 and BAL_KI 200 with BAL_SHIFT 2, and at 12 bits it needs 64 and 50 with BAL_SHIFT 0.
+BAL_SHIFT multiplies both gains by 2^BAL_SHIFT after the multiply, so KP and KI stay inside their 17 bits. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 255 and BAL_KI 200 with BAL_SHIFT 2, and at 12 bits it needs 64 and 50 with BAL_SHIFT 0.
 
 The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code, which is within 3 % above 5 V. The gains are zero while the Vin code is below 32, so the balance holds still until telemetry arrives.
 
-A phase that joins the active set keeps trim zero until its first whole-cycle average in the set, and then joins the balancing set and the mean. Without that, the stale or zero average of a parked phase would pull the mean for a cycle. A phase that leaves the set, by a drop, a shed or a commit, loses its trim and integrator in the clock after the mask changes, so it comes back from zero.
+A phase that joins the active set keeps trim zero until its first whole-cycle average in the set, and then joins the balancing set and the mean. Without that, the stale or zero average of a parked phase would pull the mean for a cycle. A phase that leaves the set, by a drop, a shed or a commit, loses its trim and integrator in the clock after the mask changes, so it comes back from zero. A stop of the sequencer or a clear of BAL_EN after the wrap also cancels the rest of that frame's writes, so a hiccup restart inside one frame cannot bring back the trims of before the fault.
+
+A phase that truncates runs below the mean, and its integrator would wind up to TRIM_MAX and push the phase back into its knee once the truncation stops. A frame therefore takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The proportional term still acts. Note that a truncated pulse reports its commanded on-time with the trim included, so the voltage loop's shortfall also counts the trim's part of the cut. That is left as it is and listed in the design review.
 
 The frame pipeline forms the mean of the balancing set and the two gains in parallel and then updates one phase per clock through one shared step:
 
@@ -126,14 +128,15 @@ step  work
 ====  =========================================================================
 1     error ``MY - Y_p`` from a shift register of the snapshots, so no phase mux
 2     saturate to 18 bits in 1/16 LSB, select the phase's integrator
-3     ``E * KP`` and ``E * KI``, each as two partial products of half of E
-4     partial products added with the rounding constant, and for the integral with the integrator
-5     integrator clamp and write-back
-6     trim add
-7     trim clamp and write
+3     the last phase's error from the running sum, and the truncation hold of the integral error
+4     ``E * KP`` and ``E * KI``, each as two partial products of half of E
+5     partial products shifted by BAL_SHIFT and added with the rounding constant, and for the integral with the integrator
+6     integrator clamp and write-back
+7     trim add
+8     trim clamp and write
 ====  =========================================================================
 
-Every stage holds one multiply of at most 17 by 9 bits, or one add with a compare or a mux. Whole 17x17 and 18x18 multiplies left no margin at 450 MHz in synthesis, so the gain scale and the cycle-average scaling are split the same way. The trims of eight phases are written within 20 clocks of the wrap, well inside the shortest period of 112 clocks.
+The mean of the set is formed from the snapshot in five stages: pair sums on the wrap edge, quad sums, the total, the two partial products of the total with the count reciprocal (15 by 18 and 8 by 17 bits) and their add. The gains take six stages from the Vin snapshot (table, two partial products of the scale, their add and clamp, the gain products, the clamp), so they are ready in clock W + 7, when the first phase reaches step 4. Step 5 is a four-operand add (two partial products, the integrator and a constant), which synthesis builds as one carry-save layer in front of one adder. Whole 17x17 and 18x18 multiplies left no margin at 450 MHz, so the gain scale and the cycle-average scaling are split the same way. With it, synthesis at the slow corner meets the 2,222 ps clock with 46 ps to spare by its layout estimate. The slowest balance path is the BAL_SHIFT select into that add, and the slowest path of the unit is still the cycle-average scaling. The trims of eight phases are written within 21 clocks of the wrap, well inside the shortest period of 112 clocks.
 
 Register commit
 ---------------
