@@ -211,3 +211,43 @@ Review of the later changes
      - low
      - Fixed. The sum is scaled by ``floor(2^30 / N)`` from a reciprocal table, so the average is the mean of its N samples.
      - Phase test ``ema``, whose last round holds a constant current at PERIOD 115 and compares the average with the true mean.
+
+Review of the balance redesign
+------------------------------
+
+The proportional-integral balance law, its gain scaling, pipeline and settings were reviewed once by one reviewer who had no part in them and had only the requirements and the plan. The reviewer worked the cases by hand and on a small integer model of the frame law.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-32
+     - ``E = floor((MY - Y_p) / 16)`` rounds every error down, so the errors of a frame sum to about -0.47 per phase and the integrators drift together. At 4 MHz and 5 V one of them reaches -TRIM_MAX within about 1.2 ms, and a pinned phase loses its downward action, which cut the loop gain of that mode by the phase count.
+     - medium
+     - The highest-index phase of the balancing set takes minus the sum of the other errors, so the errors of a frame add up to exactly zero.
+     - Phase test ``balance_drift`` (20,000 frames at PERIOD 112 and a 5 V code, the sum of the trims stays within four per phase), and every phase test with the balance on against the model.
+   * - DR-33
+     - KP and KI clamp at 2^17 - 1 at the plan's own settings, for example the 8-bit build with BAL_SHIFT 2 at 4 MHz and 12 V keeps 52 % and 66 % of the designed gains.
+     - medium
+     - KP and KI divide by 256 instead of 64, and BAL_SHIFT scales the products after the multiply. The clamp now acts only for a Vin code below about 300 at PERIOD 112.
+     - Phase tests ``mean`` and ``random`` with random gains, BAL_SHIFT, Vin codes (zero among them) and periods against the model.
+   * - DR-34
+     - BAL_LAT 12 did not follow from the plan's one-add-per-stage rule, because the plan laid out neither the stages of the mean nor the four-operand add of the integral step.
+     - medium
+     - The architecture lays out the five stages of the mean, the six of the gains and the step pipeline. The four-operand add is one carry-save layer and one adder, and synthesis meets 450 MHz with it. The zero-sum step of DR-32 adds a stage, so BAL_LAT is 13.
+     - ``make synth`` (46 ps to spare), and the phase unit tests, which compare the trims in every clock.
+   * - DR-35
+     - A fault and a hiccup restart inside one frame let that frame's writes land in the new soft start, so every phase started again from its trims of before the fault.
+     - low
+     - Once the sequencer has stopped or BAL_EN is clear in any clock after the wrap, the rest of the frame's writes are dropped.
+     - Phase tests ``restart`` and ``restart_eight`` (stops of one to four clocks at several points after the wrap).
+   * - DR-36
+     - A phase that truncates every cycle sits below the mean and winds its integrator up to +TRIM_MAX, which pushes it back into its knee once the truncation ends. A truncated pulse also reports its on-time with the trim, so the loop's shortfall counts the trim's part.
+     - low
+     - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.
+     - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim).

@@ -128,6 +128,9 @@ test             checks
 ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
 balance          balance trims bring every phase within 5 % of the mean
 balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
+balance_drift    20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
+trunc_hold       a phase truncating every cycle below the mean keeps its integrator at or below zero
+restart          stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
 add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
 fast_add         the voltage loop's add-all request brings every phase back at once
 shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
