@@ -122,34 +122,34 @@ fg_phase
 
 Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eight phase copy of the testbench. The model predicts the mask, offsets, trims and shed bits at every wrap.
 
-===============  ===========================================================================
-test             checks
-===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
-balance          balance trims bring every phase within 5 % of the mean
-balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
-balance_drift    20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
-trunc_hold       a phase truncating every cycle below the mean keeps its integrator at or below zero
-restart          stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
-add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
-fast_add         the voltage loop's add-all request brings every phase back at once
-shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
-shed_sat         a shed that would empty the set gives a saturation fault and keeps the mask
-shed_drop        a shed and a drop in one frame
-shed_clear       a new shed beats a clear on the same edge
-commit           mask changes that wait for a commit activation
-offsets          interleave offsets for every mask size at PERIOD 112, 1500 and random
-reset            resets in mid-traffic return the reset mask
-random           random settings, loads and truncations
-rand_init        known outputs after a reset from a random start state
-ripple           balance trims stay within the sampling bias when the phase currents carry ripple
-ripple_five      the same on a five-phase build
-ripple_eight     the same on an eight-phase build
-avg_drops        1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
-avg_drops_eight  the same on an eight-phase build
-avg_parked       a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
-avg_parked_two   the same on a two-phase build
-===============  ===========================================================================
+==================  ===========================================================================
+test                checks
+==================  ===========================================================================
+ema, mean           average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
+balance             balance trims bring every phase within 5 % of the mean
+balance_add_drop    adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
+balance_drift       20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
+trunc_hold          a phase truncating every cycle below the mean keeps its integrator at or below zero
+restart             stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
+add_drop            phases dropped at low load down to MIN_PHASES and added back, with DWELL
+fast_add            the voltage loop's add-all request brings every phase back at once
+shed                a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
+shed_sat            a shed that would empty the set gives a saturation fault and keeps the mask
+shed_drop           a shed and a drop in one frame
+shed_clear          a new shed beats a clear on the same edge
+commit              mask changes that wait for a commit activation
+offsets             interleave offsets for every mask size at PERIOD 112, 1500 and random
+reset               resets in mid-traffic return the reset mask
+random              random settings, loads and truncations
+rand_init           known outputs after a reset from a random start state
+ripple              balance trims stay within the sampling bias when the phase currents carry ripple
+ripple_five         the same on a five-phase build
+ripple_eight        the same on an eight-phase build
+avg_drops           1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
+avg_drops_eight     the same on an eight-phase build
+avg_parked          a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
+avg_parked_two      the same on a two-phase build
+==================  ===========================================================================
 
 fg_seq
 ~~~~~~
