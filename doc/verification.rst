@@ -299,15 +299,17 @@ The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every le
 
 ``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
 
-``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+The law was then changed by the review (design review, "Review of the balance redesign"): the errors of a frame sum to zero, BAL_SHIFT acts after the gain clamp, truncating phases take no positive integral step and a stop drops the rest of a frame. With 255 and 200 the six ``balance_step`` tests then gave a worst leg of 2.73 % (seed 1), 2.71 % (``_s2``), 3.67 % (``_s3``), 1.10 % (``_p2``), 1.93 % (``_p4``) and 1.70 % (``_p8``, now at 1 MHz), all at 300 kHz but the last, in the simulator. The scoreboard reported mismatches in these runs because the reference model still followed the law before the review, so they show the figures but do not yet close the target.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the law after the review, 255 and 200, seed 1 and six phases, it gives:
 
 ======  ==============  ============================
 PERIOD  load step       worst phase from the mean
 ======  ==============  ============================
-1500    10 % to 40 %    2.4 %
-450     10 % to 40 %    1.5 %
+1500    10 % to 40 %    3.9 %
+450     10 % to 40 %    1.1 %
 112     10 % to 40 %    0.3 %
-450     30 % to 80 %    0.3 %
+450     30 % to 80 %    0.2 %
 ======  ==============  ============================
 
 Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
