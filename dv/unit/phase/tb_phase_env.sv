@@ -989,11 +989,11 @@ module tb_phase_env
       if (round % 3 == 0)
         for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
 
-      // One phase at the opposite end of the range from the rest, which
-      // saturates the balance error on the widest builds
+      // One phase at the opposite end of the range from the rest, first or
+      // last, which saturates the balance error on the widest builds
       if (round % 3 == 2) begin
         for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
-        level[0] = (round % 2) ? CUR_LO : CUR_HI;
+        level[(round%4<2)?0 : NUM_PHASES-1] = (round % 2) ? CUR_LO : CUR_HI;
       end
       frames(3);
     end
