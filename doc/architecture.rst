@@ -71,9 +71,11 @@ Edge 4 only has room for an add and a compare. We get there by making every deci
 Saturation detection
 --------------------
 
-The window grows from four samples to WINDOW inside each on-time and then slides. A sample confirms a knee when the ratio test has passed on PERSIST consecutive samples and the curvature test has passed at least once within the run or the window before it. The ratio test compares the fitted slope with the baseline, and the curvature test shows that the ramp bends upward inside the window rather than being steep from the start. We ask for curvature only once because a bend stays inside a four-sample window for at most three samples, and asking for it on every sample of a four-sample run would never confirm.
+The window grows from four samples to WINDOW inside each on-time and then slides. A sample confirms a knee when the ratio test has passed on PERSIST consecutive samples and the curvature test has passed at least once within the run or the window before it. The ratio test compares the fitted slope with the baseline, and the curvature test shows that the ramp bends upward inside the window rather than being steep from the start. We ask for curvature only once because a bend stays inside a four-sample window for at most three samples, and asking for it on every sample of a four-sample run would never confirm. The ratio threshold also carries a margin in LSB per sample that shrinks with the noise of the fit as the window grows. A four-sample fit is about three times noisier than an eight-sample one, and a ratio alone that suits the long window lets noise confirm on the first decision samples of every on-time. The two settings split the work. A long window lags a fresh knee, so RATIO is set lower for a longer WINDOW to keep detection within two samples, and SLOPE_MARGIN is set from the sense noise. The interface specification gives the rule for both.
 
-The baseline is the slope that a healthy inductor should show. It is computed from the Vin telemetry, the reference code scaled into Vin units and a programmed 1/L per phase, so a DVFS step moves it within four clocks. A learned correction per phase follows the early slope of clean cycles, which absorbs inductor tolerance. A cycle teaches the correction only when its early window shows no bend and no sample near the knee current, so a saturated cycle cannot drag the baseline up.
+The baseline is the slope that a healthy inductor should show. It is computed from the Vin telemetry, the reference code scaled into Vin units and a programmed 1/L per phase, so a DVFS step moves it within four clocks. A learned correction per phase follows the early slope of clean cycles, which absorbs inductor tolerance. A cycle teaches the correction only when its early window shows no bend and its early slope lies within a quarter of the present baseline. We keep the window symmetric on purpose. A one-sided test, or one that leaves out cycles by their current, keeps only the cycles whose noise happened to pull the slope down, and the baseline then sinks until noise confirms. A cycle that is saturated from its first sample has an early slope at least 1.6 times the healthy one, so it falls outside the window and cannot drag the baseline up.
+
+Each slope confirmation also moves the phase's learned knee a step towards the confirming sample, which is what the peak limit and the pre-check use. Learning may only lower the knee to three quarters of the programmed KNEE_INIT, and a confirmation below that floor is taken for noise and ignored. An earlier design let every confirmation move the knee and stopped teaching once early samples reached it. One false confirmation then pulled the knee into the ripple, teaching was left to the cycles with low samples, and further false confirmations followed. Bounding the knee and taking it out of teaching breaks that loop.
 
 At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the peak from the last off-time sample and the expected rise, and cancels the pulse before it starts.
 
@@ -89,12 +91,14 @@ Voltage loop
 
 fg_vloop accepts one error sample every 16 clocks and runs a fixed-point IIR in units of duty, so a commit that changes the switching frequency does not disturb the output voltage. One pipelined multiplier works on a fixed schedule. The history terms are summed during the 16 clocks before a sample arrives, so only the newest error's product and the nonlinear term follow the valid. The history holds the delivered duty, the clamped output minus the mean shortfall of truncated pulses, and each shortfall is used once. We lower all three history values by it rather than only the newest, because with a type III set the two faster poles would otherwise multiply the drop by about five. Truncation therefore never winds up the integrator, and one cut pulse moves the command by its own shortfall only.
 
+Each phase remembers the period reciprocal of the cycle it is running, so a pulse that ends after a period commit is converted into duty with the period it was timed with. Its loss is multiplied at once on a small multiplier of its own and waits in a register per phase, where a newer report of the phase replaces it. At the next sample an adder tree sums the waiting losses in three clocks, and the shared multiplier scales the sum by the active-count reciprocal. We replace rather than add because the history stands for the duty delivered now, and a stalled error ADC would otherwise pile up every cycle of the stall into one step. AW_SHIFT divides each loss before the sum. A set with a slow integrator needs it, because the whole loss moves the command at once while the integrator takes hundreds of samples to win it back. We learned this from a commit from 300 kHz to 4 MHz, where three cuts right after the activation took 0.018 duty and the rail fell into UVP. The b terms can also run on the mean of the last 2^ERR_AVG errors. The output ripple moves the error by about an LSB within a switching period, and since every phase latches the command at its own start, an unfiltered b0 term hands each phase a different command and works against the current balance. A sample whose sum is above the on-time bound in duty holds the whole history, so the integrator cannot wind above what the PWM can deliver when MIN_OFF is large. The bound is worked out from the sample's settings on two small multipliers in the first steps of the schedule. We hold instead of clamping because a direct-form type III does not take a clamp well. Clamping the newest value alone excites the fast poles, and clamping all three turns every kick of the lead network into a permanent step down.
+
 Phase management and sequencing
 -------------------------------
 
 fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle sums exactly ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together.
 
-fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code and writes that duty into its history, and no phase starts until the loop has its first command. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
+fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code, takes off the share of DT_LH in the period when LEAD_EN is set, and writes that duty into its history, and no phase starts until the loop has its first command. The DT_LH share is there because soft start normally runs unloaded. The valley current is then negative, and the high side's body diode conducts through DT_LH, so the rail would otherwise climb by about Vin * DT_LH / PERIOD above the reference (55 mV in our 0.72 V start) before the slow integrator could pull it back. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
 
 Current balance
 ---------------

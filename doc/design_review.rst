@@ -194,23 +194,83 @@ Review of the later changes
    * - DR-28
      - After a period commit, the lost clocks of cycles started with the old period are converted with the new period's reciprocal, so a commit from 1500 to 112 clocks with a truncation pending lowers the integrator by about 0.04 duty instead of 0.003.
      - medium
-     - Not fixed. The fix is to convert each report with the reciprocal latched at that phase's start. Listed as a known issue.
-     - none yet
+     - Each phase keeps the reciprocal of the period it started its cycle with, and its report is converted with it.
+     - Loop test ``period_report``.
    * - DR-29
      - The pending shortfall sums every report since the last error sample, so a ten-period gap in the error samples can lower the history by a full duty.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - Each phase keeps one pending loss, and a newer report replaces it, so a gap lowers the history by at most the newest cycle of each phase.
+     - Loop test ``sample_gap``.
    * - DR-30
      - The reported on-time is the one after the UB and MAX_ON clamp, so the history can wind above the delivered duty when UB is below DUTY_MAX.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - A sample with u above DH, the lower of DUTY_MAX and the on-time bound in duty, holds the whole history. Clamping v[n] alone let the fast poles drop the command from 0.160 to 0.080 when a commit brought DH to 0.143, and clamping all three values rectified the lead network's kicks into a drift to zero.
+     - Loop tests ``on_bound`` and ``clamp``.
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
      - low
      - Fixed. The sum is scaled by ``floor(2^30 / N)`` from a reciprocal table, so the average is the mean of its N samples.
      - Phase test ``ema``, whose last round holds a constant current at PERIOD 115 and compares the average with the true mean.
+   * - DR-32
+     - A commit from 300 kHz to 4 MHz under 22.7 A collapsed into UVP. No report of an old-period cycle arrived after the activation, so DR-28 was not the cause. Phases that still carried the 300 kHz ripple above the new knee were cut in the first cycles, and each cut lowered the history by its whole mean loss. With an integrator of 0.05 command LSB per sample and error LSB, three cuts took 0.018 duty that the loop could not restore before UVP.
+     - high
+     - AW_SHIFT divides every pending loss by 2^AW_SHIFT, so the history follows the delivered duty over about 2^AW_SHIFT samples. Zero keeps the old behaviour.
+     - Loop test ``aw_shift``.
+   * - DR-33
+     - A start from 0.72 V to 0.75 V at 12 V in overshot to 0.805 V before RUN. The preload R / VIN is right for a loaded rail, but on an unloaded one the negative valley current runs through the high side's body diode during DT_LH, which adds DT_LH / PERIOD of duty (0.018 at PERIOD 450). The integrator of the test set took thousands of clocks to remove it.
+     - high
+     - With LEAD_EN set, the preload takes floor(DT_LH * RECIP / 65536) off the quotient, but at most half of it, because at short periods the diode conducts for about one on-time only. The same start now peaks at 0.7435 V and does not dip below 0.72 V. The lead is a setting because a start that carries a 6 A load through soft start overshot into OVP with it.
+     - Loop test ``preload``, top-level test ``precharge_start``.
+   * - DR-34
+     - A start into 0.78 V with a 0.75 V target handed over at an error of -14 against a zero error history. The type III zeros turned that step into a kick, the clamp at zero cut off its negative half, and the command rose to 0.1 and tripped OVP.
+     - high
+     - The first sample after a preload takes its own error as the two older ones.
+     - Loop tests ``preload``, ``comp_random`` and ``comp_const`` (offline filter started from the same history).
+   * - DR-35
+     - DVFS ramps of 0.55 V to 0.9 V at DVFS_INTERVAL 48 under 12 A lagged the reference by up to 44 mV, so ``pgood`` fell for 14,000 to 19,000 clocks per ramp. The integral gain of a type III set with its zeros near the output filter is too small to follow a ramp.
+     - medium
+     - FF_EN feeds each reference step forward into the history, with the duty per code from a serial divider of VREF_SCALE by the Vin code. The worst tracking error is now 30.8 mV at PERIOD 450 and 12 V, and ``pgood`` holds.
+     - Loop test ``feed_forward``, top-level test ``dvfs_track``.
+   * - DR-36
+     - At PERIOD 112 every positive command below MIN_ON gave a MIN_ON pulse, 3.6 % of duty at MIN_ON 4, so a soft start from 0 V at 12 V in was pushed above the early reference and tripped OVP.
+     - high
+     - Below MIN_ON each phase gives MIN_ON pulses at the density of its command from a per-phase accumulator. The same start now peaks at 0.7266 V before RUN with no fault.
+     - PWM test ``low_duty``, top-level test ``precharge_levels``.
+   * - DR-37
+     - At 5 V in and PERIOD 1500, with NL_THRESH 20 and NL_GAIN 300, a step from 3 A to 21 A leaves the rail about 40 mV low for more than 200,000 clocks. The path engages and releases around its threshold while the vin5 integrator does not restore the level, and each engagement kicks the phases apart (phase currents from -16 A to +22 A).
+     - medium
+     - Not fixed. The specified load-step bounds are for 12 V in, where the same steps recover. Listed as a known issue.
+     - none yet
+   * - DR-38
+     - The output ripple toggles the error by an LSB within a switching period, and b0 of the vin12 set turns each LSB into 266 command LSB, so each phase latched a systematically different command at its own start. Balance off, the phase on-times at 1 MHz differed by 1.2 clocks where the resistance spread needs 0.2.
+     - high
+     - ERR_AVG makes the b terms use the mean of the last 2^ERR_AVG errors. At ERR_AVG 4 the command's standard deviation under 24 A falls from 119 to 16 LSB at 1 MHz.
+     - Loop test ``err_avg``.
+   * - DR-39
+     - False slope confirmations fed on themselves. Each one pulled the learned knee down into the ripple, cycles whose first samples reached the lowered knee stopped teaching, and the correction was taught only by cycles whose noise pulled their samples low. Under the coverage simulator's random stream this gave 0.214% false truncations at the default build and 14.6% on the single phase at WINDOW 5.
+     - high
+     - A confirmation moves the knee only when its sample is at or above a floor of three quarters of the loaded KNEE_INIT, so one update and the whole fall are bounded. Teaching ignores the knee and the cycle's request, and a cycle teaches only when its early slope lies within a quarter of its baseline, a window symmetric about it.
+     - Detector tests ``lock_in`` and ``learn``, top-level tests ``detection`` and ``detection_p1s10w5`` in both simulators.
+   * - DR-40
+     - A cycle that is saturated from its first post-blanking sample shows no bend in its early window and, with the knee out of reach, taught the correction. A run of such cycles pulled the correction up as far as BASE_BOUND.
+     - medium
+     - The early-slope window of DR-39 leaves such a cycle out, because its slope is at least 1.6 times the baseline.
+     - Detector test ``steep_run``, in which the correction stays within one LSB per sample of the healthy slope through a run of such cycles.
+   * - DR-41
+     - A phase whose pulses were all cancelled by the pre-check for 15 cycles reused its cycle id on the 16th. A window that continued across the off-time would have taken the new samples as n = 14 and confirmed at once, and the teaching rule took the reused id for a cycle already seen, so that cycle did not teach.
+     - medium
+     - A blanked or off-time sample ends the window, as the specification now states, and an off-time sample clears the seen cycle.
+     - Detector test ``id_reuse``.
+   * - DR-42
+     - With the lock-in broken, the coverage simulator still cut 6 of 5605 clean cycles at the default build (0.107%) and 9 of 1492 on one phase at WINDOW 5 (0.603%), most at n = 3. There the four-sample fit has a noise of 0.63 LSB per sample against a ratio margin of about 1.7 LSB per sample at RATIO 0x13, and the first decisions of every on-time draw on it.
+     - high
+     - The ratio threshold carries SLOPE_MARGIN times a window-size weight that follows the noise of the fit, 1.5 LSB per sample at m = 4 by default. The specification gives software a rule for RATIO by WINDOW, because a full eight-sample fit reaches only 1.14 times the baseline two samples after a knee of 1.6, below the RATIO of 0x13 that suits a four-sample window.
+     - Top-level tests ``detection``, ``detection_p1s10w5`` and ``detection_p8s12w8`` in both simulators, detector tests ``detect_w4``, ``detect_w6``, ``detect_w8`` and ``detect_s8w4``.
+   * - DR-43
+     - At 8-bit samples with the sense scale of the test plan (100 mA per LSB) and Vin near 7 V, the healthy slope is about 3.6 LSB per sample against 0.63 LSB of noise on a four-sample slope. A knee of 1.6 cannot be told from noise within two samples at both figures. With the margin and the RATIO rule, ``detection_s8`` reaches 86.4% with 2.17% false and ``detection_p2s8w4`` 93.6% with no false cut.
+     - medium
+     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. By a simple estimate, an ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
+     - Top-level tests ``detection_s8`` and ``detection_p2s8w4``, detector test ``detect_s8w4`` at a healthy slope of 6 LSB per sample, which passes.
 
 Review of the balance redesign
 ------------------------------
@@ -226,27 +286,27 @@ The proportional-integral balance law, its gain scaling, pipeline and settings w
      - severity
      - fix
      - covered by
-   * - DR-32
+   * - DR-44
      - ``E = floor((MY - Y_p) / 16)`` rounds every error down, so the errors of a frame sum to about -0.47 per phase and the integrators drift together. At 4 MHz and 5 V one of them reaches -TRIM_MAX within about 1.2 ms, and a pinned phase loses its downward action, which cut the loop gain of that mode by the phase count.
      - medium
      - The highest-index phase of the balancing set takes minus the sum of the other errors, so the errors of a frame add up to exactly zero.
      - Phase test ``balance_drift`` (20,000 frames at PERIOD 112 and a 5 V code, the sum of the trims stays within four per phase), and every phase test with the balance on against the model.
-   * - DR-33
+   * - DR-45
      - KP and KI clamp at 2^17 - 1 at the plan's own settings, for example the 8-bit build with BAL_SHIFT 2 at 4 MHz and 12 V keeps 52 % and 66 % of the designed gains.
      - medium
      - KP and KI divide by 256 instead of 64, and BAL_SHIFT scales the products after the multiply. The clamp now acts only for a Vin code below about 300 at PERIOD 112.
      - Phase tests ``mean`` and ``random`` with random gains, BAL_SHIFT, Vin codes (zero among them) and periods against the model.
-   * - DR-34
+   * - DR-46
      - BAL_LAT 12 did not follow from the plan's one-add-per-stage rule, because the plan laid out neither the stages of the mean nor the four-operand add of the integral step.
      - medium
-     - The architecture lays out the five stages of the mean, the six of the gains and the step pipeline. The four-operand add is one carry-save layer and one adder, and synthesis meets 450 MHz with it. The zero-sum step of DR-32 adds a stage, so BAL_LAT is 13.
+     - The architecture lays out the five stages of the mean, the six of the gains and the step pipeline. The four-operand add is one carry-save layer and one adder, and synthesis meets 450 MHz with it. The zero-sum step of DR-44 adds a stage, so BAL_LAT is 13.
      - ``make synth`` (46 ps to spare), and the phase unit tests, which compare the trims in every clock.
-   * - DR-35
+   * - DR-47
      - A fault and a hiccup restart inside one frame let that frame's writes land in the new soft start, so every phase started again from its trims of before the fault.
      - low
      - Once the sequencer has stopped or BAL_EN is clear in any clock after the wrap, the rest of the frame's writes are dropped.
      - Phase tests ``restart`` and ``restart_eight`` (stops of one to four clocks at several points after the wrap).
-   * - DR-36
+   * - DR-48
      - A phase that truncates every cycle sits below the mean and winds its integrator up to +TRIM_MAX, which pushes it back into its knee once the truncation ends. A truncated pulse also reports its on-time with the trim, so the loop's shortfall counts the trim's part.
      - low
      - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.

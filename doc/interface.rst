@@ -147,7 +147,9 @@ offset   name          fields                                                   
 0x05C    KNEE_MARGIN   [13:0] current                                              0
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
-0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [15:8] NL_THRESH     0, 0, 0, 64
+0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 0,
+                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 0
+                       [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -161,6 +163,7 @@ offset   name          fields                                                   
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
+0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0D8    BAL_KI        [7:0] BAL_KI, integral balance gain                         0
 0x0E0    COEF_B        six words, as COEF_A                                        0
@@ -239,7 +242,7 @@ Shed bits and knee registers
 
 Writing one to a ``SHED`` bit clears it, and the phase may return to the active set at the next frame evaluation. A new shed of the same phase in the same clock wins and the bit stays set.
 
-A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value.
+A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value. A load also sets the knee floor from the loaded value (see Requests and learning).
 
 Current sensing
 ---------------
@@ -287,7 +290,7 @@ Saturation detection
 Window and fit
 ~~~~~~~~~~~~~~
 
-The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
+The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. A blanked or off-time sample of the phase ends the window, so the next post-blanking sample starts a new one at n = 0 even when its cycle id has come round again after 16 starts without post-blanking samples (pulses cancelled by the pre-check, for example). The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
 
 - slope ``w_k = 2k - (m - 1)``, normalizer ``N_m = m (m^2 - 1) / 6`` (10, 20, 35, 56, 84 for m = 4 to 8),
 - quadratic ``q_k``: (1 -1 -1 1), (2 -1 -2 -1 2), (5 -1 -4 -4 -1 5), (5 0 -3 -4 -3 0 5), (7 1 -3 -5 -5 -3 1 7), normalizer ``NQ_m`` = 4, 14, 56, 84, 168,
@@ -305,21 +308,35 @@ where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-A cycle teaches the correction when its slope tests were armed, it raised no truncation request, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. The ratio test does not take part: excluding cycles that pass it would teach only from early slopes below RATIO times the baseline, which drags the correction down with noise until the baseline collapses. BASE_BOUND limits how far a cycle that is saturated from its first sample can move the correction. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
+The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
+
+``B - floor(B / 4) <= F <= B + floor(B / 4)``
+
+The learned knee, the cycle's request and the ratio test take no part. The window is symmetric about the baseline, so noise on F is accepted alike above and below it and does not bias the correction. It also leaves out a cycle that is saturated from its first post-blanking sample, whose early slope is at least 1.6 times the healthy one. For example, with B = 160 (10 LSB per sample) a cycle teaches when F is 120 to 200, and with B = 0 only F = 0 teaches.
+
+The sample at n = 3 must be on the lane before the clock of the phase's next start, or the cycle does not teach. At that start the correction becomes
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
-where E_cycle is the E_p latched at that cycle's start and BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations.
+where E_cycle, BASE_SHIFT and BASE_BOUND are the values latched at the finished cycle's start, so a commit between the two starts does not change the update. BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations.
 
 Tests and confirmation
 ~~~~~~~~~~~~~~~~~~~~~~
 
 For a decision sample (n ≥ 3):
 
-- ratio test: ``256 S >= RATIO * B * N_m``;
+- ratio test: ``256 S >= (RATIO * B + SLOPE_MARGIN * D_m) * N_m``, with ``D_m`` = 16, 11, 9, 7, 6 for m = 4 to 8;
 - curvature test: ``16 Q >= CURV_MIN * NQ_m``.
 
+The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample. The reset value adds 1.5 LSB per sample there, about 2.4 standard deviations, and 0.56 LSB per sample at m = 8. SLOPE_MARGIN is latched at the start with the other detection settings.
+
 The sample confirms a knee when the cycle is in slope mode, the tests are armed, no request has been raised in this cycle, the ratio test passed on this sample and on the PERSIST - 1 decision samples before it in the same window run, and the curvature test passed on at least one of the last ``PERSIST + WINDOW - 1`` decision samples of the run, this one included. Requiring the curvature test on every sample of the run would make PERSIST = 4 unreachable at WINDOW = 4, because a bend stays inside a four-sample window for at most three samples.
+
+Software chooses RATIO by WINDOW and SLOPE_MARGIN by the sense noise, because the two do different jobs. A fit over a full window lags a fresh knee. Two samples after a knee of slope ratio r that falls on a sample, the noiseless fit reaches ``1 + (r - 1)(3m - 5) / N_m`` of the baseline, which for r = 1.6 is 1.42 at m = 4 and only 1.14 at m = 8. To confirm such a knee within two samples, RATIO must lie below that figure for m = WINDOW, and we place it about halfway:
+
+``RATIO = 16 + floor(4.8 (3 WINDOW - 5) / N_WINDOW)``, which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8.
+
+The noise is then left to the margin term, which is largest where the fit is shortest. SLOPE_MARGIN is set to about 2.4 standard deviations of the four-sample slope for the board's own sense noise, so 0x18 for ±2 LSB at any sample width.
 
 Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
 
@@ -335,7 +352,9 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee. With x the confirming sample, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+
+For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
 PWM
 ---
@@ -353,10 +372,11 @@ Phase p starts in the clock in which the master counter equals its offset, the p
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
 1. ``y = floor((D + T) * PERIOD / 4096)``, a Q.4 count of clocks. When ``D + T <= 0`` the pulse is skipped.
-2. ``y`` is clamped to ``[16 MIN_ON, 16 UB]`` with ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``. When MIN_ON exceeds UB, TON is UB.
-3. A four-bit accumulator per phase, zero after reset, adds ``y mod 16``. TON is ``floor(y / 16)`` plus its carry. Skipped and clamped pulses leave it unchanged.
+2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
+3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
+4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
 
-Over 16 consecutive cycles with one command, the average of TON equals ``y / 16`` exactly.
+Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
 A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL.
 
@@ -395,17 +415,95 @@ Compensator
 
 The loop works in duty, so a change of period leaves the output voltage undisturbed. Values are fixed point in units of 2^-32 duty. For accepted sample n with code e[n]:
 
-``u[n] = sum_{k=0..2} 16 * b_k * e[n-k] + sum_{k=1..3} floor(a_k * v[n-k] / 2^22)``
+``u[n] = sum_{k=0..2} b_k * m[n-k] + sum_{k=1..3} floor(a_k * v[n-k] / 2^22)``
 
-with b_k and a_k the signed 24-bit coefficients of the selected set. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise. The settings are those active in clock t. The history part of u[n] (every term but ``b_0 e[n]``) is summed during the interval before sample n with the coefficients of sample n - 1's clock, for both sets, so a new coefficient set acts fully from the second accepted sample after its activation.
+with b_k and a_k the signed 24-bit coefficients of the selected set, and ``m[n] = (16 / 2^K) * sum_{j=0..2^K-1} e[n-j]`` the mean of the last 2^K errors in units of 1/16 LSB, with ``K = min(4, ERR_AVG)`` of clock t. Only samples that reached the compensator since the loop last started count, and missing older ones are zero. With ERR_AVG zero, m[n] is 16 e[n]. The nonlinear path, the set choice and the protection always use e[n] itself.
+
+The mean is there for current balance. The output ripple moves e by an LSB or so within a switching period, and b0 turns each LSB into a step of 266 command LSB (for the vin12 set). Each phase latches the command at its own start, so with ERR_AVG zero the phases see systematically different commands. With ERR_AVG 4, in steady state under 24 A at 12 V in, the command's standard deviation falls from 286 to 91 LSB at PERIOD 1500, from 119 to 16 LSB at PERIOD 450 and from 88 to 27 LSB at PERIOD 112, and the output ripple from 21.6 to 12.1 mV at PERIOD 1500. The price is a delay of about 2^(K-1) samples in the proportional path. The set is B when COEF_SEL is set, or when the nonlinear path is engaged on this sample and NL_USE_B is set, and A otherwise. The settings are those active in clock t. The history part of u[n] (every term but ``b_0 m[n]``) is summed during the interval before sample n with the coefficients of sample n - 1's clock, for both sets, so a new coefficient set acts fully from the second accepted sample after its activation.
 
 The nonlinear term engages when NL_EN is set and ``|e[n]| > NL_THRESH``, and is ``g[n] = sign(e[n]) * NL_GAIN * (|e[n]| - NL_THRESH) * 65536``. It acts outside the recursion.
 
 The command is ``D = clamp(floor((u[n] + g[n] + 32768) / 65536), 0, DUTY_MAX)`` in Q0.16, and it is on the duty output from clock ``t + VLOOP_LAT`` (6) for a valid in clock t, so a phase that starts in that clock uses it.
 
-The history is the delivered duty, ``v[n] = clamp(u[n], 0, 65536 * DUTY_MAX) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n]. The shortfall term ``sf[n] = floor(P * RECIP * CR / 65536)`` converts the clocks P that pulses lost since the previous accepted sample into duty, with ``RECIP = floor(2^32 / PERIOD)`` and CR the active-count reciprocal ``round(65536 / n_active)``. Each report of a phase that is in the active mask in the report clock adds ``max(0, TON_cmd - TON_dlv)`` to P once, and P is cleared when it is used, so one truncation lowers the history once. A sample on which the nonlinear path is engaged clears P without using it (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down. A report in clock F counts towards the first accepted sample whose valid comes in clock F + 1 or later. P stops at 65535 and sf at 2^32.
+The history is the delivered duty, ``v[n] = max(0, u[n]) - sf[n]``, and the two older values are lowered by the same amount, ``v[n-1] - sf[n]`` and ``v[n-2] - sf[n]``, before they are used for sample n + 1 and stored in their place. Moving the whole history by the shortfall lowers the next command by ``sf[n] (a1 + a2 + a3)``, which is sf[n] for a compensator with its integrator pole at one, and leaves the faster poles unexcited. Lowering only v[n] would let those poles multiply the drop (by about five for a typical type III set). Each lowered value stops at -2^32, the lowest value of v[n].
 
-The history, the error samples and P are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and divides ``D0 = min(DUTY_MAX, floor(65536 * R / VIN))``, the duty that holds the reference. D0 is zero while no Vin valid has come, and also when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0`` and the error history zero. Samples accepted before that clock feed the protection but not the compensator, and do not use the shortfall sum P, which counts reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase at the next frame.
+A sample whose ``u[n]`` is above ``65536 * DH`` holds the history instead. DH is the highest duty that the PWM can deliver with the settings active in clock t, ``DH = min(DUTY_MAX, floor(UB * RECIP / 65536))``, where ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)`` is the on-time bound of the PWM section and ``RECIP = floor(2^32 / PERIOD)``. Such a sample still gives its command, but v, the error history (m[n-1] and m[n-2]) and the history part all stay as they were, so sample n + 1 uses the history part of sample n. Its raw error still enters the window of the mean, so it counts in m of the samples after it. The pending losses and FF that it took are dropped, and if it is the first sample after a preload, the next sample is treated as the first. The command itself is still clamped with DUTY_MAX only. For example, at PERIOD 112 with both dead times at 8 and MIN_OFF 60, UB is 36 clocks and DH is 0x5249, so a sample with u above 0.32 holds the history even when DUTY_MAX is 0xE000.
+
+We hold rather than clamp, because clamping only v[n] lets the fast poles turn the clamp into a drop several times its size, and clamping all three values rectifies the kicks of the lead network into a drift down. In a run that brought DH from above the command to 0.143, the first made the command fall from 0.160 to 0.080 within six samples and the second walked it to zero within 30,000 clocks.
+
+Shortfall
+~~~~~~~~~
+
+Every phase keeps one pending loss L_p, in units of 2^-24 duty. A report of a phase that is in the active mask in the report clock F sets ``L_p = max(0, TON_cmd - TON_dlv) * floor(RECIP_c / 256)``, where ``RECIP_c = floor(2^32 / PERIOD)`` with the PERIOD active in the clock of that cycle's start. A cycle that started before a period commit is therefore converted with its own period. A newer report of the same phase replaces L_p instead of adding to it, so when the error samples stop for longer than a period, the history is lowered by at most the newest cycle of each phase. The report counts only if the loop runs in clocks F to F + 2, and it counts towards the first accepted sample whose valid comes in clock F + 2 or later.
+
+Every accepted sample that reaches the compensator takes all pending losses and clears them, and
+
+``sf[n] = min(2^32, floor(S * CR / 256))`` with ``S = sum_p floor(L_p / 2^AW_SHIFT)``,
+
+where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
+
+AW_SHIFT sets how fast the history follows the delivered duty. With zero, one truncation lowers the next command by the whole mean loss of that pulse. A command that a phase cannot deliver for many cycles then follows the delivered duty within a sample or two. A slow integrator needs a larger AW_SHIFT, because every loss moves the command at once while the integrator needs many samples to restore it. For example, with the vin12 set of the top-level testbench the integrator adds about 0.05 command LSB per sample and error LSB. Three cuts of one phase right after a commit from 300 kHz to 4 MHz then lower the command by 0.018 at AW_SHIFT 0, and the rail falls into UVP under a 22.7 A load. At AW_SHIFT 3 the same run stays above 0.68 V and regulates. The history then follows a persistent loss over about 2^AW_SHIFT samples.
+
+Reference feed-forward
+~~~~~~~~~~~~~~~~~~~~~~
+
+A type III set with its zeros near the output filter has a small integral gain, so on its own the loop follows a DVFS ramp with a lag of several tens of millivolts. With FF_EN set, the loop moves its history by the duty that each reference step needs, and the compensator only has to correct what is left.
+
+Every 32 clocks, in the clocks c whose count since reset is a multiple of 32 (the first clock with ``rst_n`` high has count 0), the loop takes VIN, the newest Vin code whose valid came before clock c, and the VREF_SCALE of clock c. From clock c + 33 to c + 64 it uses
+
+``FF_STEP = 64 * min(2^20 - 1, floor(VREF_SCALE * 65536 / VIN))``,
+
+in units of 2^-32 duty per reference code, and zero when no Vin valid has come or VIN is zero. Before the first result FF_STEP is zero. For example, VREF_SCALE 0x400 and a Vin code of 3000 give 22369 * 64, which is 0.00033 duty per code.
+
+In every clock F in which the loop runs, FF_EN is set and ``vref_code`` differs from its value in clock F - 1, FF_STEP is added to a pending sum FF when the code rose and subtracted when it fell, except in the first clock of soft start, whose reference the preload already holds. FF stops at -2^31 and 2^31 - 1. A step in clock F counts towards the first sample that reaches the compensator with its valid in clock F + 1 or later, so samples taken before the preload is in place leave FF pending. That sample takes FF[n] and clears it, and FF is cleared in every clock in which the loop does not run. The history then becomes
+
+``v[n] = max(-2^32, max(0, u[n]) + FF[n] - sf[n])``,
+
+and each of the two older values is first raised by FF[n], stopping at -2^32 and 2^32 - 1, and then lowered by sf[n] as above. Like the shortfall, FF[n] acts on the command of sample n + 1. A sample on which the nonlinear path is engaged still takes FF[n].
+
+On the reference board of the load-step section under a 12 A load, with FF_EN set, DVFS_INTERVAL 48 (about 4.7 mV/us), DT_LH and DT_HL 4 and the compensator sets of the start bounds at 5 V and 12 V in, a ramp of VREF_TARGET from 0.55 V to 0.9 V and back keeps Vout within 32 mV of the reference DAC voltage at PERIOD 1500, 450 and 112, during the ramp and for 60,000 clocks after the target is committed, and ``pgood`` stays high. Without FF_EN the same ramps lag by up to 44 mV and ``pgood`` falls.
+
+Stops and soft start
+~~~~~~~~~~~~~~~~~~~~
+
+The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
+
+``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
+
+where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. Software sets LEAD_EN when the rail starts unloaded (the load waits for ``pgood``). A rail that carries its load through soft start needs LEAD_EN clear, because a preload low by LEAD makes the loop catch up from below, and the catch-up of a slow integrator can overshoot. For example, a start from 0.4 V with 6 A on during pre-bias tripped OVP in soft start with LEAD_EN set. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame that takes it is given under "Phase management". For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
+
+Load steps with the nonlinear path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The nonlinear path lets the command jump on a large error and brings every enabled phase back at the next frame, while the compensator keeps its own history. The bounds below hold on the reference board of the top-level testbench, with the settings given here. They are what the top-level load-step tests check.
+
+=====================  ================================================================
+board                  value
+=====================  ================================================================
+input                  12 V
+phases                 6, each 150 nH (no saturation at these currents), 0.6 mOhm DCR
+power stages           3 mOhm on-resistance per switch, 0.7 V body diodes
+output capacitor       600 uF with 0.5 mOhm ESR
+load                   1 S plus a constant current stepped from 3 A to 21 A and back
+current sense          0.05 A per code of the trimmed current (10-bit samples)
+=====================  ================================================================
+
+The settings are the reset values except: VREF_TARGET for 0.75 V, the compensator set B0 1087463, B1 -2161988, B2 1074562, A1 8262779, A2 -4667556, A3 599081 in both sets, NL_EN 1, NL_THRESH 20, NL_GAIN 300, AUTO_PHASE 1, MIN_PHASES 2, DROP_TH 40 (2 A), ADD_TH 120 (6 A), DT_LH and DT_HL 4, MAX_ON equal to PERIOD, and at PERIOD 112 BLANK 4 and ADC_LAT 1. AW_SHIFT is 0. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
+
+Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active.
+
+==========  ==========  ==========  =========  ===============
+PERIOD      step        undershoot  overshoot  recovery
+==========  ==========  ==========  =========  ===============
+1500        3 to 21 A   80 mV       80 mV      12,000 clocks
+1500        21 to 3 A   30 mV       60 mV      not bounded
+450         3 to 21 A   80 mV       20 mV      25,000 clocks
+450         21 to 3 A   30 mV       60 mV      25,000 clocks
+112         3 to 21 A   65 mV       20 mV      10,000 clocks
+112         21 to 3 A   30 mV       60 mV      25,000 clocks
+==========  ==========  ==========  =========  ===============
+
+The recovery after the step down at PERIOD 1500 has no bound, because the integrator of this set brings the rail back into the band only after about 58,000 clocks and it can leave the band again later. The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time until the next phase starts, which is longest at PERIOD 1500.
 
 Phase management
 ----------------
@@ -463,7 +561,9 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
+
+On the reference board of the load-step section, with no load until RUN, LEAD_EN set, PERIOD 450, SS_INTERVAL 48, the compensator set of that section at 12 V in or B0 2609911, B1 -5188772, B2 2578948 with the same A1 to A3 at 5 V in, and the reset values otherwise, a start from any precharge between 0 V and VREF_TARGET + 70 mV keeps Vout below max(precharge, VREF_TARGET) + 40 mV and above min(precharge, VREF_TARGET) - 15 mV up to RUN, at 5 V and at 12 V in, and trips no protection. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
 The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 

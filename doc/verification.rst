@@ -72,7 +72,7 @@ The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suff
 fg_satdet
 ~~~~~~~~~
 
-The testbench holds four builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, and b3 is five phases at 8 bits. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
 
 ===============  ===========================================================================
 test             checks
@@ -83,11 +83,14 @@ long_adc         ADC_LAT 31 with long pulses
 mode_lat1/31     short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
 vref_ramp        a moving reference and Vin, which move the expected slope
 persist4         PERSIST 4
-detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
+detect_w4/6/8    detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
+detect_s8w4      the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
 learn            knee learning and the load of learned knees
 learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5   the same at BASE_SHIFT 5
-learn_steep      cycles saturated from their first sample teach the correction, and BASE_BOUND holds it
+learn_steep      cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
+steep_run        the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
+lock_in          knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
 first_drop       a cycle that loses its first post-blanking sample does not teach the correction
 drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
@@ -205,7 +208,7 @@ test                  checks
 regulate              start-up, regulation within 10 mV, load steps up and down, pgood
 random_init           start-up and regulation after a reset from a random start state
 reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
-latency               TRUNC_LAT from the confirming sample to ``hs_on`` low on every phase
+latency               truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
 commit_every_pos      a commit at every position of the frame activates on the right wrap
 max_duty_4mhz         maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
 blank_knee            a knee inside blanking is cut by the peak backstop
@@ -221,6 +224,14 @@ start_offsets         start positions against the interleave offsets for several
 dvfs_ramp             reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
 freq_change           PERIOD changed by commit in both directions while the detector is cutting
 freq_change_pending   the same with a detection pending at the activation
+freq_change_commit    300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
+nl_step_300k          3 A to 21 A and back with the nonlinear path on the reference board, against the specified bounds (also ``_1m`` and ``_4m``)
+nl_shortfall          samples with the nonlinear path engaged that find a loss pending drop it
+sf_gap                a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
+windup_min_off        at 4 MHz with MIN_OFF 87 samples above the on-time bound hold the history, and the rail returns inside the pgood window
+precharge_levels      starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
+precharge_4mhz        starts from 0 V at PERIOD 112 and 5 V and 12 V in, no dip or protection, regulation once loaded
+dvfs_track            DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
 adc_lat_4mhz          PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph         two phases saturating together take a saturation fault and latch (two phases)
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
@@ -231,7 +242,8 @@ balance_mask          drops, adds and a shed under the balance law, with the tri
 shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
 duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
 plant_step            the plant's differential-mode step against the hand figure
-detection             detection within two samples and false truncations, at four builds
+detection             detection within two samples and false truncations (see below)
+peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 ====================  =======================================================================================
 
 The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
@@ -396,6 +408,120 @@ duty_res_p8  8       4400              0.0585            0.0585
 
 Every window of every build is within the limit, in both simulators. A window of 16 on-times sums to ``floor(D * PERIOD / 4096)`` clocks exactly, so its mean falls short of the command by the fraction of ``D * PERIOD / 4096`` divided by 16, which is always below 1/16 clock. The figures are the largest fraction that the periods of each run happened to give, and the random periods differ between the simulators. The test fails on a fault, on a command that moves during a window and on a build that gives fewer than 20 windows per phase and period.
 
+Saturation detection at the top level
+-------------------------------------
+
+The latency and detection targets hold only if they hold at every tested build, on every seed and in both simulators. ``latency`` and ``detection`` therefore run once at each of the 18 builds of the Makefile's ``BUILDS`` list, and twice more at the default build with other seeds. A line's suffix names its build the same way (``latency_p1`` is one phase, ``detection_s8`` is 8-bit samples, ``detection_p8s12w8`` is eight phases, 12 bits and window 8, and ``_seed2`` and ``_seed3`` are the default build). ``detection_p1s10w5`` stays as the case in which the false-confirmation lock-in was first seen. ``peak_fallback`` runs at the default build and at eight phases (``peak_fallback_p8``). Every line also runs under Verilator in ``make coverage``, and a miss there is a miss of the target.
+
+Current-sense scale
+~~~~~~~~~~~~~~~~~~~
+
+The plant's current ADC spans 25.6 A over its codes at every sample width, from -3.2 A at code zero (OFFSET is one eighth of the codes) to 22.4 A at full scale. One LSB is 25.6 A / 2^SAMPLE_WIDTH, which is 100 mA at 8 bits, 25 mA at 10 bits and 6.25 mA at 12 bits. The ±2 LSB sense noise of the target is taken in these LSBs.
+
+A board sizes its sense range to the knee current of its inductor, which is 10 A in our plant, and we put the positive full scale at a little over twice the knee. Past the knee the current climbs at up to 2.5 times the normal slope until the cut lands. At 12 V in and 0.55 V out that adds about 9 A in the 21 clocks from a knee just after a strobe to ``hs_on`` low (up to 4 clocks to the next strobe, two more samples to confirm, ADC_LAT 4 and TRUNC_LAT 5), and the sense must still read it. The rule is the same at every width and was not chosen per build.
+
+Detector settings
+~~~~~~~~~~~~~~~~~
+
+``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, and PERSIST 1. Every other field of SAT_CFG, SAT_MARGIN (0x18, the specification's value for ±2 LSB of noise), KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+
+``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
+
+Stimulus and scoring
+~~~~~~~~~~~~~~~~~~~~
+
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+
+``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured. A phase that falls short gets a lower knee and another half of the measuring time, up to three times.
+
+``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut. So that the check cannot pass idly, the run also needs at least 200 cut and 200 uncut cycles per phase built, counted over all phases, and 20 uncut pulses per phase that came within 0.2 A of the knee.
+
+Clock budgets
+~~~~~~~~~~~~~
+
+=============  ============  ==========================================================
+test           budget        used
+=============  ============  ==========================================================
+latency        1,200,000     447,000 to 464,000, in three legs
+detection      2,120,000     718,000 at two phases or more, 1,268,000 at one phase
+peak_fallback  700,000       619,000
+=============  ============  ==========================================================
+
+The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN and the RATIO rule by window. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
+
+=================  ====  ====================  =================  ====================  =================
+test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
+=================  ====  ====================  =================  ====================  =================
+detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
+detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
+detection_seed3    3     1674/1677 (99.82 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
+detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
+detection_p2       42    523/526 (99.43 %)     0/2078 (0.000 %)   558/560 (99.64 %)     0/2048 (0.000 %)
+detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
+detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
+detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1394/1397 (99.79 %)   0/5129 (0.000 %)
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
+detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  1600/1711 (93.51 %)   20/6129 (0.326 %)
+detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
+detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1678/1688 (99.41 %)   0/6120 (0.000 %)
+detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
+detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   2199/2204 (99.77 %)   0/8231 (0.000 %)
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
+=================  ====  ====================  =================  ====================  =================
+
+The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection target in both simulators and are listed in the known issues. Every other run meets both figures on its seed in both simulators.
+
+Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
+
+===============  ====  =========  =========
+test             seed  simulator  Verilator
+===============  ====  =========  =========
+latency          1     5, 5, 5    5, 5, 5
+latency_seed2    2     5, 5, 5    5, 5, 5
+latency_seed3    3     5, 5, 5    5, 5, 5
+latency_p1       11    5, 5, 5    5, 5, 5
+latency_p2       12    5, 5, 5    5, 5, 5
+latency_p3       13    5, 5, 5    5, 5, 5
+latency_p4       14    5, 5, 5    5, 5, 5
+latency_p5       15    5, 5, 5    5, 5, 5
+latency_p7       16    5, 5, 5    5, 5, 5
+latency_p8       17    5, 5, 5    5, 5, 5
+latency_s8       18    5, 5, 5    5, 5, 5
+latency_s9       19    5, 5, 5    5, 5, 5
+latency_s11      20    5, 5, 5    5, 5, 5
+latency_s12      21    5, 5, 5    5, 5, 5
+latency_w4       22    5, 5, 5    5, 5, 5
+latency_w5       23    5, 5, 5    5, 5, 5
+latency_w7       24    5, 5, 5    5, 5, 5
+latency_w8       25    5, 5, 5    5, 5, 5
+latency_p2s8w4   26    5, 5, 5    5, 5, 5
+latency_p8s12w8  27    5, 5, 5    5, 5, 5
+===============  ====  =========  =========
+
+Every cut measured took 5 clocks (TRUNC_LAT). Under Verilator, phase 3 of ``latency_p5`` drifted away from its knee in the 1 MHz leg and reached its five cuts only after the test lowered the knee once.
+
+For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
+
+================  ====  ==========================================================  ==========================================================
+test              seed  simulator                                                   Verilator
+================  ====  ==========================================================  ==========================================================
+peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
+peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  9350 of 42858 cut, 0 uncut at the knee, uncut peak 5.957 A
+================  ====  ==========================================================  ==========================================================
+
 Cover points
 ------------
 
@@ -444,6 +570,103 @@ cover point                                   written in                        
 ``fg_regs_checker.c_log_full``                rtl/checkers/fg_regs_checker.sv   a full fault log
 ``fg_regs_checker.c_irq``                     rtl/checkers/fg_regs_checker.sv   ``irq`` rising
 ============================================  ================================  ==================================================================
+
+Invariants
+----------
+
+The requirements name four invariants. The first, second and fourth are proved by SymbiYosys at two phases and also run as concurrent assertions in the bound checkers, so every unit and top-level test checks them too. The third is a bound assertion only.
+
+=====================================================  ==================  =========================================================================================
+invariant                                              proof               assertions in the checkers
+=====================================================  ==================  =========================================================================================
+high and low side never on together, dead time kept    fg_dpwm, fg_shadow  ``a_no_overlap``, ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+no on-time past max duty or the truncation bound       fg_dpwm, fg_shadow  ``a_on_bound``, ``a_trunc_cut``, ``a_kill_high``, ``a_kill_low``
+a shed phase stays off until software re-enables it    none                ``a_shed_out`` in ``fg_phase_checker``
+shadow values never change mid-cycle                   fg_dpwm, fg_shadow  ``a_shadow_hold``, ``a_shadow_load``, ``a_shadow_timing``, the ``ap_`` assertions of ``fg_regs_checker`` below, ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=====================================================  ==================  =========================================================================================
+
+For the fourth invariant we read "mid-cycle" at two levels. The register block may change the active set only on the wrap edge that activates a commit, so a frame of the master counter always runs with one set. Each PWM phase latches its settings at its own start and holds them until its next start, so a phase whose cycle straddles the activating wrap finishes that cycle on the old set. The interleave offsets, trims and mask come from fg_phase and are outside these proofs.
+
+Formal proofs
+-------------
+
+``make formal`` runs two SymbiYosys jobs from ``formal/``, both at NUM_PHASES = 2. Both prove their properties by k-induction at depth 8, so the proofs are unbounded. The base case checks every trace of 8 clocks from reset, and the induction step shows that 8 clocks in which every assertion holds are followed by a ninth in which they hold too. The only assumption in either job is that reset is asserted in the first clock. Reset may be asserted again at any later clock.
+
+=========  ==========================================  ==================  ============================  ====================================
+job        units                                       engine              task and depth                inputs
+=========  ==========================================  ==================  ============================  ====================================
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        prove, k-induction depth 8    every input free, settings included
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        cover, bounded depth 30       every input free
+fg_shadow  fg_regs (with commit, log and reciprocal)   smtbmc bitwuzla     prove, k-induction depth 8    APB and the other units' outputs free
+           and fg_dpwm, joined as in fg_top
+=========  ==========================================  ==================  ============================  ====================================
+
+The fg_dpwm job takes its settings as free inputs that may change in any clock, so its properties hold whatever the register block does. The fg_shadow job connects the two units exactly as the top level does (the active set from fg_regs to fg_dpwm, and the PWM wrap back to the commit logic), so nothing is assumed at the active-set interface. The settings then come only from APB writes through the commit clamps.
+
+Yosys reads the RTL through read_slang, which takes immediate assertions and a clocked ``assert property`` of one expression. The formal property files (``fg_dpwm_props.sv``, ``fg_regs_props.sv`` and the harness ``fg_shadow_formal.sv``) are therefore written with immediate assertions in clocked blocks, comparing against our own copy of the previous clock where a property spans two clocks. Each of these properties is also written as concurrent SVA in a bound checker.
+
+=================================================================  =========  ==============================================================================
+property                                                           proved in  concurrent assertions
+=================================================================  =========  ==============================================================================
+hs_on and ls_on never high together                                both       ``a_no_overlap``
+DT_LH and DT_HL before each rise, both at least DT_MIN             both       ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+on-time below the latched bound                                    both       ``a_on_bound``
+a matching truncation or any kill ends hs_on on the next edge      both       ``a_trunc_cut``, ``a_kill_high``
+a kill other than the timed kind keeps ls_on low                   both       ``a_kill_low``
+latched settings held from start to start                          both       ``a_shadow_hold``
+latched settings taken from the start clock, dead times clamped    both       ``a_shadow_load``, ``a_shadow_timing``
+active set changes only on the edge that ends an activation clock  fg_shadow  ``ap_active_stable``, ``ap_phase_stable``
+activation only in a wrap clock with a commit in flight            fg_shadow  ``ap_activation_on_wrap``
+activation at least PREP_CLOCKS after the copy edge                fg_shadow  ``ap_activation_after_prep``
+the first wrap after that activates                                fg_shadow  ``ap_activation_first``
+COMMIT reads one from the clock after the copy to the activation   fg_shadow  ``ap_armed_by_commit``, ``ap_armed_until_activation``, ``ap_activation_clears_armed``
+a commit is taken only when none is in flight                      fg_shadow  ``ap_idle_until_commit``, ``ap_commit_only_when_idle``
+the activated set is the one copied at the commit                  fg_shadow  ``ap_active_from_commit``, ``ap_phase_from_commit``
+the active set always passes the commit clamps                     fg_shadow  ``ap_active_legal``
+every frame is exactly PERIOD clocks                               fg_shadow  ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=================================================================  =========  ==============================================================================
+
+The active set here means the settings, the per-phase settings, the sense offset terms and the period reciprocal. The activated set is compared with the copy for the settings and the per-phase settings. The offset terms and the reciprocal are computed during preparation, and the regs unit tests check their values against the model. Because every frame is exactly PERIOD clocks and the set changes only on a wrap edge, a new set is first used with the master counter at zero. The on-time bound of a start is the smaller of MAX_ON and PERIOD - DT_LH - DT_HL - MIN_OFF, or zero when that room is not positive, with both dead times raised to DT_MIN first.
+
+The ``a_`` assertions sit in ``fg_dpwm_checker`` and the ``ap_`` assertions of the commit in ``fg_regs_checker``. The two frame assertions need both units, so they sit in ``fg_frame_checker``, which is bound to ``fg_top`` and runs only in the top-level tests. The dpwm testbench may change its settings in mid-frame on purpose, where the frame assertions would not hold.
+
+Both jobs also hold helper assertions that make the induction go through. They tie internal state to our own trackers: the PWM state encoding, the timers against the run lengths of the gate enables, the preparation count against the clocks since the copy, and the pending set, which must be legal and equal to the copy while a commit is in flight. They say nothing at the ports, so they have no concurrent counterpart.
+
+The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. fg_shadow has no cover task, because the first activation cannot come before the first wrap at master count 449 of the reset PERIOD, which is far beyond a practical bounded depth. Activation is reached in simulation (``c_activate`` and ``c_wrap_before_ready``), and the only assumption of the job is the first reset, so no assumption can hide a trace.
+
+We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
+
+=======================================================  =========================  ======================================================  ==================
+planted fault                                            make formal                assertion that fired                                    test
+=======================================================  =========================  ======================================================  ==================
+activation one clock before PREP_CLOCKS                  fg_shadow induction        ``ap_activation_after_prep``                            top commit_every_pos
+preparation count stops at 31                            fg_shadow induction        ``ap_activation_first``                                 top commit_every_pos
+activation also in the clock after a wrap                fg_shadow induction        ``ap_activation_on_wrap``                               top commit_every_pos
+active set also loaded on the copy edge                  fg_shadow base case        ``ap_active_stable``                                    top commit_every_pos
+pending set reloaded while a commit is in flight         fg_shadow base case        ``ap_active_from_commit``, ``ap_phase_from_commit``     regs random, random_2
+a second commit taken while one is in flight             fg_shadow base case        ``ap_commit_only_when_idle``                            regs commit_timing
+a commit that does not arm                               fg_shadow base case        ``ap_armed_by_commit``                                  top commit_every_pos
+a KNEE_INIT write that arms                              fg_shadow base case        ``ap_idle_until_commit``                                regs knee_load
+disarmed 20 clocks after the copy                        fg_shadow induction        ``ap_armed_until_activation``                           top commit_every_pos
+still armed after the activation                         fg_shadow induction        ``ap_activation_clears_armed``                          top commit_every_pos
+PERIOD clamp lowered to 12                               fg_shadow base case        none, the regs testbench stops on the pending PERIOD    regs clamps
+DT_LH of the active set forced to 2 at activation        fg_shadow induction        ``ap_active_legal``                                     top commit_every_pos
+wrap one clock late                                      fg_shadow induction        ``ap_master_in_frame``, ``ap_wrap_at_frame_end``        top regulate
+on-time bound latched as MAX_ON                          both, base case            ``a_shadow_timing``, ``a_bound_room``                   top regulate
+phase shadow also loaded on an offset hit                both, base case            ``a_shadow_hold``                                       top regulate
+hs_on also high in the low-side state                    both, induction            ``a_no_overlap``                                        top regulate
+first dead time one clock short                          both, base case            ``a_dead_before_high``                                  top regulate
+second dead time one clock short                         both, induction            ``a_dead_before_low``                                   top regulate
+DT_HL latched as 3                                       both, base case            ``a_dead_min``, ``a_shadow_timing``                     top regulate
+high side one clock past the on-time                     both                       ``a_on_bound``                                          top max_duty_4mhz
+truncation ignored in the high state                     both, induction            ``a_trunc_cut``                                         top latency
+kills ignored in the high state                          both, induction            ``a_kill_high``                                         top uvp_ocp_random
+kills ignored in the low state                           both, induction            ``a_kill_low``                                          top uvp_ocp_random
+=======================================================  =========================  ======================================================  ==================
+
+``make formal`` uses about 80 s of processor time. It took 72 s on the 8-core machine under light load (fg_dpwm 41 s with its two tasks in parallel, then fg_shadow 30 s) and 161 s when held to two cores of the same machine under a load of about 30. Each job has a time-out of 600 s, and a job that times out, ends without an answer from its engine or fails its base case or induction step fails the target.
+
+The proofs run at two phases and at the default sample width and window, which change only the width of the current fields in the register block. The interleave offsets, masks and trims from fg_phase are free inputs, so nothing is proved about where a phase starts. The other units have no formal proof. The top-level tests never write the programmed set while a commit is in flight, so ``ap_active_from_commit`` and ``ap_phase_from_commit`` have only been seen to fire in the regs unit tests.
 
 Coverage measurement
 --------------------
@@ -494,6 +717,66 @@ The missed points are all in the saturation detector and need tests that do not 
 - ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
 
 Two tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both. ``sample_gaps`` also failed under Verilator in this run with 13 scoreboard mismatches; they came from the detector teaching the baseline from a cycle whose first post-blanking sample was dropped, which is now fixed.
+
+Voltage loop and sequencing results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make test TESTS='top.nl_step_300k$ top.nl_step_1m$ top.nl_step_4m$ top.dvfs_track$ top.precharge_levels$ top.freq_change_commit$ top.sf_gap$ top.nl_shortfall$ top.windup_min_off$'`` with the seeds of ``dv/tb/tests_loop.txt``. The same tests pass under Verilator in ``make coverage`` with the same selection. The bounds are those of the interface specification.
+
+Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``):
+
+======  ==========  ==========  =========  ===============  ================  ======================
+PERIOD  step        undershoot  overshoot  recovery         bounds            all phases active
+======  ==========  ==========  =========  ===============  ================  ======================
+1500    3 to 21 A   65.2 mV     65.1 mV    9,031 clocks     80, 80, 12,000    2,993 clocks after
+1500    21 to 3 A   20.5 mV     45.5 mV    59,500 clocks    30, 60, none
+450     3 to 21 A   62.7 mV     2.2 mV     18,225 clocks    80, 20, 25,000    1,193 clocks after
+450     21 to 3 A   2.0 mV      45.4 mV    17,597 clocks    30, 60, 25,000
+112     3 to 21 A   48.9 mV     13.2 mV    5,563 clocks     65, 20, 10,000    697 clocks after
+112     21 to 3 A   23.3 mV     40.9 mV    14,678 clocks    30, 60, 25,000
+======  ==========  ==========  =========  ===============  ================  ======================
+
+Under Verilator the same six steps give figures within 2 mV and 1,000 clocks of these, except the recovery of the step up at PERIOD 1500, which is 14,007 clocks against the bound of 12,000. That miss is listed in ``dv/known_issues.txt``. The nonlinear path engaged 41 to 117 times on each step up. On the step down at PERIOD 112 the overshoot stays at 20.4 error LSB, which does not pass NL_THRESH 20, so the path does not engage there. The specification asks for it only on the step up.
+
+DVFS ramps of 0.55 V to 0.9 V and back under 12 A with FF_EN (``dvfs_track``), worst distance of Vout from the reference over the 60,000 clocks after each commit, against 32 mV. ``pgood`` stayed high in every window.
+
+======  ======  ========  ==========
+input   PERIOD  ramp up   ramp down
+======  ======  ========  ==========
+5 V     1500    9.7 mV    9.3 mV
+12 V    1500    10.2 mV   10.6 mV
+5 V     450     17.4 mV   18.4 mV
+12 V    450     30.6 mV   26.4 mV
+5 V     112     7.2 mV    6.5 mV
+12 V    112     7.6 mV    6.6 mV
+======  ======  ========  ==========
+
+Under Verilator the worst distance is 30.8 mV (12 V, PERIOD 450, ramp up).
+
+Precharged starts at PERIOD 450 with no load up to RUN (``precharge_levels``), against the bounds min(precharge, target) - 15 mV and max(precharge, target) + 40 mV. No start tripped a protection, and every start regulated within 10 mV once the 3 A load came on.
+
+=========  ======  ==================  ======================================
+precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
+=========  ======  ==================  ======================================
+0 V        5 V     0 to 0.7102 V       0.7101 to 0.7453 V
+0 V        12 V    0 to 0.7173 V       0.7170 to 0.7469 V
+0.40 V     5 V     0.4000 to 0.7105 V  0.7104 to 0.7453 V
+0.40 V     12 V    0.4000 to 0.7169 V  0.7165 to 0.7466 V
+0.72 V     5 V     0.7200 to 0.7459 V  0.7344 to 0.7473 V
+0.72 V     12 V    0.7200 to 0.7436 V  0.7398 to 0.7485 V
+0.82 V     5 V     0.8200 V            0.7546 to 0.8327 V
+0.82 V     12 V    0.8200 V            0.7540 to 0.8276 V
+=========  ======  ==================  ======================================
+
+``precharge_4mhz`` starts from 0 V at PERIOD 112 and stays within 0.7233 V up to RUN, but it fails and is listed in ``dv/known_issues.txt``. Unloaded in RUN the output rises to 0.8098 V at 12 V in, and under 3 A it settles 68 mV low within the test's 15,000 clocks.
+
+A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
+
+``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00192 duty, against a mean loss of 0.00184 per cycle and phase (at AW_SHIFT 3).
+
+``windup_min_off`` lowers the on-time bound to 17 clocks at 4 MHz and 5 V in, where 0.8 V needs more. 2,037 samples hold the history over 30,000 clocks, Vout sags to 0.7042 V, and after MIN_OFF is lowered again it peaks at 0.8001 V. DUTY climbs from 0.232 to 0.568 in the limit, because with the history part held b0 alone turns the growing error into command, so the test prints it and does not check it.
+
+The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERIOD`` converts a loss with the period active at the sample, ``+FG_LOSS_SUM`` adds a phase's losses instead of keeping the newest one, ``+FG_NL_KEEP_SHORTFALL`` keeps the loss on samples with the nonlinear path engaged, and ``+FG_BOUND_DUTY_MAX`` holds the history only above DUTY_MAX. Against the design, ``freq_change_commit`` then fails with 7,908 scoreboard mismatches, ``sf_gap`` with 38 and its own check, ``nl_shortfall`` with 372 and ``windup_min_off`` with 2,745 and its own check, so each of these tests tells its rule apart. ``nl_shortfall`` sees 24 engaged samples that find a loss pending.
 
 Not run
 -------

@@ -78,7 +78,6 @@ module fg_satdet_lane
     logic                       seen;
     logic [CYC_W-1:0]           seen_cyc;
     logic                       first;
-    logic                       clean;
   } window_t;
 
   // Prepared for the phase's next sample
@@ -94,12 +93,14 @@ module fg_satdet_lane
     logic signed [THR_W-1:0] ratio_thr;
     logic signed [THR_W-1:0] curv_thr;
     logic signed [SUM_W-1:0] part;
+    logic [MARGIN_W-1:0]     margin;
   } thr_t;
 
   typedef struct packed {
     logic                    valid;
     logic                    drop;
     logic                    drop_post;
+    logic                    off;
     logic                    post;
     logic [SLOT_W-1:0]       slot;
     logic signed [CUR_W-1:0] x;
@@ -108,12 +109,13 @@ module fg_satdet_lane
     logic                    decision;
     logic                    ratio_pass;
     logic                    curv_pass;
-    logic                    reach;
     logic                    confirm;
     logic                    teach;
     logic signed [SUM_W-1:0] s;
     logic signed [RCP_W-1:0] recip;
     logic signed [EXP_W+1:0] ec;
+    logic [MT_W-1:0]         margin_term;
+    logic [BASE_W-1:0]       base;
     logic [SHIFT_W-1:0]      base_shift;
     logic [SHIFT_W-1:0]      knee_shift;
   } stage1_t;
@@ -127,6 +129,7 @@ module fg_satdet_lane
     logic                      slope;
     logic [RB_W-1:0]           ratio_base;
     logic [CURV_W-1:0]         curv_min;
+    logic [MARGIN_W-1:0]       margin;
     logic [PERSIST_W-1:0]      persist;
     logic                      teach;
     logic                      decision;
@@ -136,6 +139,8 @@ module fg_satdet_lane
     logic signed [PIECE_W-1:0] prod_mid;
     logic signed [PART_W-1:0]  prod_lo;
     logic signed [EXP_W+1:0]   ec;
+    logic [BASE_W:0]           teach_lo;
+    logic [BASE_W:0]           teach_hi;
     logic [SHIFT_W-1:0]        base_shift;
   } stage2_t;
 
@@ -154,9 +159,13 @@ module fg_satdet_lane
     logic [KC_W-1:0]         curv_k;
     logic                    curv_up;
     logic signed [SUM_W-1:0] part;
+    logic [MARGIN_W-1:0]     margin;
     logic signed [SUM_W-1:0] quad;
     logic                    teach;
     logic signed [GAP_W-1:0] gap;
+    logic signed [GAP_W-1:0] early;
+    logic [BASE_W:0]         teach_lo;
+    logic [BASE_W:0]         teach_hi;
     logic [SHIFT_W-1:0]      base_shift;
   } stage3_t;
 
@@ -185,7 +194,6 @@ module fg_satdet_lane
   logic eq_b;
   logic hit_a;
   logic hit_b;
-  logic reach;
   logic blocked;
   logic peak_hit;
   logic cont;
@@ -216,7 +224,6 @@ module fg_satdet_lane
   assign eq_b = !eq_a && set_b.valid && sample_tag.cyc == set_b.cyc;
   assign hit_a = x_limit >= set_a.limit;
   assign hit_b = x_limit >= set_b.limit;
-  assign reach = eq_a ? hit_a : eq_b && hit_b;
   assign blocked = eq_a ? set_a.req : !eq_b || set_b.req;
   assign peak_hit = (eq_a && set_a.peak && hit_a) || (eq_b && set_b.peak && hit_b);
 
@@ -269,7 +276,7 @@ module fg_satdet_lane
   assign slope_hit = cont && thr_q.slope_en && thr_q.run_ok && ratio_pass
       && (curv_pass || thr_q.curv_recent);
   assign fire = post && !blocked && (peak_hit || slope_hit);
-  assign teach_now = post && cont && thr_q.teach_due && !reach && !curv_pass && (eq_a || eq_b);
+  assign teach_now = post && cont && thr_q.teach_due && !curv_pass && (eq_a || eq_b);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -297,7 +304,26 @@ module fg_satdet_lane
   logic signed [RCP_W-1:0] recip;
 
   assign m_less = thr_q.m - 1'b1;
-  assign s_sum  = SUM_W'(sample_current) * SUM_W'($signed({1'b0, m_less})) + thr_q.part;
+
+  // Ratio margin of the phase's next sample, whose window is one longer up to WINDOW
+  logic [NUM_W-1:0] m_following;
+  logic [4:0] margin_scale;
+  logic [MARGIN_W-1:0] margin_cycle;
+  logic [MT_W-1:0] margin_term;
+
+  assign m_following  = (thr_q.m >= NUM_W'(WINDOW)) ? NUM_W'(WINDOW) : thr_q.m + 1'b1;
+  assign margin_cycle = thr_q.margin;
+  assign margin_term  = MT_W'(margin_cycle) * MT_W'(margin_scale);
+
+  always_comb begin
+    margin_scale = 5'(margin_weight(8));
+    for (int size = 4; size < 8; size++) begin
+      if (m_following == NUM_W'(size)) begin
+        margin_scale = 5'(margin_weight(size));
+      end
+    end
+  end
+  assign s_sum = SUM_W'(sample_current) * SUM_W'($signed({1'b0, m_less})) + thr_q.part;
 
   always_comb begin
     recip = RCP_W'(slope_recip(8));
@@ -315,6 +341,7 @@ module fg_satdet_lane
       p1.valid <= take;
       p1.drop <= sample_drop && mine;
       p1.drop_post <= sample_drop && mine && sample_tag.on && !sample_tag.blanked;
+      p1.off <= take && !sample_tag.on;
       p1.post <= post;
       p1.slot <= slot_d;
       p1.x <= sample_current;
@@ -323,13 +350,14 @@ module fg_satdet_lane
       p1.decision <= post && cont && thr_q.decision;
       p1.ratio_pass <= ratio_pass;
       p1.curv_pass <= curv_pass;
-      p1.reach <= reach;
       p1.confirm <= fire && slope_hit;
       p1.teach <= teach_now;
       p1.s <= s_sum;
       p1.recip <= recip;
       p1.ec <= (EXP_W + 2)'(eq_a ? set_a.expected : set_b.expected)
           + (EXP_W + 2)'(corr_int[slot_d]);
+      p1.margin_term <= margin_term;
+      p1.base <= eq_a ? set_a.base : set_b.base;
       p1.base_shift <= eq_a ? set_a.base_shift : set_b.base_shift;
       p1.knee_shift <= eq_a ? set_a.knee_shift : set_b.knee_shift;
     end
@@ -354,6 +382,12 @@ module fg_satdet_lane
         win_next.seen     = 1'b1;
         win_next.seen_cyc = p1.cyc;
       end
+
+      // Nothing of the finished on-time can follow an off-time sample. Forgetting the cycle
+      // here keeps a reused cycle id from looking seen after 16 starts without samples.
+      if (p1.off) begin
+        win_next.seen = 1'b0;
+      end
     end else if (p1.post && p1.cont) begin
       if (win_cur.n != '1) begin
         win_next.n = win_cur.n + 1'b1;
@@ -371,7 +405,6 @@ module fg_satdet_lane
           win_next.curv_age = win_cur.curv_age + 1'b1;
         end
       end
-      win_next.clean = win_cur.clean && !p1.reach;
     end else if (p1.post) begin
       win_next.open      = 1'b1;
       win_next.cyc       = p1.cyc;
@@ -381,7 +414,6 @@ module fg_satdet_lane
       win_next.ratio_run = '0;
       win_next.curv_age  = '0;
       win_next.first     = !win_cur.seen || win_cur.seen_cyc != p1.cyc;
-      win_next.clean     = !p1.reach;
       win_next.seen      = 1'b1;
       win_next.seen_cyc  = p1.cyc;
     end
@@ -404,8 +436,13 @@ module fg_satdet_lane
 
   assign n_next = (win_next.n == '1) ? win_next.n : win_next.n + 1'b1;
   assign m_next = (n_next >= NUM_W'(WINDOW - 1)) ? NUM_W'(WINDOW) : n_next + 1'b1;
-  assign look_a = newest[p1.slot].valid && newest[p1.slot].cyc == win_next.cyc;
-  assign look_b = !look_a && previous[p1.slot].valid && previous[p1.slot].cyc == win_next.cyc;
+  // After a post-blanking sample the window holds the sample's own cycle, so the records are
+  // looked up by p1.cyc rather than through the window update, which settles late
+  logic [CYC_W-1:0] look_cyc;
+
+  assign look_cyc = p1.post ? p1.cyc : win_cur.cyc;
+  assign look_a   = newest[p1.slot].valid && newest[p1.slot].cyc == look_cyc;
+  assign look_b   = !look_a && previous[p1.slot].valid && previous[p1.slot].cyc == look_cyc;
 
   // S times the Q.4 reciprocal, as three partial products. We split S in two for the upper
   // reciprocal bits because the full-width product there missed the clock. The rounding
@@ -458,8 +495,10 @@ module fg_satdet_lane
       p2.found <= look_a || look_b;
       p2.slope <= look_a ? newest[p1.slot].slope && newest[p1.slot].armed
           : previous[p1.slot].slope && previous[p1.slot].armed;
-      p2.ratio_base <= look_a ? newest[p1.slot].ratio_base : previous[p1.slot].ratio_base;
+      p2.ratio_base <= (look_a ? newest[p1.slot].ratio_base : previous[p1.slot].ratio_base)
+          + RB_W'(p1.margin_term);
       p2.curv_min <= look_a ? newest[p1.slot].curv_min : previous[p1.slot].curv_min;
+      p2.margin <= look_a ? newest[p1.slot].margin : previous[p1.slot].margin;
       p2.persist <= look_a ? newest[p1.slot].persist : previous[p1.slot].persist;
       p2.teach <= p1.teach;
       p2.decision <= p1.decision;
@@ -469,6 +508,8 @@ module fg_satdet_lane
       p2.prod_mid <= prod_mid;
       p2.prod_lo <= prod_lo;
       p2.ec <= p1.ec - (EXP_W + 2)'($signed({1'b0, round_half}));
+      p2.teach_lo <= (BASE_W + 1)'(p1.base) - (BASE_W + 1)'(p1.base >> 2);
+      p2.teach_hi <= (BASE_W + 1)'(p1.base) + (BASE_W + 1)'(p1.base >> 2);
       p2.base_shift <= p1.base_shift;
     end
   end
@@ -557,15 +598,19 @@ module fg_satdet_lane
       p3.run_ok <= 4'(p2.win.ratio_run) + 4'd1 >= 4'(p2.persist);
       p3.curv_recent <= p2.win.curv_age != '0
           && 5'(p2.win.curv_age) <= 5'(p2.persist) + 5'(WINDOW - 2);
-      p3.teach_due <= p2.win.open && p2.n == NUM_W'(3) && p2.win.first && p2.win.clean;
+      p3.teach_due <= p2.win.open && p2.n == NUM_W'(3) && p2.win.first;
       p3.ratio_k <= ratio_scaled >> 8;
       p3.ratio_up <= ratio_scaled[7:0] != '0;
       p3.curv_k <= curv_scaled >> 4;
       p3.curv_up <= curv_scaled[3:0] != '0;
       p3.part <= part_next;
+      p3.margin <= p2.margin;
       p3.quad <= quad_next;
       p3.teach <= p2.teach;
       p3.gap <= GAP_W'(gap_sum >>> SLOPE_RECIP_SHIFT);
+      p3.early <= GAP_W'(readout_sum >>> SLOPE_RECIP_SHIFT);
+      p3.teach_lo <= p2.teach_lo;
+      p3.teach_hi <= p2.teach_hi;
       p3.base_shift <= p2.base_shift;
     end
   end
@@ -605,6 +650,15 @@ module fg_satdet_lane
   assign early_step = STEP_W'((GAP_W + 1)'(corr_int[p3.slot])
       + (GAP_W + 1)'(p3.gap >>> p3.base_shift));
 
+  // Early slope inside the teaching window around the cycle's baseline
+  logic signed [GAP_W-1:0] window_lo;
+  logic signed [GAP_W-1:0] window_hi;
+  logic in_window;
+
+  assign window_lo = GAP_W'(p3.teach_lo);
+  assign window_hi = GAP_W'(p3.teach_hi);
+  assign in_window = p3.early >= window_lo && p3.early <= window_hi;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       thr_q <= '0;
@@ -620,6 +674,7 @@ module fg_satdet_lane
       thr_q.ratio_thr <= saturate(ratio_raw);
       thr_q.curv_thr <= saturate(curv_raw);
       thr_q.part <= p3.part;
+      thr_q.margin <= p3.margin;
     end
   end
 
@@ -643,14 +698,13 @@ module fg_satdet_lane
         .knee_load    (knee_load[j]),
         .hit          (fire && slot_d == SLOT_W'(j)),
         .hit_newest   (eq_a),
-        .teach        (teach_now && slot_d == SLOT_W'(j)),
-        .teach_newest (eq_a),
         .off_valid    (take && !sample_tag.on && slot_d == SLOT_W'(j)),
         .off_current  (sample_current),
         .learn        (p1.confirm && p1.slot == SLOT_W'(j)),
         .learn_current(p1.x),
         .learn_shift  (p1.knee_shift),
-        .early_valid  (p3.teach && p3.slot == SLOT_W'(j)),
+        .early_valid  (p3.teach && in_window && p3.slot == SLOT_W'(j)),
+        .early_cyc    (p3.cyc),
         .early_step   (early_step),
         .newest       (newest[j]),
         .previous     (previous[j]),

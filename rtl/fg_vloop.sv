@@ -2,8 +2,8 @@
 // path and anti-windup on the delivered duty. Each accepted sample starts a fixed schedule
 // on one pipelined multiplier. The sample's own products (b0 e[n], then the nonlinear gain)
 // go first, so the command is out VLOOP_LAT clocks after the valid, and the rest of the
-// schedule works out the shortfall, moves the whole history down by it and sums both sets'
-// history terms for the next sample. Soft start begins from a preload: a serial divider works
+// schedule scales the phases' pending losses into the shortfall, moves the whole history down
+// by it and sums both sets' history terms for the next sample. Soft start begins from a preload: a serial divider works
 // out the duty that holds the reference at the present Vin, and the loop takes its first sample
 // once the history sums of that duty are in place. The PWM starts no phase until that sample's
 // command is out.
@@ -44,11 +44,34 @@ module fg_vloop
   localparam int B_SHIFT = HIST_FRAC - B_COEF_FRAC;
   localparam int HALF_SHIFT = HIST_FRAC - DUTY_W - 1;
 
-  localparam int SHORT_W = 16;
-  localparam int REPORT_SUM_W = TON_W + 3;
-  localparam int SHORT_HALF_W = SHORT_W / 2;
-  localparam int SCALE_PART_W = SHORT_HALF_W + COUNT_RECIP_W;
-  localparam int SCALE_W = SHORT_W + COUNT_RECIP_W;
+  // Pending losses, in 2^-24 duty: lost clocks times RECIP / 256 of the reported cycle
+  localparam int RECIP_DROP = 8;
+  localparam int CYCLE_RECIP_W = RECIP_W - RECIP_DROP;
+  localparam int LOSS_W = TON_W + CYCLE_RECIP_W;
+  localparam int PAIR_W = LOSS_W + 1;
+  localparam int QUAD_W = LOSS_W + 2;
+  localparam int TOTAL_W = LOSS_W + 3;
+  localparam int SF_SHIFT = 8;
+
+  // On-time bound in duty, floor(UB * RECIP / 2^16), from two partial products
+  localparam int ROOM_W = PERIOD_W + 2;
+  localparam int RECIP_LOW_W = 13;
+  localparam int BOUND_W = TON_W + RECIP_W;
+  localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
+  localparam int LEAD_W = DT_W + RECIP_W;
+  localparam int FIRST_COEF_W = COEF_W + 2;
+
+  // Reference feed-forward: one division every 32 clocks, 2^-32 duty per reference code
+  localparam int FF_COUNT_W = 5;
+  localparam int FF_NUM_W = VREF_SCALE_W + 16;
+  localparam int FF_QUOT_W = 20;
+  localparam int FF_STEP_SHIFT = 6;
+  localparam int FF_STEP_W = FF_QUOT_W + FF_STEP_SHIFT;
+  localparam int FF_SUM_W = 32;
+  localparam logic [FF_COUNT_W-1:0] FF_DIVIDE_LAST = 5'd28;
+  localparam logic signed [V_W-1:0] V_MAX = V_W'(64'hFFFF_FFFF);
+  localparam logic signed [FF_SUM_W:0] FF_SUM_MAX = (FF_SUM_W + 1)'(64'h7FFF_FFFF);
+  localparam logic signed [FF_SUM_W:0] FF_SUM_MIN = -(FF_SUM_W + 1)'(64'h8000_0000);
 
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
@@ -75,22 +98,24 @@ module fg_vloop
 
   // Schedule steps, counted in clocks after the accepted valid. The last history product
   // must land by step 19, the clock before the next sample's b0 product at the earliest.
-  localparam int STEP_W = 4;
-  localparam logic [STEP_W-1:0] STEP_NL = 4'd1;
-  localparam logic [STEP_W-1:0] STEP_B1_A = 4'd2;
-  localparam logic [STEP_W-1:0] STEP_SF = 4'd3;
-  localparam logic [STEP_W-1:0] STEP_B1_B = 4'd4;
-  localparam logic [STEP_W-1:0] STEP_B2_A = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_B2_B = 4'd6;
-  localparam logic [STEP_W-1:0] STEP_A2_A = 4'd9;
-  localparam logic [STEP_W-1:0] STEP_A2_B = 4'd10;
-  localparam logic [STEP_W-1:0] STEP_A3_A = 4'd11;
-  localparam logic [STEP_W-1:0] STEP_A3_B = 4'd12;
-  localparam logic [STEP_W-1:0] STEP_A1_A = 4'd13;
-  localparam logic [STEP_W-1:0] STEP_A1_B = 4'd14;
-  localparam logic [STEP_W-1:0] STEP_SHIFT = 4'd15;
-  localparam logic [STEP_W-1:0] STEP_CLAMP = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_LOWER = 4'd8;
+  // The shift step meets the next sample's first clock when samples come every 16 clocks.
+  localparam int STEP_W = 5;
+  localparam logic [STEP_W-1:0] STEP_NL = 5'd1;
+  localparam logic [STEP_W-1:0] STEP_B1_A = 5'd2;
+  localparam logic [STEP_W-1:0] STEP_B1_B = 5'd3;
+  localparam logic [STEP_W-1:0] STEP_SF = 5'd4;
+  localparam logic [STEP_W-1:0] STEP_B2_A = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_B2_B = 5'd6;
+  localparam logic [STEP_W-1:0] STEP_A2_A = 5'd10;
+  localparam logic [STEP_W-1:0] STEP_A2_B = 5'd11;
+  localparam logic [STEP_W-1:0] STEP_A3_A = 5'd12;
+  localparam logic [STEP_W-1:0] STEP_A3_B = 5'd13;
+  localparam logic [STEP_W-1:0] STEP_A1_A = 5'd14;
+  localparam logic [STEP_W-1:0] STEP_A1_B = 5'd15;
+  localparam logic [STEP_W-1:0] STEP_SHIFT = 5'd16;
+  localparam logic [STEP_W-1:0] STEP_CLAMP = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_RAISE = 5'd6;
+  localparam logic [STEP_W-1:0] STEP_LOWER = 5'd9;
 
   typedef enum logic [2:0] {
     PROD_NONE,
@@ -146,6 +171,8 @@ module fg_vloop
   logic start;
   logic busy;
   logic [STEP_W-1:0] step;
+  logic freeze_now;
+  logic hold_history;
 
   assign running = (seq.state == SEQ_SOFT_START || seq.state == SEQ_RUN) && !seq.restart;
   assign start   = accept && running && loaded;
@@ -182,16 +209,63 @@ module fg_vloop
     end
   end
 
+  // Error window. The compensator's b terms take the mean of the last 2^ERR_AVG errors, in
+  // units of 1/16 LSB, so the ripple of the output does not toggle b0 e between the phase
+  // starts. The nonlinear path and the protection keep the raw sample.
+  localparam int WIN_DEPTH = 16;
+  localparam int AVG_MAX = 4;
+  localparam int WIN_SUM_W = VERR_W + AVG_MAX;
+  localparam int MEAN_W = VERR_W + AVG_MAX;
+
+  logic signed [VERR_W-1:0] window[WIN_DEPTH];
+  logic signed [WIN_SUM_W-1:0] window_sum[AVG_MAX+1];
+  logic signed [WIN_SUM_W-1:0] window_next[AVG_MAX+1];
+  logic [2:0] avg_shift;
+  logic signed [MEAN_W-1:0] mean_now;
+
+  assign avg_shift = (cfg.active.err_avg > 3'(AVG_MAX)) ? 3'(AVG_MAX) : cfg.active.err_avg;
+
+  always_comb begin
+    for (int k = 0; k <= AVG_MAX; k++) begin
+      window_next[k] = window_sum[k] + WIN_SUM_W'(code) - WIN_SUM_W'(window[(1<<k)-1]);
+    end
+    mean_now = '0;
+    for (int k = 0; k <= AVG_MAX; k++) begin
+      if (avg_shift == 3'(k)) begin
+        mean_now = MEAN_W'(window_next[k] <<< (AVG_MAX - k));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running) begin
+      for (int i = 0; i < WIN_DEPTH; i++) begin
+        window[i] <= '0;
+      end
+      for (int k = 0; k <= AVG_MAX; k++) begin
+        window_sum[k] <= '0;
+      end
+    end else if (start) begin
+      window[0] <= code;
+      for (int i = 1; i < WIN_DEPTH; i++) begin
+        window[i] <= window[i-1];
+      end
+      window_sum <= window_next;
+    end
+  end
+
   // Settings and coefficients of the accepted clock. The history products of sample n use
   // these, and u[n+1] adds them to the b0 of its own clock, so a new set acts fully from the
   // second sample after its activation.
-  logic signed [VERR_W-1:0] err_now;
+  logic signed [MEAN_W-1:0] err_now;
   logic set_b;
   logic nl_on;
   logic signed [VERR_W:0] nl_err;
   logic [NL_GAIN_W-1:0] nl_gain;
   logic [DUTY_W-1:0] duty_max;
   logic [RECIP_W-1:0] recip;
+  logic signed [ROOM_W-1:0] room;
+  logic [TON_W-1:0] max_on;
   logic [COUNT_RECIP_W-1:0] count_recip_q;
   logic signed [COEF_W-1:0] b1[2];
   logic signed [COEF_W-1:0] b2[2];
@@ -199,30 +273,41 @@ module fg_vloop
   logic signed [COEF_W-1:0] a2[2];
   logic signed [COEF_W-1:0] a3[2];
 
+  logic [ROOM_W-1:0] room_now;
+
+  assign room_now = ROOM_W'(cfg.active.period) - ROOM_W'(cfg.active.dt_lh) -
+      ROOM_W'(cfg.active.dt_hl) - ROOM_W'(cfg.active.min_off);
+
   always_ff @(posedge clk) begin
     if (start) begin
-      err_now       <= code;
-      set_b         <= set_b_now;
-      nl_on         <= engage;
-      nl_err        <= nl_err_now;
-      nl_gain       <= cfg.active.nl_gain;
-      duty_max      <= cfg.active.duty_max;
-      recip         <= cfg.period_recip;
+      err_now <= mean_now;
+      set_b <= set_b_now;
+      nl_on <= engage;
+      nl_err <= nl_err_now;
+      nl_gain <= cfg.active.nl_gain;
+      duty_max <= cfg.active.duty_max;
+      recip <= cfg.period_recip;
+      room <= room_now;
+      max_on <= cfg.active.max_on;
       count_recip_q <= count_recip(phases.count);
-      b1[0]         <= cfg.active.coef_a.b1;
-      b2[0]         <= cfg.active.coef_a.b2;
-      a1[0]         <= cfg.active.coef_a.a1;
-      a2[0]         <= cfg.active.coef_a.a2;
-      a3[0]         <= cfg.active.coef_a.a3;
-      b1[1]         <= cfg.active.coef_b.b1;
-      b2[1]         <= cfg.active.coef_b.b2;
-      a1[1]         <= cfg.active.coef_b.a1;
-      a2[1]         <= cfg.active.coef_b.a2;
-      a3[1]         <= cfg.active.coef_b.a3;
-    end else if (preload_begin) begin
+      b1[0] <= cfg.active.coef_a.b1;
+      b2[0] <= cfg.active.coef_a.b2;
       a1[0] <= cfg.active.coef_a.a1;
       a2[0] <= cfg.active.coef_a.a2;
       a3[0] <= cfg.active.coef_a.a3;
+      b1[1] <= cfg.active.coef_b.b1;
+      b2[1] <= cfg.active.coef_b.b2;
+      a1[1] <= cfg.active.coef_b.a1;
+      a2[1] <= cfg.active.coef_b.a2;
+      a3[1] <= cfg.active.coef_b.a3;
+    end else if (preload_begin) begin
+      b1[0] <= cfg.active.coef_a.b1;
+      b2[0] <= cfg.active.coef_a.b2;
+      a1[0] <= cfg.active.coef_a.a1;
+      a2[0] <= cfg.active.coef_a.a2;
+      a3[0] <= cfg.active.coef_a.a3;
+      b1[1] <= cfg.active.coef_b.b1;
+      b2[1] <= cfg.active.coef_b.b2;
       a1[1] <= cfg.active.coef_b.a1;
       a2[1] <= cfg.active.coef_b.a2;
       a3[1] <= cfg.active.coef_b.a3;
@@ -287,12 +372,40 @@ module fg_vloop
     end
   end
 
+  // The first sample after a preload takes its own error as the two older ones. A zero error
+  // history would turn the handover error of a start above the target into a step, and the
+  // type III zeros answer a step with a kick that the clamp at zero only half undoes.
+  logic first_pending;
+  logic signed [FIRST_COEF_W-1:0] error_tail[2];
+  logic signed [FIRST_COEF_W-1:0] first_coef[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || (busy && step == STEP_CLAMP && !freeze_now)) begin
+      first_pending <= 1'b0;
+    end else if (preloading && pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
+      first_pending <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (preloading && pre_step == PRE_STEP_W'(1)) begin
+        error_tail[s] <= FIRST_COEF_W'(b1[s]) + FIRST_COEF_W'(b2[s]);
+      end
+    end
+  end
+
+  assign first_coef[0] = FIRST_COEF_W'(cfg.active.coef_a.b0) + error_tail[0];
+  assign first_coef[1] = FIRST_COEF_W'(cfg.active.coef_b.b0) + error_tail[1];
+
   // Operands of the first soft-start clock. A Vin valid in that clock itself is still in the
   // port register, so it does not count.
   logic [REF_PRODUCT_W-1:0] ref_product;
   logic [VIN_W-1:0] divisor;
   logic vin_known;
   logic [DUTY_W-1:0] preload_max;
+  logic [DT_W-1:0] lead_clocks;
+  logic [RECIP_W-1:0] lead_recip;
 
   always_ff @(posedge clk) begin
     if (preload_begin) begin
@@ -300,6 +413,31 @@ module fg_vloop
       divisor     <= vin_valid_q ? vin_code_q : vin_held;
       vin_known   <= vin_seen || vin_valid_q;
       preload_max <= cfg.active.duty_max;
+      lead_clocks <= cfg.active.lead_en ? cfg.active.dt_lh : '0;
+      lead_recip  <= cfg.period_recip;
+    end
+  end
+
+  // Dead-time lead, floor(DT_LH * RECIP / 2^16). With the rail unloaded the inductor current
+  // is negative when the low side opens, so the high side's body diode holds the switch node
+  // at Vin in DT_LH until the current is back at zero, which takes about one on-time. We take
+  // that share off the preload, but never more than half of it, or a start near the target
+  // overshoots by about Vin * DT_LH / PERIOD while the integrator catches up.
+  logic [LEAD_W-1:0] lead_high;
+  logic [LEAD_W-1:0] lead_low;
+  logic [DUTY_W-1:0] lead;
+  logic [  DUTY_W:0] clamp_point;
+
+  always_ff @(posedge clk) begin
+    if (preloading && pre_step == PRE_STEP_W'(1)) begin
+      lead_high <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_W-1:RECIP_LOW_W]);
+      lead_low  <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_LOW_W-1:0]);
+    end
+    if (preloading && pre_step == PRE_STEP_W'(2)) begin
+      lead <= DUTY_W'(((lead_high << RECIP_LOW_W) + lead_low) >> BOUND_SHIFT);
+    end
+    if (preloading && pre_step == PRE_STEP_W'(3)) begin
+      clamp_point <= (DUTY_W + 1)'(preload_max) + (DUTY_W + 1)'(lead);
     end
   end
 
@@ -314,6 +452,13 @@ module fg_vloop
   logic [QUOTIENT_W-1:0] quotient;
   logic out_of_range;
   logic [DUTY_W-1:0] preload_duty;
+
+  // The lead fits when Q - LEAD is at least floor(Q / 2), that is LEAD <= Q - floor(Q / 2)
+  logic [DUTY_W-1:0] half;
+  logic lead_fits;
+
+  assign half = quotient >> 1;
+  assign lead_fits = lead < half || lead == half || (lead == half + 1'b1 && quotient[0]);
 
   assign reference = REF_W'(ref_product >> SCALE_FRAC);
   assign dividend = (pre_step == PRE_STEP_W'(1)) ? REM_W'(reference) : remainder;
@@ -331,10 +476,10 @@ module fg_vloop
     if (preloading && pre_step == PRE_CLAMP) begin
       if (!vin_known || out_of_range) begin
         preload_duty <= '0;
-      end else if (quotient > preload_max) begin
-        preload_duty <= preload_max;
+      end else if (lead_fits) begin
+        preload_duty <= ((DUTY_W + 1)'(quotient) > clamp_point) ? preload_max : quotient - lead;
       end else begin
-        preload_duty <= quotient;
+        preload_duty <= (half > preload_max) ? preload_max : half;
       end
     end
   end
@@ -376,56 +521,198 @@ module fg_vloop
   assign low_sum[0] = low_pair[0] + low_third[0];
   assign low_sum[1] = low_pair[1] + low_third[1];
 
-  // Pending shortfall P. A report whose delivered time exceeds its command adds nothing, and P
-  // stops at 65535 clocks.
-  logic [REPORT_SUM_W-1:0] report_sum;
-  logic [REPORT_SUM_W-1:0] report_sum_q;
-  logic [SHORT_W-1:0] shortfall;
-  logic [SHORT_W-1:0] shortfall_used;
-  logic [SHORT_W:0] shortfall_wide;
-  logic [SHORT_W-1:0] shortfall_next;
+  // Duty per reference code, 64 floor(VREF_SCALE * 2^16 / VIN), from a serial divider that
+  // takes new operands every 32 clocks. A missing or zero Vin gives no feed-forward.
+  logic [FF_COUNT_W-1:0] ff_count;
+  logic [FF_NUM_W-1:0] ff_num;
+  logic [VIN_W-1:0] ff_den;
+  logic ff_den_ok;
+  logic [VIN_W-1:0] ff_rem;
+  logic [FF_NUM_W-1:0] ff_quot;
+  logic [VIN_W+1:0] ff_trial;
+  logic [FF_STEP_W-1:0] ff_step;
 
-  always_comb begin
-    report_sum = '0;
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (pwm.report_valid[p] && phases.mask[p] && pwm.report[p].ton_cmd > pwm.report[p].ton_dlv)
-      begin
-        report_sum += REPORT_SUM_W'(pwm.report[p].ton_cmd - pwm.report[p].ton_dlv);
+  assign ff_trial = {1'b0, ff_rem, ff_num[FF_NUM_W-1]} - (VIN_W + 2)'(ff_den);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ff_count  <= '0;
+      ff_den_ok <= 1'b0;
+      ff_step   <= '0;
+    end else begin
+      ff_count <= ff_count + 1'b1;
+      if (ff_count == '0) begin
+        ff_den_ok <= (vin_seen || vin_valid_q) && (vin_valid_q ? vin_code_q : vin_held) != '0;
+        if (!ff_den_ok) begin
+          ff_step <= '0;
+        end else if (ff_quot[FF_NUM_W-1:FF_QUOT_W] != '0) begin
+          ff_step <= {{FF_QUOT_W{1'b1}}, {FF_STEP_SHIFT{1'b0}}};
+        end else begin
+          ff_step <= {ff_quot[FF_QUOT_W-1:0], {FF_STEP_SHIFT{1'b0}}};
+        end
       end
     end
   end
 
-  assign shortfall_wide = (SHORT_W + 1)'(shortfall) + (SHORT_W + 1)'(report_sum_q);
-  assign shortfall_next = shortfall_wide[SHORT_W] ? '1 : shortfall_wide[SHORT_W-1:0];
+  always_ff @(posedge clk) begin
+    if (ff_count == '0) begin
+      ff_num  <= {cfg.active.vref_scale, 16'h0000};
+      ff_den  <= vin_valid_q ? vin_code_q : vin_held;
+      ff_rem  <= '0;
+      ff_quot <= '0;
+    end else if (ff_count <= FF_DIVIDE_LAST) begin
+      ff_num  <= ff_num << 1;
+      ff_rem  <= ff_trial[VIN_W+1] ? {ff_rem[VIN_W-2:0], ff_num[FF_NUM_W-1]} : ff_trial[VIN_W-1:0];
+      ff_quot <= {ff_quot[FF_NUM_W-2:0], !ff_trial[VIN_W+1]};
+    end
+  end
+
+  // Reference steps since the last sample. The first soft-start clock is left out, because
+  // the preload already holds its reference.
+  logic [VREF_W-1:0] vref_last;
+  logic ramp_up;
+  logic ramp_down;
+  logic signed [FF_SUM_W:0] ff_next;
+  logic signed [FF_SUM_W-1:0] ff_pending;
+  logic signed [FF_SUM_W-1:0] ff_taken;
+
+  assign ramp_up   = cfg.active.ff_en && running && !preload_begin && seq.vref > vref_last;
+  assign ramp_down = cfg.active.ff_en && running && !preload_begin && seq.vref < vref_last;
+
+  always_comb begin
+    ff_next = start ? '0 : (FF_SUM_W + 1)'(ff_pending);
+    if (ramp_up) begin
+      ff_next = ff_next + (FF_SUM_W + 1)'(ff_step);
+    end else if (ramp_down) begin
+      ff_next = ff_next - (FF_SUM_W + 1)'(ff_step);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vref_last <= '0;
+    end else begin
+      vref_last <= seq.vref;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin
-      report_sum_q <= '0;
-      shortfall    <= '0;
+      ff_pending <= '0;
+    end else if (ff_next > FF_SUM_MAX) begin
+      ff_pending <= FF_SUM_W'(FF_SUM_MAX);
+    end else if (ff_next < FF_SUM_MIN) begin
+      ff_pending <= FF_SUM_W'(FF_SUM_MIN);
     end else begin
-      report_sum_q <= report_sum;
-      shortfall    <= start ? '0 : shortfall_next;
+      ff_pending <= FF_SUM_W'(ff_next);
     end
   end
 
-  // An engaged sample drops P, because part of its command was the nonlinear term, which the
-  // history never held
   always_ff @(posedge clk) begin
     if (start) begin
-      shortfall_used <= engage ? '0 : shortfall_next;
+      ff_taken <= ff_pending;
     end
   end
 
-  // P times CR on its own small multiplier, in two halves of P, so that sf can enter the
-  // shared one at step 3 and the history moves before the first a-product at step 9
-  logic [SCALE_PART_W-1:0] scale_low;
-  logic [SCALE_PART_W-1:0] scale_high;
-  logic [     SCALE_W-1:0] scale;
+  // Each phase keeps the reciprocal of the period it started its cycle with, so a report
+  // that comes after a period commit is still converted with its own period
+  logic [CYCLE_RECIP_W-1:0] cycle_recip[NUM_PHASES];
 
   always_ff @(posedge clk) begin
-    scale_low  <= shortfall_used[SHORT_HALF_W-1:0] * count_recip_q;
-    scale_high <= shortfall_used[SHORT_W-1:SHORT_HALF_W] * count_recip_q;
-    scale      <= SCALE_W'(scale_low) + (SCALE_W'(scale_high) << SHORT_HALF_W);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n) begin
+        cycle_recip[p] <= '0;
+      end else if (pwm.start[p]) begin
+        cycle_recip[p] <= CYCLE_RECIP_W'(cfg.period_recip >> RECIP_DROP);
+      end
+    end
+  end
+
+  // Lost clocks of each report, then their duty
+  logic [NUM_PHASES-1:0] lost_valid;
+  logic [TON_W-1:0] lost[NUM_PHASES];
+  logic [CYCLE_RECIP_W-1:0] lost_recip[NUM_PHASES];
+  logic [NUM_PHASES-1:0] loss_valid;
+  logic [LOSS_W-1:0] loss[NUM_PHASES];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n || !running) begin
+        lost_valid[p] <= 1'b0;
+        loss_valid[p] <= 1'b0;
+      end else begin
+        lost_valid[p] <= pwm.report_valid[p] && phases.mask[p];
+        loss_valid[p] <= lost_valid[p];
+      end
+      lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
+          pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
+      lost_recip[p] <= cycle_recip[p];
+      loss[p] <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
+    end
+  end
+
+  // Pending loss per phase. A newer report replaces the older one, so a long gap in the error
+  // samples lowers the history by one cycle of each phase at most. An engaged sample drops
+  // them, because part of its command was the nonlinear term, which the history never held.
+  logic [LOSS_W-1:0] pending[NUM_PHASES];
+  logic [LOSS_W-1:0] taken  [MAX_PHASES];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n || !running || start) begin
+        pending[p] <= '0;
+      end else if (loss_valid[p]) begin
+        pending[p] <= loss[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < MAX_PHASES; p++) begin
+      if (p >= NUM_PHASES || !start || engage) begin
+        taken[p] <= '0;
+      end else begin
+        taken[p] <= (loss_valid[p] ? loss[p] : pending[p]) >> cfg.active.aw_shift;
+      end
+    end
+  end
+
+  // Sum of the taken losses, one add level per clock
+  logic [PAIR_W-1:0] pair_sum[MAX_PHASES/2];
+  logic [QUAD_W-1:0] quad_sum[MAX_PHASES/4];
+  logic [TOTAL_W-1:0] loss_total;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < MAX_PHASES / 2; k++) begin
+      pair_sum[k] <= PAIR_W'(taken[2*k]) + PAIR_W'(taken[2*k+1]);
+    end
+    for (int k = 0; k < MAX_PHASES / 4; k++) begin
+      quad_sum[k] <= QUAD_W'(pair_sum[2*k]) + QUAD_W'(pair_sum[2*k+1]);
+    end
+    loss_total <= TOTAL_W'(quad_sum[0]) + TOTAL_W'(quad_sum[1]);
+  end
+
+  // On-time bound of the sample's settings in duty, for the history clamp
+  logic [  TON_W-1:0] bound_on;
+  logic [BOUND_W-1:0] bound_high;
+  logic [BOUND_W-1:0] bound_low;
+  logic [BOUND_W-1:0] bound_product;
+  logic [ DUTY_W-1:0] history_max;
+
+  always_ff @(posedge clk) begin
+    if (ROOM_W'(max_on) < room) begin
+      bound_on <= max_on;
+    end else begin
+      bound_on <= room[TON_W-1:0];
+    end
+    bound_high    <= BOUND_W'(bound_on) * BOUND_W'(recip[RECIP_W-1:RECIP_LOW_W]);
+    bound_low     <= BOUND_W'(bound_on) * BOUND_W'(recip[RECIP_LOW_W-1:0]);
+    bound_product <= (bound_high << RECIP_LOW_W) + bound_low;
+    if ((bound_product >> BOUND_SHIFT) < BOUND_W'(duty_max)) begin
+      history_max <= DUTY_W'(bound_product >> BOUND_SHIFT);
+    end else begin
+      history_max <= duty_max;
+    end
   end
 
   // Multiplier issue
@@ -438,21 +725,25 @@ module fg_vloop
   logic signed [V_W-1:0] v_now;
   logic signed [V_W-1:0] v_last;
   logic signed [V_W-1:0] v_prev;
-  logic signed [VERR_W-1:0] err_last;
+  logic signed [MEAN_W-1:0] err_last;
 
   always_comb begin
     mul_x     = '0;
     mul_y     = '0;
     issue_tag = TAG_NONE;
     if (start) begin
-      mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
-      mul_y = MUL_Y_W'(code);
+      if (first_pending) begin
+        mul_x = MUL_X_W'(first_coef[set_b_now]);
+      end else begin
+        mul_x = MUL_X_W'(set_b_now ? cfg.active.coef_b.b0 : cfg.active.coef_a.b0);
+      end
+      mul_y = MUL_Y_W'(mean_now);
       issue_tag = '{kind: PROD_U, set_b: set_b_now};
     end else if (preloading && (pre_step == PRE_ISSUE_A || pre_step == PRE_ISSUE_B)) begin
       mul_x = MUL_X_W'(high_sum[pre_step==PRE_ISSUE_B]) <<< LOW_COEF_W;
       mul_y = MUL_Y_W'(preload_v);
       issue_tag = '{kind: PROD_A, set_b: pre_step == PRE_ISSUE_B};
-    end else if (busy) begin
+    end else if (busy && !hold_history && !(step == STEP_CLAMP && freeze_now)) begin
       case (step)
         STEP_NL: begin
           mul_x = MUL_X_W'(nl_gain);
@@ -460,8 +751,8 @@ module fg_vloop
           issue_tag = '{kind: PROD_NL, set_b: set_b};
         end
         STEP_SF: begin
-          mul_x = MUL_X_W'(recip);
-          mul_y = MUL_Y_W'(scale);
+          mul_x = MUL_X_W'(count_recip_q);
+          mul_y = MUL_Y_W'(loss_total);
           issue_tag = '{kind: PROD_SF, set_b: 1'b0};
         end
         STEP_B1_A, STEP_B1_B: begin
@@ -526,7 +817,7 @@ module fg_vloop
   logic signed [SUM_W-1:0] hist_b;
   logic signed [SUM_W-1:0] u_sum;
 
-  assign b_term = SUM_W'(product) <<< B_SHIFT;
+  assign b_term = SUM_W'(product) <<< (B_SHIFT - AVG_MAX);
   assign a_term = SUM_W'(product >>> A_COEF_FRAC);
 
   // Command: D = clamp(floor((u + g + 2^15) / 2^16)), taken as (floor(u / 2^15) + 2g + 1) / 2
@@ -554,13 +845,13 @@ module fg_vloop
   // History: v[n] = clamp(u) - sf, and the two older values lowered by the same sf
   logic signed [SUM_W-1:0] duty_limit;
   logic [CLAMP_W-1:0] u_clamped;
-  logic [PROD_W-17:0] sf_raw;
+  logic [PROD_W-SF_SHIFT-1:0] sf_raw;
   logic [SF_W-1:0] sf;
   logic signed [V_W-1:0] last_lowered;
   logic signed [V_W-1:0] prev_lowered;
 
-  assign duty_limit = $signed(SUM_W'({duty_max, 16'h0000}));
-  assign sf_raw = product[PROD_W-1:16];
+  assign duty_limit = $signed(SUM_W'({history_max, 16'h0000}));
+  assign sf_raw = product[PROD_W-1:SF_SHIFT];
 
   // A stored value and sf both stay within 2^32 of zero, so the difference cannot wrap in
   // V_W bits, and we stop it at -2^32, the lowest value v[n] itself can take
@@ -574,6 +865,32 @@ module fg_vloop
   assign last_lowered = lower(v_last, sf);
   assign prev_lowered = lower(v_prev, sf);
 
+  // The feed-forward raises the two older values and v[n] once the sample is known to update
+  // the history
+  function automatic logic signed [V_W-1:0] raise(input logic signed [V_W-1:0] value,
+                                                  input logic signed [FF_SUM_W-1:0] amount);
+    logic signed [V_W-1:0] sum;
+    sum = value + V_W'(amount);
+    if (sum < V_MIN) return V_MIN;
+    if (sum > V_MAX) return V_MAX;
+    return sum;
+  endfunction
+
+  logic signed [V_W-1:0] u_raised;
+
+  // A sample whose u[n] is above the bound holds the whole history, so that neither the
+  // error that drove it there winds the integrator up nor the clamp rectifies the lead
+  // network's kicks into a drift down
+  assign freeze_now = u_sum > duty_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !running || start) begin
+      hold_history <= 1'b0;
+    end else if (busy && step == STEP_CLAMP) begin
+      hold_history <= freeze_now;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !running) begin
       hist_a   <= '0;
@@ -584,24 +901,28 @@ module fg_vloop
     end else begin
       // The sums were read for u[n] one clock earlier, and the first history product lands
       // one clock later
-      if (busy && step == STEP_CLAMP) begin
+      if (busy && step == STEP_CLAMP && !freeze_now) begin
         hist_a <= '0;
         hist_b <= '0;
       end else if (preloading && pre_step == PRE_LOW_SUM) begin
         hist_a <= SUM_W'(low_sum[0]);
         hist_b <= SUM_W'(low_sum[1]);
-      end else if (prod_tag.kind == PROD_B || prod_tag.kind == PROD_A) begin
+      end else if ((prod_tag.kind == PROD_B || prod_tag.kind == PROD_A) && !hold_history) begin
         if (prod_tag.set_b) begin
           hist_b <= hist_b + (prod_tag.kind == PROD_B ? b_term : a_term);
         end else begin
           hist_a <= hist_a + (prod_tag.kind == PROD_B ? b_term : a_term);
         end
       end
-      if (busy && step == STEP_LOWER) begin
+      if (busy && step == STEP_RAISE && !hold_history) begin
+        v_last <= raise(v_last, ff_taken);
+        v_prev <= raise(v_prev, ff_taken);
+      end
+      if (busy && step == STEP_LOWER && !hold_history) begin
         v_last <= last_lowered;
         v_prev <= prev_lowered;
       end
-      if (busy && step == STEP_SHIFT) begin
+      if (busy && step == STEP_SHIFT && !hold_history) begin
         err_last <= err_now;
         v_prev   <= v_last;
         v_last   <= v_now;
@@ -611,6 +932,9 @@ module fg_vloop
         v_prev   <= preload_v;
         v_last   <= preload_v;
       end
+      if (start && first_pending) begin
+        err_last <= mean_now;
+      end
     end
   end
 
@@ -619,20 +943,17 @@ module fg_vloop
       u_sum <= (prod_tag.set_b ? hist_b : hist_a) + b_term;
     end
     if (busy && step == STEP_CLAMP) begin
-      if (u_sum < 0) begin
-        u_clamped <= '0;
-      end else if (u_sum > duty_limit) begin
-        u_clamped <= CLAMP_W'(duty_limit);
-      end else begin
-        u_clamped <= CLAMP_W'(u_sum);
-      end
+      u_clamped <= (u_sum < 0) ? '0 : CLAMP_W'(u_sum);
     end
     // sf stops at one whole period of duty (2^32), which keeps v[n] within 34 bits
     if (prod_tag.kind == PROD_SF) begin
-      sf <= sf_raw > (PROD_W - 16)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
+      sf <= sf_raw > (PROD_W - SF_SHIFT)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
+    end
+    if (busy && step == STEP_RAISE) begin
+      u_raised <= $signed(V_W'(u_clamped)) + V_W'(ff_taken);
     end
     if (busy && step == STEP_LOWER) begin
-      v_now <= $signed(V_W'(u_clamped)) - $signed(V_W'(sf));
+      v_now <= lower(u_raised, sf);
     end
   end
 

@@ -58,6 +58,17 @@ package fg_model_pkg;
     return s;
   endfunction
 
+  // Weight of SLOPE_MARGIN in the ratio test, D_m
+  function automatic longint margin_weight(int m);
+    case (m)
+      4: return 16;
+      5: return 11;
+      6: return 9;
+      7: return 7;
+      default: return 6;
+    endcase
+  endfunction
+
   function automatic longint slope_readout(longint s, int m);
     return floor_div(s * slope_recip(m) + 32768, 65536);
   endfunction
@@ -85,6 +96,7 @@ package fg_model_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int base_bound = 'h100;
+    int slope_margin = 'h18;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -92,6 +104,10 @@ package fg_model_pkg;
     int nl_thresh = 64;
     int nl_gain = 0;
     int duty_max = 'hE000;
+    int aw_shift = 0;
+    bit ff_en = 0;
+    bit lead_en = 0;
+    int err_avg = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
     int drop_th = 0;
@@ -152,6 +168,7 @@ package fg_model_pkg;
       c.base_shift = base_shift;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
+      c.slope_margin = slope_margin;
       c.vref_scale = vref_scale;
       c.coef_sel = coef_sel;
       c.nl_en = nl_en;
@@ -159,6 +176,10 @@ package fg_model_pkg;
       c.nl_thresh = nl_thresh;
       c.nl_gain = nl_gain;
       c.duty_max = duty_max;
+      c.aw_shift = aw_shift;
+      c.ff_en = ff_en;
+      c.lead_en = lead_en;
+      c.err_avg = err_avg;
       c.coef = coef;
       c.add_th = add_th;
       c.drop_th = drop_th;
@@ -226,6 +247,7 @@ package fg_model_pkg;
       word[ADDR_OCP] = (4 << 16) | 'h1FFF;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
+      word[ADDR_SAT_MARGIN] = 'h18;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -266,7 +288,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'hFF07;
+        ADDR_VLOOP_CFG: return 32'h7FFFF;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -280,6 +302,7 @@ package fg_model_pkg;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
+        ADDR_SAT_MARGIN: return 32'h00FF;
         default: return 0;
       endcase
     endfunction
@@ -400,6 +423,10 @@ package fg_model_pkg;
       s.nl_en = w[1];
       s.nl_use_b = w[2];
       s.nl_thresh = w[15:8];
+      s.aw_shift = w[18:16];
+      s.ff_en = w[3];
+      s.lead_en = w[4];
+      s.err_avg = w[7:5];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
       for (int i = 0; i < 6; i++) begin
@@ -436,6 +463,7 @@ package fg_model_pkg;
       w = get(ADDR_PGOOD);
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
+      s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -511,6 +539,9 @@ package fg_model_pkg;
     int persist;
     bit peak_backstop;
     int knee_shift;
+    int base_shift;
+    int base_bound;
+    int slope_margin;
 
     // First request of the cycle
     bit raised;
@@ -526,7 +557,6 @@ package fg_model_pkg;
     bit first_broken;
     longint early_slope;
     bit curv3_failed;
-    bit knee_in_first4;
 
     // Scoreboard bookkeeping
     fg_trunc_rec trunc;
@@ -649,6 +679,7 @@ package fg_model_pkg;
     fg_cycle by_id[8][16];
     int cyc_id[8];
     int dither[8];
+    longint low_duty[8];
     bit defer_pending[8];
     bit idle_pending[8];
     longint cycle_serial;
@@ -678,6 +709,7 @@ package fg_model_pkg;
     int curv_last[8];
     int dec_count[8];
     int knee[8];
+    longint knee_floor[8];
     longint corr[8];
     longint last_off_x[8];
     longint vin_first = -1;
@@ -696,10 +728,38 @@ package fg_model_pkg;
     int duty;
     longint duty_at_q[$];
     int duty_val_q[$];
-    longint shortfall_p;
+    longint loss[8];
+    longint loss_at_q[$];
+    longint loss_report_q[$];
+    int loss_phase_q[$];
+    longint loss_value_q[$];
+    longint nl_req_q[$];
+    longint ff_sum;
+    longint ff_step;
+    longint ff_step_at_q[$];
+    longint ff_step_val_q[$];
+    int seq_before_clock;
     bit nl_request;
-    longint nl_raise_at[$];
     bit loop_ready;
+
+    // Loop events counted for the tests
+    longint nl_samples;
+    longint nl_discards;
+    longint sf_samples;
+    longint sf_largest;
+    longint sf_last;
+    longint sf_last_clock = -1;
+    longint ff_samples;
+    longint bound_samples;
+    longint last_stop = -1;
+    bit nl_keep_shortfall;
+
+    // Superseded loop rules, for showing that a test tells them apart
+    bit probe_new_period;
+    bit probe_sum_losses;
+    bit probe_duty_max_bound;
+    longint loss_clocks[8];
+    longint loss_clocks_q[$];
 
     // Soft-start preload
     int seq_last;
@@ -708,6 +768,10 @@ package fg_model_pkg;
     longint gate_until;
     int preload_duty;
     longint preload_coef[2][6];
+    bit first_after_preload;
+    bit history_held;
+    longint e_win[$];
+    longint held_part[2];
 
     // Phase management
     longint avg[8];
@@ -834,6 +898,7 @@ package fg_model_pkg;
         for (int k = 0; k < 16; k++) by_id[p][k] = null;
         cyc_id[p] = 0;
         dither[p] = 0;
+        low_duty[p] = 0;
         defer_pending[p] = 0;
         idle_pending[p] = 0;
         on_strobes[p] = 0;
@@ -847,6 +912,7 @@ package fg_model_pkg;
         curv_last[p] = -100;
         dec_count[p] = 0;
         knee[p] = act.knee_init[p];
+        knee_floor[p] = knee_floor_of(act.knee_init[p]);
         corr[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
@@ -875,8 +941,18 @@ package fg_model_pkg;
       preload_at = -1;
       preload_duty = 0;
       clear_loop();
+      loss_at_q.delete();
+      loss_report_q.delete();
+      loss_phase_q.delete();
+      loss_value_q.delete();
+      loss_clocks_q.delete();
+      last_stop = -1;
+      nl_req_q.delete();
+      ff_step = 0;
+      ff_step_at_q.delete();
+      ff_step_val_q.delete();
+      seq_before_clock = SEQ_OFF;
       nl_request = 0;
-      nl_raise_at.delete();
       yset_at.delete();
       yset_phase.delete();
       yset_val.delete();
@@ -908,8 +984,13 @@ package fg_model_pkg;
       duty = 0;
       duty_at_q.delete();
       duty_val_q.delete();
-      shortfall_p = 0;
+      foreach (loss[p]) loss[p] = 0;
+      foreach (loss_clocks[p]) loss_clocks[p] = 0;
+      ff_sum = 0;
       preload_pending = 0;
+      first_after_preload = 0;
+      history_held = 0;
+      e_win.delete();
       loop_ready = 0;
     endfunction
 
@@ -1031,6 +1112,7 @@ package fg_model_pkg;
       if (a >= ADDR_PHASE_BASE) return a < ADDR_PHASE_BASE + PHASE_STRIDE * num_phases;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
+      if (a == ADDR_SAT_MARGIN) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
@@ -1344,8 +1426,15 @@ package fg_model_pkg;
         restart_window(p);
         return;
       end
-      if (!post) return;
+      if (!post) begin
+        win_open[p] = 0;
+        return;
+      end
       detect(it);
+    endfunction
+
+    function longint knee_floor_of(longint seed);
+      return seed - floor_div(seed, 4);
     endfunction
 
     // Whole-cycle average: the first N samples tagged with one cycle id. A drop
@@ -1447,7 +1536,9 @@ package fg_model_pkg;
         m = (n + 1 < window) ? n + 1 : window;
         sum_s = slope_sum(win_x[p], m);
         sum_q = curv_sum(win_x[p], m);
-        ratio_ok = 256 * sum_s >= longint'(c.ratio) * c.baseline * slope_norm(m);
+        ratio_ok = 256 * sum_s >=
+            (longint'(c.ratio) * c.baseline + longint'(c.slope_margin) * margin_weight(m)) *
+            slope_norm(m);
         curv_ok = 16 * sum_q >= longint'(c.curv_min) * curv_norm(m);
         dec_count[p]++;
         if (ratio_ok) ratio_run[p]++;
@@ -1458,7 +1549,6 @@ package fg_model_pkg;
       // Learning record of the first run
       if (!c.first_broken && c.first_count < 4) begin
         c.first_count++;
-        if (it.x >= c.knee_limit) c.knee_in_first4 = 1;
         if (c.first_count == 4 && n == 3) begin
           c.early_slope  = slope_readout(sum_s, 4);
           c.curv3_failed = !curv_ok;
@@ -1503,7 +1593,8 @@ package fg_model_pkg;
         c.trig_lane_clock = it.lane_clock;
         c.trig_x = it.x;
         push_request(p, it.cyc, now + 1);
-        if (confirm) knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+        if (confirm && it.x >= knee_floor[p])
+          knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
       end
     endfunction
 
@@ -1611,9 +1702,13 @@ package fg_model_pkg;
         c.reported = 1;
         c.report_clock = now;
         c.delivered = (c.fall <= c.rise) ? 0 : int'(c.fall - c.rise);
-        if (mask[p] && c.ton > c.delivered) begin
-          shortfall_p += c.ton - c.delivered;
-          if (shortfall_p > 65535) shortfall_p = 65535;
+        if (mask[p]) begin
+          loss_at_q.push_back(now + 2);
+          loss_report_q.push_back(now);
+          loss_phase_q.push_back(p);
+          loss_value_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0) *
+                                 (((longint'(1) << 32) / c.period) >>> 8));
+          loss_clocks_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0));
         end
         if (c.ton != c.delivered)
           note($sformatf("phase %0d report, shortfall %0d", p, c.ton - c.delivered));
@@ -1741,11 +1836,23 @@ package fg_model_pkg;
         ub = act.max_on;
         if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
           ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
-        y = clamp(y, 16 * act.min_on, 16 * ub);
         c.y = int'(y);
-        acc = dither[p] + int'(y % 16);
-        c.ton = int'(y / 16) + (acc >= 16 ? 1 : 0);
-        dither[p] = acc % 16;
+        if (y >= 16 * ub || act.min_on > ub) c.ton = int'(ub);
+        else if (y < 16 * act.min_on) begin
+          // Below MIN_ON the pulses come at the density of the command
+          low_duty[p] += y;
+          if (low_duty[p] >= 16 * act.min_on) begin
+            c.ton = act.min_on;
+            low_duty[p] -= 16 * act.min_on;
+          end else begin
+            c.skipped = 1;
+            c.ton = 0;
+          end
+        end else begin
+          acc = dither[p] + int'(y % 16);
+          c.ton = int'(y / 16) + (acc >= 16 ? 1 : 0);
+          dither[p] = acc % 16;
+        end
       end
       c.fall = c.skipped ? c.rise : c.rise + c.ton;
       c.ls_rise = c.fall + c.dt_hl;
@@ -1762,6 +1869,9 @@ package fg_model_pkg;
       c.persist = act.persist;
       c.peak_backstop = act.peak_backstop;
       c.knee_shift = act.knee_shift;
+      c.base_shift = act.base_shift;
+      c.base_bound = act.base_bound;
+      c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
 
@@ -1833,13 +1943,17 @@ package fg_model_pkg;
 
     function void learn_correction(int p, fg_cycle c);
       longint delta, bound;
-      longint half;
-      if (!c.armed || c.raised || c.first_count < 4 || !c.curv3_failed || c.knee_in_first4) return;
+      longint half, spread;
+      if (!c.armed || c.first_count < 4 || !c.curv3_failed) return;
 
-      // Rounded to nearest
-      half  = (act.base_shift == 0) ? 0 : longint'(1) << (act.base_shift - 1);
-      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << act.base_shift);
-      bound   = act.base_bound > 32767 ? 32767 : act.base_bound;
+      // Early slope within a quarter of the cycle's baseline
+      spread = c.baseline >>> 2;
+      if (c.early_slope < c.baseline - spread || c.early_slope > c.baseline + spread) return;
+
+      // Rounded to nearest, with the finished cycle's settings
+      half  = (c.base_shift == 0) ? 0 : longint'(1) << (c.base_shift - 1);
+      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << c.base_shift);
+      bound   = c.base_bound > 32767 ? 32767 : c.base_bound;
       corr[p] = clamp(corr[p] + delta, -bound, bound);
       note($sformatf(
            "phase %0d learns from cycle %0d: early slope %0d expected %0d correction %0d",
@@ -1856,9 +1970,13 @@ package fg_model_pkg;
     // Error intake and the compensator. The history part of u[n] uses the
     // coefficients of the previous accepted sample's clock.
     function void verr_step(ref fg_port_snap_t s);
-      longint e, u, g, d, v, sf, recip, cr, mag;
+      longint e, u, g, d, v, sf, recip, cr, mag, losses, ub, dh;
+      longint part[2];
+      longint e_kept[3];
+      longint m;
+      int shift;
       int set;
-      bit engaged;
+      bit engaged, lossy, hold;
       if (!s.verr_valid) return;
       if (last_accept >= 0 && now - last_accept < 16) begin
         bump(5);
@@ -1874,56 +1992,189 @@ package fg_model_pkg;
 
       if (preload_pending && preload_at <= now) preload_apply();
       if (running() && now >= gate_until) begin
+        // Mean of the newest errors for the b terms; the first sample after
+        // a preload stands in for the older ones
+        e_kept = e_hist;
+        e_win.push_front(e);
+        if (e_win.size() > 16) void'(e_win.pop_back());
+        shift = act.err_avg > 4 ? 4 : act.err_avg;
+        m = 0;
+        for (int j = 0; j < (1 << shift) && j < e_win.size(); j++) m += e_win[j];
+        m = m * (16 >>> shift);
+        if (first_after_preload) begin
+          e_hist[0] = m;
+          e_hist[1] = m;
+        end
         mag = e < 0 ? -e : e;
         engaged = act.nl_en && mag > act.nl_thresh;
         set = (act.coef_sel || (engaged && act.nl_use_b)) ? 1 : 0;
-        u = 16 * act.coef[set][0] * e + 16 * coef_prev[set][1] * e_hist[0]
-            + 16 * coef_prev[set][2] * e_hist[1];
-        for (int k = 0; k < 3; k++) u += (coef_prev[set][3+k] * v_hist[k]) >>> 22;
+
+        // History part of both sets, or the one a held sample left
+        for (int c = 0; c < 2; c++) begin
+          part[c] = coef_prev[c][1] * e_hist[0] + coef_prev[c][2] * e_hist[1];
+          for (int k = 0; k < 3; k++) part[c] += (coef_prev[c][3+k] * v_hist[k]) >>> 22;
+        end
+        if (history_held) part = held_part;
+        u = act.coef[set][0] * m + part[set];
         g = 0;
         if (engaged) begin
           g = longint'(act.nl_gain) * (mag - act.nl_thresh) * 65536;
           if (e < 0) g = -g;
-          nl_raise_at.push_back(now + vloop_lat);
+          nl_req_q.push_back(now + vloop_lat);
         end
         d = clamp((u + g + 32768) >>> 16, 0, act.duty_max);
-        recip = (longint'(1) << 32) / act.period;
+
+        // Pending losses of every phase, taken and cleared
+        losses = 0;
+        for (int p = 0; p < 8; p++) begin
+          if (probe_new_period)
+            losses += (loss_clocks[p] * (((longint'(1) << 32) / act.period) >>> 8)) >>> act.aw_shift;
+          else losses += loss[p] >>> act.aw_shift;
+          if (loss[p] > 0) lossy = 1;
+          loss[p] = 0;
+          loss_clocks[p] = 0;
+        end
         cr = count_recip_int(popcount8(mask));
-        sf = (shortfall_p * recip * cr) >>> 16;
+        sf = (losses * cr) >>> 8;
         if (sf > (longint'(1) << 32)) sf = longint'(1) << 32;
 
         // The nonlinear term lies outside the history, so a pulse cut back
         // towards the linear command is no shortfall of the loop
-        if (engaged) sf = 0;
+        if (engaged) begin
+          nl_samples++;
+          if (lossy) nl_discards++;
+          if (!nl_keep_shortfall) sf = 0;
+        end
+
+        // History bound: the highest duty the PWM can deliver
+        recip = (longint'(1) << 32) / act.period;
+        ub = act.max_on;
+        if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
+          ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
+        dh = (ub * recip) >>> 16;
+        if (dh > act.duty_max || probe_duty_max_bound) dh = act.duty_max;
+        hold = u > 65536 * dh;
         note($sformatf(
-             "loop sample e %0d u %0d g %0d duty %0d shortfall clocks %0d sf %0d",
+             "loop sample e %0d u %0d g %0d duty %0d losses %0d sf %0d bound %0d",
              e,
              u,
              g,
              d,
-             shortfall_p,
-             sf
+             losses,
+             sf,
+             dh
              ));
-        shortfall_p = 0;
-        v = clamp(u, 0, 65536 * longint'(act.duty_max)) - sf;
-        e_hist[1] = e_hist[0];
-        e_hist[0] = e;
+        // A sample above the bound holds the whole history and drops what it
+        // took; a held first sample leaves the next one as the first
+        if (hold) begin
+          bound_samples++;
+          e_hist = e_kept;
+          void'(e_win.pop_front());
+          held_part = part;
+          history_held = 1;
+          ff_sum = 0;
+        end else begin
+          first_after_preload = 0;
+          history_held = 0;
+          v = (u > 0 ? u : 0) + ff_sum - sf;
+          if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
+          e_hist[1] = e_hist[0];
+          e_hist[0] = m;
 
-        // The shortfall lowers the whole history, not only the newest value
-        v_hist[2] = v_hist[1] - sf;
-        v_hist[1] = v_hist[0] - sf;
-        v_hist[0] = v;
+          // Reference feed-forward raises and the shortfall lowers the whole
+          // history, not only the newest value
+          v_hist[2] = clamp(v_hist[1] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+          v_hist[1] = clamp(v_hist[0] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+          v_hist[0] = v;
+          foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
+          if (ff_sum != 0) ff_samples++;
+          ff_sum = 0;
+          if (sf > sf_largest) sf_largest = sf;
+          if (sf > 0) begin
+            sf_samples++;
+            sf_last = sf;
+            sf_last_clock = now;
+          end
+        end
         duty_at_q.push_back(now + vloop_lat);
         duty_val_q.push_back(int'(d));
       end
       coef_prev = act.coef;
     endfunction
 
+    // A report in clock F sets its phase's pending loss for the samples from
+    // F + 2 on, if the loop ran in all of F to F + 2
+    function void loss_step();
+      if (!run_clock) last_stop = now;
+      while (loss_at_q.size() > 0 && loss_at_q[0] <= now) begin
+        longint report = loss_report_q.pop_front();
+        int p = loss_phase_q.pop_front();
+        longint value = loss_value_q.pop_front();
+        longint clocks = loss_clocks_q.pop_front();
+        void'(loss_at_q.pop_front());
+        if (last_stop < report) begin
+          if (probe_sum_losses) begin
+            loss[p] += value;
+            loss_clocks[p] += clocks;
+          end else begin
+            loss[p] = value;
+            loss_clocks[p] = clocks;
+          end
+        end
+      end
+    endfunction
+
+    // Nonlinear-path requests are raised with the command and count for the
+    // next frame if the sequencer runs when they are raised
+    function void nl_request_step();
+      while (nl_req_q.size() > 0 && nl_req_q[0] <= now) begin
+        void'(nl_req_q.pop_front());
+        if (run_clock) nl_request = 1;
+      end
+    endfunction
+
+    // Feed-forward step per reference code, worked out every 32 clocks, and
+    // the reference steps of this clock
+    function void ff_step_update();
+      longint vin = -1;
+      while (ff_step_at_q.size() > 0 && ff_step_at_q[0] <= now) begin
+        void'(ff_step_at_q.pop_front());
+        ff_step = ff_step_val_q.pop_front();
+      end
+      if ((now - first_clock) % 32 == 0) begin
+        longint value = 0;
+        for (int i = vin_at.size() - 1; i >= 0; i--) begin
+          if (vin_at[i] < now) begin
+            vin = vin_val[i];
+            break;
+          end
+        end
+        if (vin > 0) begin
+          value = (longint'(act.vref_scale) * 65536) / vin;
+          if (value > (1 << 20) - 1) value = (1 << 20) - 1;
+          value = 64 * value;
+        end
+        ff_step_at_q.push_back(now + 33);
+        ff_step_val_q.push_back(value);
+      end
+    endfunction
+
+    function void ff_accumulate();
+      int size = vref_hist.size();
+      bit first_soft = seq == SEQ_SOFT_START && seq_before_clock != SEQ_SOFT_START;
+      if (run_clock && act.ff_en && !first_soft && size >= 2 && vref_hist[size-1] != vref_hist[size-2]) begin
+        if (vref_hist[size-1] > vref_hist[size-2]) ff_sum += ff_step;
+        else ff_sum -= ff_step;
+        ff_sum = clamp(ff_sum, -(longint'(1) << 31), (longint'(1) << 31) - 1);
+      end
+      seq_before_clock = seq;
+    endfunction
+
     // The duty that holds the reference, from the state of the first soft-start
     // clock. Vin valids of that clock itself are too late for it. A reference
     // that the input cannot hold, or no Vin at all, gives a zero preload.
     function void preload_take();
-      longint vin, r, d0;
+      longint vin, r, d0, q, lead;
       if (seq == SEQ_SOFT_START && seq_last != SEQ_SOFT_START) begin
         vin = -1;
         for (int i = vin_at.size() - 1; i >= 0; i--) begin
@@ -1934,7 +2185,15 @@ package fg_model_pkg;
         end
         r = (longint'(vref) * act.vref_scale) >>> 10;
         if (vin < 0 || r == 0 || vin <= r) d0 = 0;
-        else d0 = clamp((65536 * r) / vin, 0, act.duty_max);
+        else begin
+          // The dead-time lead comes off, but never more than half
+          q = (65536 * r) / vin;
+          lead = 0;
+          if (act.lead_en) lead = (longint'(act.dt_lh) * ((longint'(1) << 32) / act.period)) >>> 16;
+          d0 = q - lead;
+          if (d0 < q / 2) d0 = q / 2;
+          if (d0 > act.duty_max) d0 = act.duty_max;
+        end
         preload_pending = 1;
         preload_at = now + preload_lat;
         gate_until = preload_at;
@@ -1956,6 +2215,7 @@ package fg_model_pkg;
       foreach (e_hist[k]) e_hist[k] = 0;
       coef_prev = preload_coef;
       preload_pending = 0;
+      first_after_preload = 1;
     endfunction
 
     function void duty_step();
@@ -2399,7 +2659,11 @@ package fg_model_pkg;
       pwm_events();
       request_step();
       kill_step();
+      loss_step();
+      ff_step_update();
       verr_step(s);
+      ff_accumulate();
+      nl_request_step();
       report_step();
       start_step();
       sense_step(s);
@@ -2417,20 +2681,18 @@ package fg_model_pkg;
         end
       end
       if (knee_load_at == now) begin
-        for (int p = 0; p < num_phases; p++) if (knee_load[p]) knee[p] = act.knee_init[p];
+        for (int p = 0; p < num_phases; p++)
+          if (knee_load[p]) begin
+            knee[p] = act.knee_init[p];
+            knee_floor[p] = knee_floor_of(act.knee_init[p]);
+          end
         knee_load_at = -1;
       end
       seq_step();
 
-      // A nonlinear-path request is raised VLOOP_LAT after its sample and is
-      // held for the next frame only while the sequencer keeps running
-      while (nl_raise_at.size() > 0 && nl_raise_at[0] <= now) begin
-        void'(nl_raise_at.pop_front());
-        nl_request = 1;
-      end
+      // A held nonlinear-path request is dropped when the sequencer stops
       if (!run_clock) begin
         nl_request = 0;
-        nl_raise_at.delete();
         clear_loop();
         clear_pm_runs();
         foreach (shed_run[p]) begin
@@ -2521,6 +2783,10 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
+      model.nl_keep_shortfall = $test$plusargs("FG_NL_KEEP_SHORTFALL");
+      model.probe_new_period = $test$plusargs("FG_LOSS_NEW_PERIOD");
+      model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
+      model.probe_duty_max_bound = $test$plusargs("FG_BOUND_DUTY_MAX");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
     endfunction
 

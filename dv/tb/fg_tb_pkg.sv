@@ -62,11 +62,13 @@ package fg_tb_pkg;
     return value;
   endfunction
 
-  // Current sense: every width spans the same range, -6.4 A at code zero to
-  // about 44.8 A at full scale, as a board scales its ADC to the phase current.
-  // That is 200 mA per LSB at 8 bits, 50 mA at 10 and 12.5 mA at 12.
+  // Current sense: the board puts the positive full scale at about twice the
+  // 10 A knee, so every width spans -3.2 A to 22.4 A. That is 100 mA per LSB at
+  // 8 bits, 25 mA at 10 and 6.25 mA at 12.
+  localparam real SENSE_SPAN = 25.6;
+
   function automatic real isense_lsb(int sample_width);
-    return 0.05 * real'(1 << 12) / real'(1 << (sample_width + 2));
+    return SENSE_SPAN / real'(1 << sample_width);
   endfunction
 
   // ADC code of zero amps, so negative currents stay in range
@@ -1170,6 +1172,10 @@ package fg_tb_pkg;
     bit nl_use_b = 0;
     int nl_thresh = 64;
     int nl_gain = 0;
+    int aw_shift = 0;
+    bit ff_en = 0;
+    bit lead_en = 0;
+    int err_avg = 0;
     int duty_max = 'hE000;
     int coef_a[6];
     int coef_b[6];
@@ -1228,7 +1234,8 @@ package fg_tb_pkg;
         "BASE_BOUND": return 32'(base_bound & 'hFFFF);
         "VREF_SCALE": return 32'(vref_scale);
         "VLOOP_CFG":
-        return 32'((nl_thresh << 8) | (int'(nl_use_b) << 2) | (int'(nl_en) << 1) | int'(coef_sel));
+        return 32'((aw_shift << 16) | (nl_thresh << 8) | (err_avg << 5) | (int'(lead_en) << 4) |
+                   (int'(ff_en) << 3) | (int'(nl_use_b) << 2) | (int'(nl_en) << 1) | int'(coef_sel));
         "NL_GAIN": return 32'(nl_gain);
         "DUTY_MAX": return 32'(duty_max);
         "ADD_TH": return 32'(add_th & 'h3FFF);
