@@ -609,8 +609,10 @@ package fg_model_pkg;
     fg_bal_kind_e kind;
     int phase;
     longint e;
+    longint ei;
     longint kp;
     longint ki;
+    int shift;
     longint limit;
     longint value;
   } fg_bal_step_t;
@@ -625,7 +627,10 @@ package fg_model_pkg;
 
     // Latencies of the interface; a plusarg may override one for a trial
     int vloop_lat = VLOOP_LAT;
-    int bal_lat = 12;
+    int bal_lat = 13;
+    bit bal_trunc[8];
+    bit frame_trunc[8];
+    bit bal_live;
     int phase_avg_lat = 7;
     int precheck_lat = PRECHECK_LAT;
     int ton_valid_lat = 3;
@@ -920,6 +925,8 @@ package fg_model_pkg;
         integ[p] = 0;
         cycle_y[p] = 0;
         ready[p] = 0;
+        bal_trunc[p] = 0;
+        frame_trunc[p] = 0;
         shed_run[p] = 0;
         shed_flag[p] = 0;
         ocp_count[p] = 0;
@@ -957,6 +964,7 @@ package fg_model_pkg;
       yset_phase.delete();
       yset_val.delete();
       bal_steps.delete();
+      bal_live = 0;
       add_run = 0;
       drop_run = 0;
       seq = SEQ_OFF;
@@ -1716,6 +1724,7 @@ package fg_model_pkg;
           status |= (1 << ST_TRUNC);
           if (count_trunc[p] != 16'hFFFF) count_trunc[p]++;
         end
+        if (c.truncated) bal_trunc[p] = 1;
         if (!running()) shed_run[p] = 0;
         else if (c.truncated) shed_run[p]++;
         else shed_run[p] = 0;
@@ -2390,19 +2399,24 @@ package fg_model_pkg;
     endfunction
 
     // Frame at W over the balancing set: phases in the mask with a cycle
-    // average since they last joined. Phase p reads its integrator in clock
-    // W + 6 + p, writes it on the edge that ends W + 9 + p and writes its trim
-    // on the edge that ends W + BAL_LAT - 1 + p.
+    // average since they last joined. The highest-index phase takes minus the
+    // sum of the other errors. Phase p reads its integrator in clock W + 6 + p,
+    // writes it on the edge that ends W + 10 + p and writes its trim on the
+    // edge that ends W + BAL_LAT - 1 + p. A stop or a BAL_EN clear after W
+    // drops the frame's later writes.
     function void balance_frame();
-      longint sum, my, v, rv, rp, sc, kp, ki;
-      int n;
-      sum = 0;
-      n   = 0;
+      longint sum, my, v, rv, rp, sc, kp, ki, others;
+      int n, last;
+      sum  = 0;
+      n    = 0;
+      last = -1;
       for (int p = 0; p < num_phases; p++)
       if (frame_mask[p] && frame_ready[p]) begin
         sum += frame_y[p];
         n++;
+        last = p;
       end
+      bal_live = 1;
       if (n == 0) return;
       my = (sum * count_recip_int(n)) >>> 16;
 
@@ -2410,9 +2424,10 @@ package fg_model_pkg;
       rv = (v < 32) ? 0 : (longint'(1) << 17) / (2 * (v / 32) + 1);
       rp = ((longint'(1) << 32) / act.period) >>> 9;
       sc = clamp((rp * rv) >>> 12, 0, (1 << 18) - 1);
-      kp = clamp(((longint'(act.bal_gain) * sc) << act.bal_shift) >>> 6, 0, (1 << 17) - 1);
-      ki = clamp(((longint'(act.bal_ki) * sc) << act.bal_shift) >>> 6, 0, (1 << 17) - 1);
+      kp = clamp((longint'(act.bal_gain) * sc) >>> 8, 0, (1 << 17) - 1);
+      ki = clamp((longint'(act.bal_ki) * sc) >>> 8, 0, (1 << 17) - 1);
 
+      others = 0;
       for (int p = 0; p < num_phases; p++) begin
         fg_bal_step_t step;
         if (!(frame_mask[p] && frame_ready[p])) continue;
@@ -2420,14 +2435,18 @@ package fg_model_pkg;
         step.kind = BAL_READ;
         step.phase = p;
         step.e = clamp((my - frame_y[p]) >>> 4, -(1 << 17), (1 << 17) - 1);
+        if (p == last) step.e = clamp(-others, -(1 << 17), (1 << 17) - 1);
+        else others += step.e;
+        step.ei = (frame_trunc[p] && step.e > 0) ? 0 : step.e;
         step.kp = kp;
         step.ki = ki;
+        step.shift = int'(act.bal_shift);
         step.limit = act.trim_max;
         step.value = 0;
         bal_steps.push_back(step);
         if (trace)
-          note($sformatf("balance phase %0d: Y %0d MY %0d E %0d KP %0d KI %0d", p, frame_y[p], my,
-                         step.e, kp, ki));
+          note($sformatf("balance phase %0d: Y %0d MY %0d E %0d EI %0d KP %0d KI %0d", p, frame_y[p],
+                         my, step.e, step.ei, kp, ki));
       end
     endfunction
 
@@ -2460,12 +2479,12 @@ package fg_model_pkg;
         case (step.kind)
           BAL_READ: begin
             longint i_new, t_new;
-            i_new = clamp(integ[p] + ((step.e * step.ki + 512) >>> 10), -256 * step.limit,
-                          256 * step.limit);
-            t_new = clamp(((step.e * step.kp + 8192) >>> 14) + (i_new >>> 8), -step.limit,
-                          step.limit);
+            i_new = clamp((256 * integ[p] + ((step.ei * step.ki) << step.shift) + 128) >>> 8,
+                          -256 * step.limit, 256 * step.limit);
+            t_new = clamp(((((step.e * step.kp) << step.shift) + 2048) >>> 12) + (i_new >>> 8),
+                          -step.limit, step.limit);
             step.kind = BAL_INTEG;
-            step.clock = now + 3;
+            step.clock = now + 4;
             step.value = i_new;
             later.push_back(step);
             step.kind = BAL_TRIM;
@@ -2473,11 +2492,12 @@ package fg_model_pkg;
             step.value = t_new;
             later.push_back(step);
           end
-          BAL_INTEG: if (!clear_trim[p]) integ[p] = step.value;
-          default: if (!clear_trim[p]) trim[p] = int'(step.value);
+          BAL_INTEG: if (!clear_trim[p] && bal_live) integ[p] = step.value;
+          default: if (!clear_trim[p] && bal_live) trim[p] = int'(step.value);
         endcase
       end
       bal_steps = later;
+      if (!run_clock || !act.bal_en) bal_live = 0;
 
       for (int p = 0; p < 8; p++) begin
         if (clear_ready[p]) ready[p] = 0;
@@ -2513,6 +2533,11 @@ package fg_model_pkg;
       m8 = (sum * cr) >>> 16;
       m  = m8 >>> 8;
 
+      // Truncated reports since the previous wrap, taken at every wrap
+      for (int p = 0; p < 8; p++) begin
+        frame_trunc[p] = bal_trunc[p];
+        bal_trunc[p] = 0;
+      end
       if (frame_running) balance_frame();
 
       // Sheds of this frame. A mark was made with the SHED_COUNT of its report

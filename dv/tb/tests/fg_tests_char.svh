@@ -217,7 +217,6 @@
     task body();
       bit ok;
       int settle;
-      int bal_ki;
       if (num_phases < 2) begin
         note("needs two phases or more");
         return;
@@ -233,13 +232,9 @@
       watch(100, "balance off");
 
       // Balance on with the settings of the reference board
-      bal_ki = 200;
-      cfg.bal_en = 1;
-      cfg.bal_gain = 255;
-      cfg.trim_max = 1023;
+      balance_setting(cfg, sample_width);
       void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
-      void'($value$plusargs("BAL_KI=%d", bal_ki));
-      regs.write_addr(ADDR_BAL_KI, 32'(bal_ki));
+      void'($value$plusargs("BAL_KI=%d", cfg.bal_ki));
       apply_settings();
       spread_at(0.4, settle, "balance on");
       watch(100, "balance on");
@@ -259,7 +254,6 @@
       bit ok;
       int low = 10;
       int high = 40;
-      int bal_ki = 200;
       real mean, vmean, vmin, vmax, worst;
       string text = "";
       if (num_phases < 2) begin
@@ -271,12 +265,9 @@
       start_rail(ok);
       if (!ok) return;
 
-      cfg.bal_en = 1;
-      cfg.bal_gain = 255;
-      cfg.trim_max = 1023;
+      balance_setting(cfg, sample_width);
       void'($value$plusargs("BAL_GAIN=%d", cfg.bal_gain));
-      void'($value$plusargs("BAL_KI=%d", bal_ki));
-      regs.write_addr(ADDR_BAL_KI, 32'(bal_ki));
+      void'($value$plusargs("BAL_KI=%d", cfg.bal_ki));
       apply_settings();
       env.plant.iload = 0.01 * real'(low) * 10.0 * real'(num_phases);
       wait_clocks(300 * period);
@@ -288,7 +279,7 @@
       for (int p = 0; p < num_phases; p++) text = {text, $sformatf(" %.3f", env.phase_mean(p))};
       note($sformatf(
            "PERIOD %0d, %0d%% to %0d%% load, BAL_GAIN %0d BAL_KI %0d: 200 cycles after the step phase means%s A, mean %.3f A, worst %.1f%%",
-           period, low, high, cfg.bal_gain, bal_ki, text, mean, 100.0 * worst));
+           period, low, high, cfg.bal_gain, cfg.bal_ki, text, mean, 100.0 * worst));
       check(finite(worst) && mean > 0.0, "no phase spread measured");
       watch(40, "after the step");
       check_no_faults("end of run");

@@ -393,13 +393,25 @@
   // Balance after load steps across the switching range
   //--------------------------------------------------------------------------
 
-  // Balance register setting shared by every balance case, the specification's
-  // setting for 10-bit samples. AVG_SHIFT keeps its reset value.
-  function automatic void balance_setting(fg_settings cfg);
+  // Balance register setting shared by every balance case, from the
+  // specification's rule: the gains of the reference design (255 and 200 at
+  // 50 mA per current LSB and 5 mV per Vin code, 150 nH) scale with the current
+  // LSB over the Vin LSB, and BAL_SHIFT takes what does not fit in eight bits.
+  // At 25 mA per LSB that is 128 and 100.
+  function automatic void balance_setting(fg_settings cfg, int sample_width);
+    real scale = (isense_lsb(sample_width) / VIN_LSB) / 10.0;
+    real gain = 255.0 * scale;
+    real ki = 200.0 * scale;
+    int shift = 0;
+    while (gain > 255.5 && shift < 3) begin
+      gain  = gain / 2.0;
+      ki    = ki / 2.0;
+      shift = shift + 1;
+    end
     cfg.bal_en = 1;
-    cfg.bal_gain = 255;
-    cfg.bal_ki = 200;
-    cfg.bal_shift = 0;
+    cfg.bal_gain = clamp_int(round_real(gain), 1, 255);
+    cfg.bal_ki = clamp_int(round_real(ki), 0, 255);
+    cfg.bal_shift = shift;
     cfg.trim_max = 1023;
   endfunction
 
@@ -480,7 +492,7 @@
         return;
       end
       rail_defaults(12.0, 0.75, periods[0], 150e-9, "vin12");
-      balance_setting(cfg);
+      balance_setting(cfg, sample_width);
       quiet_detector();
 
       // Going from one case to the next unloads the rail from 80% to 10%, which
@@ -526,7 +538,7 @@
 
     task start_rail(output bit ok);
       rail_defaults(12.0, 0.75, period, 150e-9, "vin12");
-      balance_setting(cfg);
+      balance_setting(cfg, sample_width);
       quiet_detector();
       cfg.auto_phase = 1;
       cfg.min_phases = 2;
