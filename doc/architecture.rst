@@ -111,13 +111,13 @@ The gains are divided by Vin and PERIOD. Written in switching cycles, the closed
 
 ``s^2 + (1 / tau_c + BAL_GAIN * a) s + BAL_KI * a / 16 = 0`` with ``a = V_lsb * Tclk / (I_lsb * L)``,
 
-where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On the reference board a is 1/675. We use BAL_GAIN 255 and BAL_KI 200, which give ``s^2 + 0.378 s + 0.0185`` plus the ``1 / tau_c`` term. The roots are 0.057 and 0.33 per cycle at 4 MHz, 0.053 and 0.35 at 1 MHz, and 0.045 and 0.41 at 300 kHz, so a step settles well within 200 cycles at every frequency. What remains after that is the cycle-to-cycle wander that the loop's command jitter drives, and the proportional term is what holds it down. That is why the setting is this fast. With 136 and 108 the 300 kHz step left 6.2 % and 6.9 % at six and eight phases, and with 68 and 27 it left 10.5 %. We do not go faster, because the average and the trim together lag the plant by one to two cycles, and with a two-cycle lag a proportional step of 0.38 per cycle already leaves a pole at 0.87.
+where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On a board with 50 mA per current LSB and 5 mV per Vin code, a is 1/675, and BAL_GAIN 255 with BAL_KI 200 gives ``s^2 + 0.378 s + 0.0185`` plus the ``1 / tau_c`` term. The roots are 0.057 and 0.33 per cycle at 4 MHz, 0.053 and 0.35 at 1 MHz, and 0.045 and 0.41 at 300 kHz, so a step settles well within 200 cycles at every frequency. What remains after that is the cycle-to-cycle wander that the loop's command jitter drives, and the proportional term is what holds it down. That is why the setting is this fast. At 50 mA per LSB, 136 and 108 left 6.2 % and 6.9 % in the 300 kHz step at six and eight phases, and 68 and 27 left 10.5 %. We do not go faster, because the average and the trim together lag the plant by one to two cycles, and with a two-cycle lag a proportional step of 0.38 per cycle already leaves a pole at 0.87.
 
 BAL_EN should be set before the rail is enabled. The law has no limit on the step of one frame, so switching it on in run from a large imbalance moves the trims by up to TRIM_MAX at once. In one 300 kHz run the balance-off spread had reached 270 %, and switching on from there made a phase truncate and the rail trip UVP.
 
 TRIM_MAX must leave room for the command offsets as well as the resistance spread. At 300 kHz the offsets reach about 260 duty LSB, so we use TRIM_MAX 1023 rather than the reset value of 256, on which two trims sat in a 30 % to 80 % step.
 
-BAL_SHIFT multiplies both gains by 2^BAL_SHIFT after the multiply, so KP and KI stay inside their 17 bits. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. At 8-bit samples (200 mA per LSB) the same response needs BAL_GAIN 255 and BAL_KI 200 with BAL_SHIFT 2, and at 12 bits it needs 64 and 50 with BAL_SHIFT 0.
+BAL_SHIFT multiplies both gains by 2^BAL_SHIFT after the multiply, so KP and KI stay inside their 17 bits. It is there for coarse current LSBs, because the register value of a given response scales with ``I_lsb / V_lsb``. The register values of this response are therefore 255 and 200 times ``I_lsb / (10 V_lsb)``, with BAL_SHIFT taking any factor that does not fit in eight bits. The testbench board of the verification plan senses 25.6 A over the codes at every width, so at 10 bits (25 mA per LSB) the setting is BAL_GAIN 128 and BAL_KI 100, at 8 bits (100 mA) it is 255 and 200 with BAL_SHIFT 1, and at 12 bits (6.25 mA) it is 32 and 25.
 
 The Vin scale uses a 128-entry reciprocal of the top seven bits of the Vin code, which is within 3 % above 5 V. The gains are zero while the Vin code is below 32, so the balance holds still until telemetry arrives.
 

@@ -313,6 +313,20 @@ The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every le
 
 The law was then changed by the review (design review, "Review of the balance redesign"): the errors of a frame sum to zero, BAL_SHIFT acts after the gain clamp, truncating phases take no positive integral step and a stop drops the rest of a frame. With 255 and 200 the six ``balance_step`` tests then gave a worst leg of 2.73 % (seed 1), 2.71 % (``_s2``), 3.67 % (``_s3``), 1.10 % (``_p2``), 1.93 % (``_p4``) and 1.70 % (``_p8``, now at 1 MHz), all at 300 kHz but the last, in the simulator. The scoreboard reported mismatches in these runs because the reference model still followed the law before the review, so they show the figures but do not yet close the target.
 
+With the law after the review in both the design and the reference model, and the sense scale of the testbench board (25 mA per LSB at 10 bits, so BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0, TRIM_MAX 1023), the ``balance_step`` tests met 5 % in every leg with no scoreboard mismatch. Worst phase from the mean, in the simulator:
+
+=====================  ========  ============  =======  ============  =======  ============
+test, phases           300 kHz   300 kHz       1 MHz    1 MHz         4 MHz    4 MHz
+                       10-40 %   30-80 %       10-40 %  30-80 %       10-40 %  30-80 %
+=====================  ========  ============  =======  ============  =======  ============
+``balance_step``, 6    3.25 %    1.01 %        1.07 %   0.79 %        0.31 %   0.14 %
+``_s2``, 6             2.87 %    1.95 %        1.12 %   0.23 %        0.31 %   0.17 %
+``_s3``, 6             2.55 %    1.30 %        0.88 %   0.40 %        0.15 %   0.17 %
+``_p2``, 2             0.83 %    0.76 %        0.77 %   0.16 %        0.10 %   0.05 %
+``_p4``, 4             2.62 %    1.06 %        0.92 %   0.55 %        0.16 %   0.07 %
+``_p8``, 8             3.90 %    1.15 %        2.51 %   0.80 %        0.18 %   0.22 %
+=====================  ========  ============  =======  ============  =======  ============
+
 ``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the law after the review, 255 and 200, seed 1 and six phases, it gives:
 
 ======  ==============  ============================
