@@ -327,15 +327,17 @@ test, phases           300 kHz   300 kHz       1 MHz    1 MHz         4 MHz    4
 ``_p8``, 8             3.90 %    1.15 %        2.51 %   0.80 %        0.18 %   0.22 %
 =====================  ========  ============  =======  ============  =======  ============
 
-``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the law after the review, 255 and 200, seed 1 and six phases, it gives:
+Under Verilator, whose random stream differs, the same six tests passed except ``balance_step`` itself, whose 300 kHz 10 % to 40 % leg gave 6.34 % against 5 % (every other leg at most 3.73 %, scoreboard clean). That miss is in the known issues. What is left at 300 kHz is the cycle-to-cycle wander that the voltage loop's command jitter drives, which the balance cannot follow any faster without going unstable, so the 300 kHz target depends on the loop case above.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the final law and setting, seed 1 and six phases, it gives:
 
 ======  ==============  ============================
 PERIOD  load step       worst phase from the mean
 ======  ==============  ============================
-1500    10 % to 40 %    3.9 %
-450     10 % to 40 %    1.1 %
+1500    10 % to 40 %    3.5 %
+450     10 % to 40 %    0.9 %
 112     10 % to 40 %    0.3 %
-450     30 % to 80 %    0.2 %
+450     30 % to 80 %    0.8 %
 ======  ==============  ============================
 
 Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
