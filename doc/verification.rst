@@ -340,7 +340,7 @@ PERIOD  load step       worst phase from the mean
 450     30 % to 80 %    0.8 %
 ======  ==============  ============================
 
-Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
+Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator (balance off 166 %, balance on 6.6 % 60 cycles after switching on), and ``char_step_300k`` gives 5.5 % there, which again shows how thin the 300 kHz margin is.
 
 Power-stage plant
 ~~~~~~~~~~~~~~~~~
