@@ -125,31 +125,34 @@ fg_phase
 
 Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eight phase copy of the testbench. The model predicts the mask, offsets, trims and shed bits at every wrap.
 
-===============  ===========================================================================
-test             checks
-===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
-balance          balance trims bring every phase within 5 % of the mean
-balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
-add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
-fast_add         the voltage loop's add-all request brings every phase back at once
-shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
-shed_sat         a shed that would empty the set gives a saturation fault and keeps the mask
-shed_drop        a shed and a drop in one frame
-shed_clear       a new shed beats a clear on the same edge
-commit           mask changes that wait for a commit activation
-offsets          interleave offsets for every mask size at PERIOD 112, 1500 and random
-reset            resets in mid-traffic return the reset mask
-random           random settings, loads and truncations
-rand_init        known outputs after a reset from a random start state
-ripple           balance trims stay within the sampling bias when the phase currents carry ripple
-ripple_five      the same on a five-phase build
-ripple_eight     the same on an eight-phase build
-avg_drops        1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
-avg_drops_eight  the same on an eight-phase build
-avg_parked       a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
-avg_parked_two   the same on a two-phase build
-===============  ===========================================================================
+==================  ===========================================================================
+test                checks
+==================  ===========================================================================
+ema, mean           average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
+balance             balance trims bring every phase within 5 % of the mean
+balance_add_drop    adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
+balance_drift       20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
+trunc_hold          a phase truncating every cycle below the mean keeps its integrator at or below zero
+restart             stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
+add_drop            phases dropped at low load down to MIN_PHASES and added back, with DWELL
+fast_add            the voltage loop's add-all request brings every phase back at once
+shed                a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
+shed_sat            a shed that would empty the set gives a saturation fault and keeps the mask
+shed_drop           a shed and a drop in one frame
+shed_clear          a new shed beats a clear on the same edge
+commit              mask changes that wait for a commit activation
+offsets             interleave offsets for every mask size at PERIOD 112, 1500 and random
+reset               resets in mid-traffic return the reset mask
+random              random settings, loads and truncations
+rand_init           known outputs after a reset from a random start state
+ripple              balance trims stay within the sampling bias when the phase currents carry ripple
+ripple_five         the same on a five-phase build
+ripple_eight        the same on an eight-phase build
+avg_drops           1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
+avg_drops_eight     the same on an eight-phase build
+avg_parked          a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
+avg_parked_two      the same on a two-phase build
+==================  ===========================================================================
 
 fg_seq
 ~~~~~~
@@ -308,18 +311,36 @@ The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every le
 
 ``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
 
-``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+The law was then changed by the review (design review, "Review of the balance redesign"): the errors of a frame sum to zero, BAL_SHIFT acts after the gain clamp, truncating phases take no positive integral step and a stop drops the rest of a frame. With 255 and 200 the six ``balance_step`` tests then gave a worst leg of 2.73 % (seed 1), 2.71 % (``_s2``), 3.67 % (``_s3``), 1.10 % (``_p2``), 1.93 % (``_p4``) and 1.70 % (``_p8``, now at 1 MHz), all at 300 kHz but the last, in the simulator. The scoreboard reported mismatches in these runs because the reference model still followed the law before the review, so they show the figures but do not yet close the target.
+
+With the law after the review in both the design and the reference model, and the sense scale of the testbench board (25 mA per LSB at 10 bits, so BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0, TRIM_MAX 1023), the ``balance_step`` tests met 5 % in every leg with no scoreboard mismatch. Worst phase from the mean, in the simulator:
+
+=====================  ========  ============  =======  ============  =======  ============
+test, phases           300 kHz   300 kHz       1 MHz    1 MHz         4 MHz    4 MHz
+                       10-40 %   30-80 %       10-40 %  30-80 %       10-40 %  30-80 %
+=====================  ========  ============  =======  ============  =======  ============
+``balance_step``, 6    3.25 %    1.01 %        1.07 %   0.79 %        0.31 %   0.14 %
+``_s2``, 6             2.87 %    1.95 %        1.12 %   0.23 %        0.31 %   0.17 %
+``_s3``, 6             2.55 %    1.30 %        0.88 %   0.40 %        0.15 %   0.17 %
+``_p2``, 2             0.83 %    0.76 %        0.77 %   0.16 %        0.10 %   0.05 %
+``_p4``, 4             2.62 %    1.06 %        0.92 %   0.55 %        0.16 %   0.07 %
+``_p8``, 8             3.90 %    1.15 %        2.51 %   0.80 %        0.18 %   0.22 %
+=====================  ========  ============  =======  ============  =======  ============
+
+Under Verilator, whose random stream differs, the same six tests passed except ``balance_step`` itself, whose 300 kHz 10 % to 40 % leg gave 6.34 % against 5 % (every other leg at most 3.73 %, scoreboard clean). That miss is in the known issues. What is left at 300 kHz is the cycle-to-cycle wander that the voltage loop's command jitter drives, which the balance cannot follow any faster without going unstable, so the 300 kHz target depends on the loop case above.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the final law and setting, seed 1 and six phases, it gives:
 
 ======  ==============  ============================
 PERIOD  load step       worst phase from the mean
 ======  ==============  ============================
-1500    10 % to 40 %    2.4 %
-450     10 % to 40 %    1.5 %
+1500    10 % to 40 %    3.5 %
+450     10 % to 40 %    0.9 %
 112     10 % to 40 %    0.3 %
-450     30 % to 80 %    0.3 %
+450     30 % to 80 %    0.8 %
 ======  ==============  ============================
 
-Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
+Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator (balance off 166 %, balance on 6.6 % 60 cycles after switching on), and ``char_step_300k`` gives 5.5 % there, which again shows how thin the 300 kHz margin is.
 
 Power-stage plant
 ~~~~~~~~~~~~~~~~~

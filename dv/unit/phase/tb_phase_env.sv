@@ -310,6 +310,11 @@ module tb_phase_env
   longint bal_wrap;
   int     snap_vin;
   bit     snap_ready     [NUM_PHASES];
+  bit     snap_trunc     [NUM_PHASES];
+  bit     trunc_seen     [NUM_PHASES];
+  longint bal_integ_error[NUM_PHASES];
+  int     bal_shift;
+  bit     frame_live;
   longint snap_newest    [NUM_PHASES];
   int     balance_writes;
 
@@ -385,6 +390,11 @@ module tb_phase_env
     pend_when = -1;
     vin_held = 0;
     bal_wrap = -100;
+    frame_live = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      trunc_seen[p] = 1'b0;
+      snap_trunc[p] = 1'b0;
+    end
     model_clock = 0;
   endtask
 
@@ -470,14 +480,16 @@ module tb_phase_env
   // Mean of the balancing set, gains scaled by Vin and PERIOD, and each
   // phase's error; the integrator and trim follow at their own clocks
   task automatic balance_plan(input cfg_t c);
-    longint sum, my, rv, rp, sc;
-    int n;
-    n   = 0;
-    sum = 0;
+    longint sum, my, rv, rp, sc, others;
+    int n, last;
+    n    = 0;
+    sum  = 0;
+    last = -1;
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (snap_mask[p] && snap_ready[p]) begin
         n++;
         sum += snap_newest[p];
+        last = p;
       end
     end
     my = floor_div(sum * longint'(count_recip(4'(n))), 64'sd1 << 16);
@@ -485,18 +497,28 @@ module tb_phase_env
     rp = longint'(cfg.period_recip) >> 9;
     sc = (rp * rv) >> 12;
     if (sc > 262143) sc = 262143;
-    bal_kp = ((longint'(c.bal_gain) * sc) << c.bal_shift) >> 6;
-    bal_ki = ((longint'(c.bal_ki) * sc) << c.bal_shift) >> 6;
+    bal_kp = (longint'(c.bal_gain) * sc) >> 8;
+    bal_ki = (longint'(c.bal_ki) * sc) >> 8;
     if (bal_kp > 131071) bal_kp = 131071;
     if (bal_ki > 131071) bal_ki = 131071;
+    bal_shift = int'(c.bal_shift);
     bal_wrap = model_clock - 1;
+    others = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       longint e;
       bal_step[p] = snap_run && snap_mask[p] && snap_ready[p];
       e = floor_div(my - snap_newest[p], 16);
       if (e > 131071) e = 131071;
       if (e < -131072) e = -131072;
+      if (bal_step[p] && p == last) begin
+        e = -others;
+        if (e > 131071) e = 131071;
+        if (e < -131072) e = -131072;
+      end else if (bal_step[p]) begin
+        others += e;
+      end
       bal_error[p] = e;
+      bal_integ_error[p] = (snap_trunc[p] && e > 0) ? 0 : e;
     end
   endtask
 
@@ -505,20 +527,22 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       longint limit;
       if (bal_step[p] && model_clock == bal_wrap + 6 + p) bal_read[p] = m_integ[p];
-      if (bal_step[p] && model_clock == bal_wrap + 9 + p) begin
+      if (bal_step[p] && model_clock == bal_wrap + 10 + p) begin
         limit = longint'(cfg.active.trim_max) * 256;
-        bal_integ[p] = bal_read[p] + floor_div(bal_error[p] * bal_ki + 512, 1024);
+        bal_integ[p] =
+            floor_div(256 * bal_read[p] + (bal_integ_error[p] * bal_ki << bal_shift) + 128, 256);
         if (bal_integ[p] > limit) bal_integ[p] = limit;
         if (bal_integ[p] < -limit) bal_integ[p] = -limit;
-        m_integ[p] = bal_integ[p];
+        if (frame_live) m_integ[p] = bal_integ[p];
       end
-      if (bal_step[p] && model_clock == bal_wrap + 11 + p) begin
+      if (bal_step[p] && model_clock == bal_wrap + 12 + p) begin
         longint t;
         limit = longint'(cfg.active.trim_max);
-        t = floor_div(bal_error[p] * bal_kp + 8192, 16384) + floor_div(bal_integ[p], 256);
+        t = floor_div((bal_error[p] * bal_kp << bal_shift) + 2048, 4096) +
+            floor_div(bal_integ[p], 256);
         if (t > limit) t = limit;
         if (t < -limit) t = -limit;
-        m_trim[p]   = int'(t);
+        if (frame_live) m_trim[p] = int'(t);
         bal_step[p] = 1'b0;
         balance_writes++;
       end
@@ -527,6 +551,8 @@ module tb_phase_env
         m_trim[p]  = 0;
       end
     end
+    if (pwm.wrap) frame_live = run;
+    else if (!run || !cfg.active.bal_en) frame_live = 1'b0;
   endtask
 
   task automatic check_outputs();
@@ -659,6 +685,18 @@ module tb_phase_env
       evaluate();
       pend_when  = int'(model_clock) + SAT_LAT - 2;
       snap_valid = 1'b0;
+    end
+
+    // Truncated reports since the previous frame
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      bit truncated;
+      truncated = pwm.report_valid[p] && pwm.report[p].trunc;
+      if (wrap) begin
+        snap_trunc[p] = trunc_seen[p] || truncated;
+        trunc_seen[p] = 1'b0;
+      end else begin
+        trunc_seen[p] = trunc_seen[p] || truncated;
+      end
     end
 
     // Snapshot of this wrap clock
@@ -950,6 +988,13 @@ module tb_phase_env
       level[p] = int'($urandom_range(CUR_HI - CUR_LO)) + CUR_LO;
       if (round % 3 == 0)
         for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
+
+      // One phase at the opposite end of the range from the rest, first or
+      // last, which saturates the balance error on the widest builds
+      if (round % 3 == 2) begin
+        for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
+        level[(round%4<2)?0 : NUM_PHASES-1] = (round % 2) ? CUR_LO : CUR_HI;
+      end
       frames(3);
     end
   endtask
@@ -1061,6 +1106,118 @@ module tb_phase_env
     end
     expect_true(balance_writes > 20 * NUM_PHASES, $sformatf("only %0d balance steps", balance_writes
                 ));
+  endtask
+
+  // 20,000 frames at 4 MHz and 5 V with noisy currents: the errors of a frame
+  // sum to zero, so the trims must not drift together towards a clamp
+  task automatic t_balance_drift();
+    cfg_t c;
+    longint total;
+    int worst;
+    budget = 2400000;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = CUR_HI / 3;
+    plant_trim = 1'b1;
+    plant_shift = 8;
+    noise = 2;
+    vin_level = 31;
+    c = cfg.active;
+    c.period = 11'd112;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd255;
+    c.bal_ki = 8'd200;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    repeat (20000) @(posedge clk iff pwm.wrap);
+    total = 0;
+    worst = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int t;
+      t = int'($signed(phases.trim[p]));
+      total += t;
+      if (t < 0) t = -t;
+      if (t > worst) worst = t;
+    end
+    $display("balance_drift: mean trim %0d / %0d, largest %0d after 20000 frames", total,
+             NUM_PHASES, worst);
+    expect_true(total <= 4 * NUM_PHASES && total >= -4 * NUM_PHASES, $sformatf(
+                "trims drifted together: sum %0d over %0d phases", total, NUM_PHASES));
+    expect_true(worst < 1023, "a trim sits on TRIM_MAX");
+  endtask
+
+  // A phase that truncates every cycle while it runs below the mean: its
+  // integrator must not wind up, though its proportional term still acts
+  task automatic t_trunc_hold();
+    cfg_t   c;
+    longint integ_worst;
+    budget = 150000;
+    if (NUM_PHASES < 2) return;
+    base_levels(CUR_HI / 3);
+    level[0] = CUR_HI / 3 - CUR_HI / 10;
+    plant_trim = 1'b0;
+    reports_on = 1'b1;
+    report_every = 40;
+    for (int p = 0; p < NUM_PHASES; p++) trunc_mode[p] = (p == 0) ? 1 : 0;
+    c = cfg.active;
+    c.period = 11'd200;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd16;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    integ_worst = 0;
+    repeat (300) begin
+      @(posedge clk iff pwm.wrap);
+      if (longint'(dut.integ[0]) > integ_worst) integ_worst = longint'(dut.integ[0]);
+    end
+    $display("trunc_hold: phase 0 trim %0d, integrator at most %0d", $signed(phases.trim[0]),
+             integ_worst);
+    expect_true(integ_worst <= 0, $sformatf("truncating phase's integrator rose to %0d", integ_worst
+                ));
+    expect_true($signed(phases.trim[0]) > 0, "no proportional action on the truncating phase");
+  endtask
+
+  // A stop and restart a few clocks after a wrap: the frame's writes are
+  // dropped, so no trim comes back before new averages
+  task automatic t_restart();
+    cfg_t c;
+    budget = 100000;
+    base_levels(CUR_HI / 3);
+    level[0] = CUR_HI / 4;
+    c = cfg.active;
+    c.period = 11'd300;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd64;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    frames(20);
+    expect_true(phases.trim[0] != '0, "no trim before the stop");
+    for (int round = 0; round < 4; round++) begin
+      @(posedge clk iff pwm.wrap);
+      clocks(2 + 2 * round);
+      seq.run = 1'b0;
+      clocks(1 + round);
+      seq.run = 1'b1;
+      clocks(30);
+      for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(phases.trim[p] == '0, $sformatf(
+                  "round %0d: phase %0d trim %0d after a restart inside the frame",
+                  round,
+                  p,
+                  $signed(
+                      phases.trim[p]
+                  )
+                  ));
+      frames(12);
+    end
+  endtask
+
+  task automatic base_levels(input int base);
+    for (int p = 0; p < NUM_PHASES; p++)
+      level[p] = base + (base * (int'($urandom_range(40)) - 20)) / 100;
   endtask
 
   task automatic t_fast_add();
@@ -1519,6 +1676,9 @@ module tb_phase_env
       "balance":          t_balance();
       "add_drop":         t_add_drop();
       "balance_add_drop": t_balance_add_drop();
+      "balance_drift":    t_balance_drift();
+      "trunc_hold":       t_trunc_hold();
+      "restart":          t_restart();
       "fast_add":         t_fast_add();
       "shed":             t_shed();
       "shed_sat":         t_shed_sat();
