@@ -209,8 +209,8 @@ Review of the later changes
    * - DR-31
      - The cycle average divides by PERIOD/4 rather than by N, so at PERIOD 115 the average reads 2.6% low for ADD_TH, DROP_TH and AVG_TRIM. Balance is not affected.
      - low
-     - Not fixed. Listed as a known issue.
-     - none yet
+     - Fixed. The sum is scaled by ``floor(2^30 / N)`` from a reciprocal table, so the average is the mean of its N samples.
+     - Phase test ``ema``, whose last round holds a constant current at PERIOD 115 and compares the average with the true mean.
    * - DR-32
      - A commit from 300 kHz to 4 MHz under 22.7 A collapsed into UVP. No report of an old-period cycle arrived after the activation, so DR-28 was not the cause. Phases that still carried the 300 kHz ripple above the new knee were cut in the first cycles, and each cut lowered the history by its whole mean loss. With an integrator of 0.05 command LSB per sample and error LSB, three cuts took 0.018 duty that the loop could not restore before UVP.
      - high
@@ -246,3 +246,68 @@ Review of the later changes
      - high
      - ERR_AVG makes the b terms use the mean of the last 2^ERR_AVG errors. At ERR_AVG 4 the command's standard deviation under 24 A falls from 119 to 16 LSB at 1 MHz.
      - Loop test ``err_avg``.
+   * - DR-39
+     - False slope confirmations fed on themselves. Each one pulled the learned knee down into the ripple, cycles whose first samples reached the lowered knee stopped teaching, and the correction was taught only by cycles whose noise pulled their samples low. Under the coverage simulator's random stream this gave 0.214% false truncations at the default build and 14.6% on the single phase at WINDOW 5.
+     - high
+     - A confirmation moves the knee only when its sample is at or above a floor of three quarters of the loaded KNEE_INIT, so one update and the whole fall are bounded. Teaching ignores the knee and the cycle's request, and a cycle teaches only when its early slope lies within a quarter of its baseline, a window symmetric about it.
+     - Detector tests ``lock_in`` and ``learn``, top-level tests ``detection`` and ``detection_p1s10w5`` in both simulators.
+   * - DR-40
+     - A cycle that is saturated from its first post-blanking sample shows no bend in its early window and, with the knee out of reach, taught the correction. A run of such cycles pulled the correction up as far as BASE_BOUND.
+     - medium
+     - The early-slope window of DR-39 leaves such a cycle out, because its slope is at least 1.6 times the baseline.
+     - Detector test ``steep_run``, in which the correction stays within one LSB per sample of the healthy slope through a run of such cycles.
+   * - DR-41
+     - A phase whose pulses were all cancelled by the pre-check for 15 cycles reused its cycle id on the 16th. A window that continued across the off-time would have taken the new samples as n = 14 and confirmed at once, and the teaching rule took the reused id for a cycle already seen, so that cycle did not teach.
+     - medium
+     - A blanked or off-time sample ends the window, as the specification now states, and an off-time sample clears the seen cycle.
+     - Detector test ``id_reuse``.
+   * - DR-42
+     - With the lock-in broken, the coverage simulator still cut 6 of 5605 clean cycles at the default build (0.107%) and 9 of 1492 on one phase at WINDOW 5 (0.603%), most at n = 3. There the four-sample fit has a noise of 0.63 LSB per sample against a ratio margin of about 1.7 LSB per sample at RATIO 0x13, and the first decisions of every on-time draw on it.
+     - high
+     - The ratio threshold carries SLOPE_MARGIN times a window-size weight that follows the noise of the fit, 1.5 LSB per sample at m = 4 by default. The specification gives software a rule for RATIO by WINDOW, because a full eight-sample fit reaches only 1.14 times the baseline two samples after a knee of 1.6, below the RATIO of 0x13 that suits a four-sample window.
+     - Top-level tests ``detection``, ``detection_p1s10w5`` and ``detection_p8s12w8`` in both simulators, detector tests ``detect_w4``, ``detect_w6``, ``detect_w8`` and ``detect_s8w4``.
+   * - DR-43
+     - At 8-bit samples with the sense scale of the test plan (100 mA per LSB) and Vin near 7 V, the healthy slope is about 3.6 LSB per sample against 0.63 LSB of noise on a four-sample slope. A knee of 1.6 cannot be told from noise within two samples at both figures. With the margin and the RATIO rule, ``detection_s8`` reaches 86.4% with 2.17% false and ``detection_p2s8w4`` 93.6% with no false cut.
+     - medium
+     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. By a simple estimate, an ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
+     - Top-level tests ``detection_s8`` and ``detection_p2s8w4``, detector test ``detect_s8w4`` at a healthy slope of 6 LSB per sample, which passes.
+
+Review of the balance redesign
+------------------------------
+
+The proportional-integral balance law, its gain scaling, pipeline and settings were reviewed once by one reviewer who had no part in them and had only the requirements and the plan. The reviewer worked the cases by hand and on a small integer model of the frame law.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-44
+     - ``E = floor((MY - Y_p) / 16)`` rounds every error down, so the errors of a frame sum to about -0.47 per phase and the integrators drift together. At 4 MHz and 5 V one of them reaches -TRIM_MAX within about 1.2 ms, and a pinned phase loses its downward action, which cut the loop gain of that mode by the phase count.
+     - medium
+     - The highest-index phase of the balancing set takes minus the sum of the other errors, so the errors of a frame add up to exactly zero.
+     - Phase test ``balance_drift`` (20,000 frames at PERIOD 112 and a 5 V code, the sum of the trims stays within four per phase), and every phase test with the balance on against the model.
+   * - DR-45
+     - KP and KI clamp at 2^17 - 1 at the plan's own settings, for example the 8-bit build with BAL_SHIFT 2 at 4 MHz and 12 V keeps 52 % and 66 % of the designed gains.
+     - medium
+     - KP and KI divide by 256 instead of 64, and BAL_SHIFT scales the products after the multiply. The clamp now acts only for a Vin code below about 300 at PERIOD 112.
+     - Phase tests ``mean`` and ``random`` with random gains, BAL_SHIFT, Vin codes (zero among them) and periods against the model.
+   * - DR-46
+     - BAL_LAT 12 did not follow from the plan's one-add-per-stage rule, because the plan laid out neither the stages of the mean nor the four-operand add of the integral step.
+     - medium
+     - The architecture lays out the five stages of the mean, the six of the gains and the step pipeline. The four-operand add is one carry-save layer and one adder, and synthesis meets 450 MHz with it. The zero-sum step of DR-44 adds a stage, so BAL_LAT is 13.
+     - ``make synth`` (46 ps to spare), and the phase unit tests, which compare the trims in every clock.
+   * - DR-47
+     - A fault and a hiccup restart inside one frame let that frame's writes land in the new soft start, so every phase started again from its trims of before the fault.
+     - low
+     - Once the sequencer has stopped or BAL_EN is clear in any clock after the wrap, the rest of the frame's writes are dropped.
+     - Phase tests ``restart`` and ``restart_eight`` (stops of one to four clocks at several points after the wrap).
+   * - DR-48
+     - A phase that truncates every cycle sits below the mean and winds its integrator up to +TRIM_MAX, which pushes it back into its knee once the truncation ends. A truncated pulse also reports its on-time with the trim, so the loop's shortfall counts the trim's part.
+     - low
+     - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.
+     - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim).

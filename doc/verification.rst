@@ -72,7 +72,7 @@ The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suff
 fg_satdet
 ~~~~~~~~~
 
-The testbench holds four builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, and b3 is five phases at 8 bits. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
 
 ===============  ===========================================================================
 test             checks
@@ -83,11 +83,14 @@ long_adc         ADC_LAT 31 with long pulses
 mode_lat1/31     short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
 vref_ramp        a moving reference and Vin, which move the expected slope
 persist4         PERSIST 4
-detect_w4/6/8    detection rate and false cuts at each window, with the slope fit checked offline
+detect_w4/6/8    detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
+detect_s8w4      the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
 learn            knee learning and the load of learned knees
 learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5   the same at BASE_SHIFT 5
-learn_steep      cycles saturated from their first sample teach the correction, and BASE_BOUND holds it
+learn_steep      cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
+steep_run        the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
+lock_in          knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
 first_drop       a cycle that loses its first post-blanking sample does not teach the correction
 drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
@@ -122,30 +125,34 @@ fg_phase
 
 Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eight phase copy of the testbench. The model predicts the mask, offsets, trims and shed bits at every wrap.
 
-===============  ===========================================================================
-test             checks
-===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT and the mean of the active phases
-balance          balance trims bring every phase within 5 % of the mean
-add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
-fast_add         the voltage loop's add-all request brings every phase back at once
-shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
-shed_sat         a shed that would empty the set gives a saturation fault and keeps the mask
-shed_drop        a shed and a drop in one frame
-shed_clear       a new shed beats a clear on the same edge
-commit           mask changes that wait for a commit activation
-offsets          interleave offsets for every mask size at PERIOD 112, 1500 and random
-reset            resets in mid-traffic return the reset mask
-random           random settings, loads and truncations
-rand_init        known outputs after a reset from a random start state
-ripple           balance trims stay within the sampling bias when the phase currents carry ripple
-ripple_five      the same on a five-phase build
-ripple_eight     the same on an eight-phase build
-avg_drops        1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
-avg_drops_eight  the same on an eight-phase build
-avg_parked       a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
-avg_parked_two   the same on a two-phase build
-===============  ===========================================================================
+==================  ===========================================================================
+test                checks
+==================  ===========================================================================
+ema, mean           average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
+balance             balance trims bring every phase within 5 % of the mean
+balance_add_drop    adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
+balance_drift       20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
+trunc_hold          a phase truncating every cycle below the mean keeps its integrator at or below zero
+restart             stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
+add_drop            phases dropped at low load down to MIN_PHASES and added back, with DWELL
+fast_add            the voltage loop's add-all request brings every phase back at once
+shed                a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
+shed_sat            a shed that would empty the set gives a saturation fault and keeps the mask
+shed_drop           a shed and a drop in one frame
+shed_clear          a new shed beats a clear on the same edge
+commit              mask changes that wait for a commit activation
+offsets             interleave offsets for every mask size at PERIOD 112, 1500 and random
+reset               resets in mid-traffic return the reset mask
+random              random settings, loads and truncations
+rand_init           known outputs after a reset from a random start state
+ripple              balance trims stay within the sampling bias when the phase currents carry ripple
+ripple_five         the same on a five-phase build
+ripple_eight        the same on an eight-phase build
+avg_drops           1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
+avg_drops_eight     the same on an eight-phase build
+avg_parked          a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
+avg_parked_two      the same on a two-phase build
+==================  ===========================================================================
 
 fg_seq
 ~~~~~~
@@ -201,7 +208,7 @@ test                  checks
 regulate              start-up, regulation within 10 mV, load steps up and down, pgood
 random_init           start-up and regulation after a reset from a random start state
 reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
-latency               TRUNC_LAT from the confirming sample to ``hs_on`` low on every phase
+latency               truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
 commit_every_pos      a commit at every position of the frame activates on the right wrap
 max_duty_4mhz         maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
 blank_knee            a knee inside blanking is cut by the peak backstop
@@ -230,10 +237,306 @@ sat_fault_2ph         two phases saturating together take a saturation fault and
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance               every phase within 5 % of the mean with power stages spread by 20 %
-detection             detection within two samples and false truncations, at four builds
+balance_step          the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
+balance_mask          drops, adds and a shed under the balance law, with the trims of leaving and joining phases
+shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
+duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
+plant_step            the plant's differential-mode step against the hand figure
+detection             detection within two samples and false truncations (see below)
+peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 ====================  =======================================================================================
 
-The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
+The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
+
+Phase current characterization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The characterization tests are in ``tests_char.txt``. They measure rather than judge, so each one passes when its figures were produced and are finite, and prints them. ``char_spread`` starts six phases at 12 V to 0.75 V with L and the power-stage resistance spread by ±20 %, balance off. It measures the plant's phase means at 30 % and 40 % load after five L/R time constants, and then records every phase's whole-cycle current and delivered on-time over 100 cycles while it reads DUTY back to back (one read every three clocks). It repeats the last two steps with the balance law of the first two designs (BAL_GAIN 32, AVG_SHIFT 2). Rails at 4 MHz trip OVP in soft start, so every run starts at PERIOD 450 and commits its own period in run.
+
+We first checked the plant against a hand calculation. For two identical phases the difference of their currents obeys ``L d(i0 - i1)/dt = Vin (d0 - d1) - R (i0 - i1)``, so a one-clock step of one phase's on-time moves the difference by ``Vin / (PERIOD R)`` with time constant L/R. With Vin 12 V, L 150 nH and R = 0.6 mΩ + 3 mΩ, that is 41.7 µs and 7.41 A at PERIOD 450. ``char_plant`` drives the plant alone, open loop, and finds the time constant from the area above the step response.
+
+======  ===============  ===============  ==============  ==============
+PERIOD  step, hand       step, plant      L/R, hand       L/R, plant
+======  ===============  ===============  ==============  ==============
+1500    2.222 A          2.221 A          41.7 µs         40.0 µs
+450     7.407 A          7.407 A          41.7 µs         41.2 µs
+112     29.76 A          29.76 A          41.7 µs         41.5 µs
+======  ===============  ===============  ==============  ==============
+
+The plant is right. The check does show how stiff the differential mode is. One duty LSB (2^-16) held by one phase moves its mean by ``Vin / (65536 R)`` = 0.051 A at any period, and one clock of on-time moves it by 2.2 A at 300 kHz and by 30 A at 4 MHz.
+
+The spread and the wander with balance off, six phases, seed 1:
+
+========================================  ===============  ===============  ===============
+figure                                    300 kHz (1500)   1 MHz (450)      4 MHz (112)
+========================================  ===============  ===============  ===============
+spread of the phase means, 30 % load      181 %            122 %            58 %
+spread of the phase means, 40 % load      174 %            122 %            23 %
+DUTY range over 100 cycles                1539 LSB         601 LSB          382 LSB
+DUTY standard deviation                   287 LSB          127 LSB          31 LSB
+whole-cycle current, sigma per phase      0.35 to 0.53 A   0.11 to 0.46 A   0.04 to 0.07 A
+largest cycle-to-cycle current step       0.54 to 1.44 A   0.27 to 0.42 A   0.13 to 0.19 A
+delivered on-time, sigma per phase        1.8 to 2.1 clk   0.67 to 0.85     0.24 to 0.27
+mean on-time, lowest and highest phase    84.6, 92.2 clk   28.9, 30.1       8.06, 8.08
+output ripple, peak to peak, 40 % load    22.0 mV          5.8 mV           1.4 mV
+========================================  ===============  ===============  ===============
+
+With the old balance law switched on, the whole-cycle current sigma rose to 1.2 to 4.6 A at 300 kHz, 1.1 to 1.8 A at 1 MHz and 1.2 to 3.1 A at 4 MHz, and the spread 200 cycles later was 10.5 %, 32.4 % and 78.2 %.
+
+There are two sources, and neither is the plant or the truncation path (no pulse was truncated in these runs).
+
+- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. At 300 kHz the output ripple spans eleven error LSBs (2 mV each), which is why the command range is largest there. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case is with the voltage loop, and the figures above stand until the loop changes.
+- The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
+
+The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
+
+With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. The tests' own balance setting was replaced by each setting of the table in these runs, and the scoreboard reported no mismatch in any of them. L and resistance are spread ±20 %, in the simulator:
+
+========================  =====  ======  ===========  ===========  ===========
+test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
+========================  =====  ======  ===========  ===========  ===========
+``balance_step``, 6       10-40  1500    10.5 %       6.2 %        3.0 %
+``balance_step``, 6       30-80  1500    12.6 %       1.1 %        1.1 %
+``balance_step``, 6       10-40  450     2.9 %        1.8 %        1.4 %
+``balance_step``, 6       10-40  112     1.3 %        0.6 %        0.3 %
+``balance_step_s2``, 6    10-40  1500    15.7 %       4.2 %        4.9 %
+``balance_step_s3``, 6    10-40  1500    9.3 %        2.9 %        3.4 %
+``balance_step_p2``, 2    30-80  1500    6.7 %        0.1 %        0.3 %
+``balance_step_p4``, 4    10-40  1500    9.9 %        2.5 %        2.3 %
+``balance_step_p4``, 4    30-80  1500    11.0 %       0.6 %        3.3 %
+``balance_step_p8``, 8    10-40  1500    not run      6.9 %        4.3 %
+========================  =====  ======  ===========  ===========  ===========
+
+The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg that ran, which is every leg but the 1 MHz 10 % to 40 % leg of ``_p8``. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
+
+``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
+
+The law was then changed by the review (design review, "Review of the balance redesign"): the errors of a frame sum to zero, BAL_SHIFT acts after the gain clamp, truncating phases take no positive integral step and a stop drops the rest of a frame. With 255 and 200 the six ``balance_step`` tests then gave a worst leg of 2.73 % (seed 1), 2.71 % (``_s2``), 3.67 % (``_s3``), 1.10 % (``_p2``), 1.93 % (``_p4``) and 1.70 % (``_p8``, now at 1 MHz), all at 300 kHz but the last, in the simulator. The scoreboard reported mismatches in these runs because the reference model still followed the law before the review, so they show the figures but do not yet close the target.
+
+With the law after the review in both the design and the reference model, and the sense scale of the testbench board (25 mA per LSB at 10 bits, so BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0, TRIM_MAX 1023), the ``balance_step`` tests met 5 % in every leg with no scoreboard mismatch. Worst phase from the mean, in the simulator:
+
+=====================  ========  ============  =======  ============  =======  ============
+test, phases           300 kHz   300 kHz       1 MHz    1 MHz         4 MHz    4 MHz
+                       10-40 %   30-80 %       10-40 %  30-80 %       10-40 %  30-80 %
+=====================  ========  ============  =======  ============  =======  ============
+``balance_step``, 6    3.25 %    1.01 %        1.07 %   0.79 %        0.31 %   0.14 %
+``_s2``, 6             2.87 %    1.95 %        1.12 %   0.23 %        0.31 %   0.17 %
+``_s3``, 6             2.55 %    1.30 %        0.88 %   0.40 %        0.15 %   0.17 %
+``_p2``, 2             0.83 %    0.76 %        0.77 %   0.16 %        0.10 %   0.05 %
+``_p4``, 4             2.62 %    1.06 %        0.92 %   0.55 %        0.16 %   0.07 %
+``_p8``, 8             3.90 %    1.15 %        2.51 %   0.80 %        0.18 %   0.22 %
+=====================  ========  ============  =======  ============  =======  ============
+
+Under Verilator, whose random stream differs, the same six tests passed except ``balance_step`` itself, whose 300 kHz 10 % to 40 % leg gave 6.34 % against 5 % (every other leg at most 3.73 %, scoreboard clean). That miss is in the known issues. What is left at 300 kHz is the cycle-to-cycle wander that the voltage loop's command jitter drives, which the balance cannot follow any faster without going unstable, so the 300 kHz target depends on the loop case above.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the final law and setting, seed 1 and six phases, it gives:
+
+======  ==============  ============================
+PERIOD  load step       worst phase from the mean
+======  ==============  ============================
+1500    10 % to 40 %    3.5 %
+450     10 % to 40 %    0.9 %
+112     10 % to 40 %    0.3 %
+450     30 % to 80 %    0.8 %
+======  ==============  ============================
+
+Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator (balance off 166 %, balance on 6.6 % 60 cycles after switching on), and ``char_step_300k`` gives 5.5 % there, which again shows how thin the 300 kHz margin is.
+
+Power-stage plant
+~~~~~~~~~~~~~~~~~
+
+The plant steps every phase once per clock as ``L di/dt = vsw - Vout - R i``, where R is the inductor's DCR plus the power stage's on-resistance, and the switch node sits at Vin with the high side on, at zero with the low side on and on a body diode in the dead times. Vout is the output capacitor's voltage plus the drop across its ESR. Because Vout is common to every phase, the difference of two identical phases does not see it, and a one-clock step of one phase's on-time moves that phase against the others by ``Vin / (PERIOD R)`` with the time constant L/R.
+
+``plant_step`` checks this on the plant alone. It drives six phases with interleaved gate patterns of our own at a fixed on-time (8-clock dead times, a resistive load of 12 A per phase at 12 V), lets the rail settle, and then lengthens phase 0's on-time by one clock. It takes the cycle means of phase 0 minus the mean of the other five, reads the step from the settled value, and gets the time constant from how fast the remaining error shrinks between the first cycle and the cycle where 10 % is left, so the partial first cycle does not matter. The step must be within 2 % of the hand figure and the time constant within 3 %. The hand figures use L = 150 nH and R = 0.6 mΩ + 3 mΩ.
+
+======  ==============  ===============  ==========  ===========
+PERIOD  step, by hand   step, plant      L/R, hand   L/R, plant
+======  ==============  ===============  ==========  ===========
+1500    2.222 A         2.222 A          41.67 µs    41.66 µs
+450     7.407 A         7.407 A          41.67 µs    41.66 µs
+112     29.762 A        29.761 A         41.67 µs    41.66 µs
+======  ==============  ===============  ==========  ===========
+
+The same test repeats the step with L and R spread by ±20 % in shuffled order, on a phase chosen by the seed. Each phase then moves by ``(Vin dTon / PERIOD - dVout) / R_p``, with dVout the change of the mean output voltage, and every phase of every period landed on its hand figure to the milliampere (for example 5.700 A for a 4.03 mΩ phase stepped at PERIOD 450, and -0.853 A to -1.279 A for the others). The plant is right, so it was not changed.
+
+Current balance
+~~~~~~~~~~~~~~~
+
+The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
+
+Every case uses one register setting, the one the architecture document gives for 10-bit samples under Current balance: BAL_EN, BAL_GAIN 255, BAL_KI 200, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
+
+The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
+
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+balance_step     6       1     simulator  2.96        1.07        1.43      0.78      0.32      0.17
+                               Verilator  2.03        0.85        0.86      0.59      0.31      0.23
+balance_step_s2  6       2     simulator  4.91        0.84        0.94      0.40      0.27      0.18
+                               Verilator  3.10        1.94        0.71      0.51      0.46      0.29
+balance_step_s3  6       3     simulator  3.42        1.22        0.48      0.84      0.38      0.21
+                               Verilator  3.82        0.88        0.63      1.14      0.25      0.17
+balance_step_p2  2       4     simulator  1.52        0.25        0.39      0.15      0.07      0.05
+                               Verilator  0.08        0.14        0.13      0.30      0.13      0.04
+balance_step_p4  4       5     simulator  2.30        3.25        0.95      0.74      0.14      0.03
+                               Verilator  2.25        1.13        0.54      0.43      0.26      0.06
+balance_step_p8  8       6     simulator  4.27        1.19        1.96      0.58      0.34      0.08
+                               Verilator  3.92        1.41        0.54      0.78      0.43      0.16
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (4.91 % for seed 2 in the simulator, 4.27 % for eight phases), where the whole-cycle currents still wander from cycle to cycle with the command jitter of the voltage loop. At 1 MHz the worst figure is 1.96 % and at 4 MHz 0.46 %.
+
+Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
+
+The first setting of the specification (BAL_GAIN 68 and BAL_KI 27, TRIM_MAX 256) missed the target at 300 kHz in every build (up to 15.74 %) and at 1 MHz in three cases (up to 8.01 %), with no mismatch either. Those figures went back to the design, whose setting was then raised, and the test takes whatever setting the specification gives.
+
+Adds, drops and sheds
+~~~~~~~~~~~~~~~~~~~~~
+
+``balance_mask`` runs six phases at 1 MHz and 40 % load with the balance on and AUTO_PHASE on. After 60 frames at least one phase must carry a trim. DROP_TH is then raised until the set falls to MIN_PHASES (2), one phase per DWELL, and every phase out of the set must read a zero trim. ADD_TH is then lowered until every phase is back, and each added phase must read a zero trim in its first frame, because it joins the balancing set only after its first whole-cycle average. Last, one phase is cut on every cycle by a low knee with the peak backstop until it is shed, and it too must read a zero trim, before software clears its SHED bit and it returns. The test reads STATE after every change, so it also checks that each add and drop moves exactly one phase. Whether the mean is taken over the balancing set only is shown by the scoreboard, which holds every trim to the model.
+
+``shed_hold`` shows the third invariant at the top level. It sheds a phase chosen by the seed in the same way, restores its knee, and then runs twelve rounds of 30 frames. Each round commits a drop setting, an add setting or neither, moves the load to a random point between 20 % and 80 %, and has the nonlinear path engaged (NL_THRESH 10) so that load steps raise add-all requests. A watcher checks ``hs_on`` and ``ls_on`` of the shed phase in every clock from two periods after the shed until the SHED write, and STATE is read every three periods. The test fails if either gate is ever high, if the SHED bit drops or the phase appears in the mask, if the set did not both grow and shrink at least twice, or if the phase is not switching again three periods after software clears its bit. The log must hold exactly one shed entry and no fault.
+
+Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
+
+Both pass at seed 1 in the simulator and under Verilator, with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand, and all passed. ``shed_hold_s4`` stays in the list because seed 4 put an engaged error sample three clocks before a wrap, which showed that the model took the add-all request one frame earlier than the design. The specification now says that the loop raises the request VLOOP_LAT clocks after its sample's valid and that a frame takes the requests raised since the previous wrap, while the sequencer runs throughout, and the model follows it.
+
+Duty resolution
+~~~~~~~~~~~~~~~
+
+The target is that the duty averaged over 16 cycles is within 1/16 count of the command. ``duty_res`` measures it at the ports. It programs a compensator that only holds its preload (A1 = 2^22, every other coefficient zero), so the command D stays at the soft-start preload while the rail runs, and it keeps the detector from cutting as above. It then commits PERIOD 112, 127, 200, 333, 450, 700, 1024, 1499, 1500 and two random periods in run, first at 12 V to 0.75 V (D = 0x0AFC) and then at 5 V to 0.9 V (D = 0x1DF3). After three periods it records 40 pulses of every phase and checks every window of 16 consecutive on-times, measured as clocks of ``hs_on`` high, against ``D * PERIOD / 65536``. DUTY must read the same before and after the window. There is one test per build, from one to eight phases (``duty_res`` is six).
+
+The figures were measured with ``make test TESTS=top.duty_res`` (simulator) and ``make coverage TESTS=top.duty_res`` (Verilator). The limit is 0.0625 clocks.
+
+===========  ======  ================  ================  ================
+test         phases  16-cycle windows  worst, simulator  worst, Verilator
+===========  ======  ================  ================  ================
+duty_res_p1  1       550               0.0585            0.0585
+duty_res_p2  2       1100              0.0585            0.0585
+duty_res_p3  3       1650              0.0585            0.0585
+duty_res_p4  4       2200              0.0585            0.0620
+duty_res_p5  5       2750              0.0616            0.0585
+duty_res     6       3300              0.0585            0.0585
+duty_res_p7  7       3850              0.0585            0.0585
+duty_res_p8  8       4400              0.0585            0.0585
+===========  ======  ================  ================  ================
+
+Every window of every build is within the limit, in both simulators. A window of 16 on-times sums to ``floor(D * PERIOD / 4096)`` clocks exactly, so its mean falls short of the command by the fraction of ``D * PERIOD / 4096`` divided by 16, which is always below 1/16 clock. The figures are the largest fraction that the periods of each run happened to give, and the random periods differ between the simulators. The test fails on a fault, on a command that moves during a window and on a build that gives fewer than 20 windows per phase and period.
+
+Saturation detection at the top level
+-------------------------------------
+
+The latency and detection targets hold only if they hold at every tested build, on every seed and in both simulators. ``latency`` and ``detection`` therefore run once at each of the 18 builds of the Makefile's ``BUILDS`` list, and twice more at the default build with other seeds. A line's suffix names its build the same way (``latency_p1`` is one phase, ``detection_s8`` is 8-bit samples, ``detection_p8s12w8`` is eight phases, 12 bits and window 8, and ``_seed2`` and ``_seed3`` are the default build). ``detection_p1s10w5`` stays as the case in which the false-confirmation lock-in was first seen. ``peak_fallback`` runs at the default build and at eight phases (``peak_fallback_p8``). Every line also runs under Verilator in ``make coverage``, and a miss there is a miss of the target.
+
+Current-sense scale
+~~~~~~~~~~~~~~~~~~~
+
+The plant's current ADC spans 25.6 A over its codes at every sample width, from -3.2 A at code zero (OFFSET is one eighth of the codes) to 22.4 A at full scale. One LSB is 25.6 A / 2^SAMPLE_WIDTH, which is 100 mA at 8 bits, 25 mA at 10 bits and 6.25 mA at 12 bits. The ±2 LSB sense noise of the target is taken in these LSBs.
+
+A board sizes its sense range to the knee current of its inductor, which is 10 A in our plant, and we put the positive full scale at a little over twice the knee. Past the knee the current climbs at up to 2.5 times the normal slope until the cut lands. At 12 V in and 0.55 V out that adds about 9 A in the 21 clocks from a knee just after a strobe to ``hs_on`` low (up to 4 clocks to the next strobe, two more samples to confirm, ADC_LAT 4 and TRUNC_LAT 5), and the sense must still read it. The rule is the same at every width and was not chosen per build.
+
+Detector settings
+~~~~~~~~~~~~~~~~~
+
+``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, and PERSIST 1. Every other field of SAT_CFG, SAT_MARGIN (0x18, the specification's value for ±2 LSB of noise), KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+
+``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
+
+Stimulus and scoring
+~~~~~~~~~~~~~~~~~~~~
+
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+
+``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured. A phase that falls short gets a lower knee and another half of the measuring time, up to three times.
+
+``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut. So that the check cannot pass idly, the run also needs at least 200 cut and 200 uncut cycles per phase built, counted over all phases, and 20 uncut pulses per phase that came within 0.2 A of the knee.
+
+Clock budgets
+~~~~~~~~~~~~~
+
+=============  ============  ==========================================================
+test           budget        used
+=============  ============  ==========================================================
+latency        1,200,000     447,000 to 464,000, in three legs
+detection      2,120,000     718,000 at two phases or more, 1,268,000 at one phase
+peak_fallback  700,000       619,000
+=============  ============  ==========================================================
+
+The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN and the RATIO rule by window. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
+
+=================  ====  ====================  =================  ====================  =================
+test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
+=================  ====  ====================  =================  ====================  =================
+detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
+detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
+detection_seed3    3     1674/1677 (99.82 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
+detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
+detection_p2       42    523/526 (99.43 %)     0/2078 (0.000 %)   558/560 (99.64 %)     0/2048 (0.000 %)
+detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
+detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
+detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1394/1397 (99.79 %)   0/5129 (0.000 %)
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
+detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  1600/1711 (93.51 %)   20/6129 (0.326 %)
+detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
+detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1678/1688 (99.41 %)   0/6120 (0.000 %)
+detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
+detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   2199/2204 (99.77 %)   0/8231 (0.000 %)
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
+=================  ====  ====================  =================  ====================  =================
+
+The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection target in both simulators and are listed in the known issues. Every other run meets both figures on its seed in both simulators.
+
+Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
+
+===============  ====  =========  =========
+test             seed  simulator  Verilator
+===============  ====  =========  =========
+latency          1     5, 5, 5    5, 5, 5
+latency_seed2    2     5, 5, 5    5, 5, 5
+latency_seed3    3     5, 5, 5    5, 5, 5
+latency_p1       11    5, 5, 5    5, 5, 5
+latency_p2       12    5, 5, 5    5, 5, 5
+latency_p3       13    5, 5, 5    5, 5, 5
+latency_p4       14    5, 5, 5    5, 5, 5
+latency_p5       15    5, 5, 5    5, 5, 5
+latency_p7       16    5, 5, 5    5, 5, 5
+latency_p8       17    5, 5, 5    5, 5, 5
+latency_s8       18    5, 5, 5    5, 5, 5
+latency_s9       19    5, 5, 5    5, 5, 5
+latency_s11      20    5, 5, 5    5, 5, 5
+latency_s12      21    5, 5, 5    5, 5, 5
+latency_w4       22    5, 5, 5    5, 5, 5
+latency_w5       23    5, 5, 5    5, 5, 5
+latency_w7       24    5, 5, 5    5, 5, 5
+latency_w8       25    5, 5, 5    5, 5, 5
+latency_p2s8w4   26    5, 5, 5    5, 5, 5
+latency_p8s12w8  27    5, 5, 5    5, 5, 5
+===============  ====  =========  =========
+
+Every cut measured took 5 clocks (TRUNC_LAT). Under Verilator, phase 3 of ``latency_p5`` drifted away from its knee in the 1 MHz leg and reached its five cuts only after the test lowered the knee once.
+
+For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
+
+================  ====  ==========================================================  ==========================================================
+test              seed  simulator                                                   Verilator
+================  ====  ==========================================================  ==========================================================
+peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
+peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  9350 of 42858 cut, 0 uncut at the knee, uncut peak 5.957 A
+================  ====  ==========================================================  ==========================================================
 
 Cover points
 ------------
@@ -266,6 +569,7 @@ cover point                                   written in                        
 ``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
 ``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
 ``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_phase_checker.c_trim_nonzero``           rtl/checkers/fg_phase_checker.sv  a nonzero balance trim on phase 0 in run
 ``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
 ``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
 ``fg_seq_checker.c_kill_timed_low``           rtl/checkers/fg_seq_checker.sv    the OVP kill kind
@@ -282,6 +586,103 @@ cover point                                   written in                        
 ``fg_regs_checker.c_log_full``                rtl/checkers/fg_regs_checker.sv   a full fault log
 ``fg_regs_checker.c_irq``                     rtl/checkers/fg_regs_checker.sv   ``irq`` rising
 ============================================  ================================  ==================================================================
+
+Invariants
+----------
+
+The requirements name four invariants. The first, second and fourth are proved by SymbiYosys at two phases and also run as concurrent assertions in the bound checkers, so every unit and top-level test checks them too. The third is a bound assertion only.
+
+=====================================================  ==================  =========================================================================================
+invariant                                              proof               assertions in the checkers
+=====================================================  ==================  =========================================================================================
+high and low side never on together, dead time kept    fg_dpwm, fg_shadow  ``a_no_overlap``, ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+no on-time past max duty or the truncation bound       fg_dpwm, fg_shadow  ``a_on_bound``, ``a_trunc_cut``, ``a_kill_high``, ``a_kill_low``
+a shed phase stays off until software re-enables it    none                ``a_shed_out`` in ``fg_phase_checker``
+shadow values never change mid-cycle                   fg_dpwm, fg_shadow  ``a_shadow_hold``, ``a_shadow_load``, ``a_shadow_timing``, the ``ap_`` assertions of ``fg_regs_checker`` below, ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=====================================================  ==================  =========================================================================================
+
+For the fourth invariant we read "mid-cycle" at two levels. The register block may change the active set only on the wrap edge that activates a commit, so a frame of the master counter always runs with one set. Each PWM phase latches its settings at its own start and holds them until its next start, so a phase whose cycle straddles the activating wrap finishes that cycle on the old set. The interleave offsets, trims and mask come from fg_phase and are outside these proofs.
+
+Formal proofs
+-------------
+
+``make formal`` runs two SymbiYosys jobs from ``formal/``, both at NUM_PHASES = 2. Both prove their properties by k-induction at depth 8, so the proofs are unbounded. The base case checks every trace of 8 clocks from reset, and the induction step shows that 8 clocks in which every assertion holds are followed by a ninth in which they hold too. The only assumption in either job is that reset is asserted in the first clock. Reset may be asserted again at any later clock.
+
+=========  ==========================================  ==================  ============================  ====================================
+job        units                                       engine              task and depth                inputs
+=========  ==========================================  ==================  ============================  ====================================
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        prove, k-induction depth 8    every input free, settings included
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        cover, bounded depth 30       every input free
+fg_shadow  fg_regs (with commit, log and reciprocal)   smtbmc bitwuzla     prove, k-induction depth 8    APB and the other units' outputs free
+           and fg_dpwm, joined as in fg_top
+=========  ==========================================  ==================  ============================  ====================================
+
+The fg_dpwm job takes its settings as free inputs that may change in any clock, so its properties hold whatever the register block does. The fg_shadow job connects the two units exactly as the top level does (the active set from fg_regs to fg_dpwm, and the PWM wrap back to the commit logic), so nothing is assumed at the active-set interface. The settings then come only from APB writes through the commit clamps.
+
+Yosys reads the RTL through read_slang, which takes immediate assertions and a clocked ``assert property`` of one expression. The formal property files (``fg_dpwm_props.sv``, ``fg_regs_props.sv`` and the harness ``fg_shadow_formal.sv``) are therefore written with immediate assertions in clocked blocks, comparing against our own copy of the previous clock where a property spans two clocks. Each of these properties is also written as concurrent SVA in a bound checker.
+
+=================================================================  =========  ==============================================================================
+property                                                           proved in  concurrent assertions
+=================================================================  =========  ==============================================================================
+hs_on and ls_on never high together                                both       ``a_no_overlap``
+DT_LH and DT_HL before each rise, both at least DT_MIN             both       ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+on-time below the latched bound                                    both       ``a_on_bound``
+a matching truncation or any kill ends hs_on on the next edge      both       ``a_trunc_cut``, ``a_kill_high``
+a kill other than the timed kind keeps ls_on low                   both       ``a_kill_low``
+latched settings held from start to start                          both       ``a_shadow_hold``
+latched settings taken from the start clock, dead times clamped    both       ``a_shadow_load``, ``a_shadow_timing``
+active set changes only on the edge that ends an activation clock  fg_shadow  ``ap_active_stable``, ``ap_phase_stable``
+activation only in a wrap clock with a commit in flight            fg_shadow  ``ap_activation_on_wrap``
+activation at least PREP_CLOCKS after the copy edge                fg_shadow  ``ap_activation_after_prep``
+the first wrap after that activates                                fg_shadow  ``ap_activation_first``
+COMMIT reads one from the clock after the copy to the activation   fg_shadow  ``ap_armed_by_commit``, ``ap_armed_until_activation``, ``ap_activation_clears_armed``
+a commit is taken only when none is in flight                      fg_shadow  ``ap_idle_until_commit``, ``ap_commit_only_when_idle``
+the activated set is the one copied at the commit                  fg_shadow  ``ap_active_from_commit``, ``ap_phase_from_commit``
+the active set always passes the commit clamps                     fg_shadow  ``ap_active_legal``
+every frame is exactly PERIOD clocks                               fg_shadow  ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=================================================================  =========  ==============================================================================
+
+The active set here means the settings, the per-phase settings, the sense offset terms and the period reciprocal. The activated set is compared with the copy for the settings and the per-phase settings. The offset terms and the reciprocal are computed during preparation, and the regs unit tests check their values against the model. Because every frame is exactly PERIOD clocks and the set changes only on a wrap edge, a new set is first used with the master counter at zero. The on-time bound of a start is the smaller of MAX_ON and PERIOD - DT_LH - DT_HL - MIN_OFF, or zero when that room is not positive, with both dead times raised to DT_MIN first.
+
+The ``a_`` assertions sit in ``fg_dpwm_checker`` and the ``ap_`` assertions of the commit in ``fg_regs_checker``. The two frame assertions need both units, so they sit in ``fg_frame_checker``, which is bound to ``fg_top`` and runs only in the top-level tests. The dpwm testbench may change its settings in mid-frame on purpose, where the frame assertions would not hold.
+
+Both jobs also hold helper assertions that make the induction go through. They tie internal state to our own trackers: the PWM state encoding, the timers against the run lengths of the gate enables, the preparation count against the clocks since the copy, and the pending set, which must be legal and equal to the copy while a commit is in flight. They say nothing at the ports, so they have no concurrent counterpart.
+
+The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. fg_shadow has no cover task, because the first activation cannot come before the first wrap at master count 449 of the reset PERIOD, which is far beyond a practical bounded depth. Activation is reached in simulation (``c_activate`` and ``c_wrap_before_ready``), and the only assumption of the job is the first reset, so no assumption can hide a trace.
+
+We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
+
+=======================================================  =========================  ======================================================  ==================
+planted fault                                            make formal                assertion that fired                                    test
+=======================================================  =========================  ======================================================  ==================
+activation one clock before PREP_CLOCKS                  fg_shadow induction        ``ap_activation_after_prep``                            top commit_every_pos
+preparation count stops at 31                            fg_shadow induction        ``ap_activation_first``                                 top commit_every_pos
+activation also in the clock after a wrap                fg_shadow induction        ``ap_activation_on_wrap``                               top commit_every_pos
+active set also loaded on the copy edge                  fg_shadow base case        ``ap_active_stable``                                    top commit_every_pos
+pending set reloaded while a commit is in flight         fg_shadow base case        ``ap_active_from_commit``, ``ap_phase_from_commit``     regs random, random_2
+a second commit taken while one is in flight             fg_shadow base case        ``ap_commit_only_when_idle``                            regs commit_timing
+a commit that does not arm                               fg_shadow base case        ``ap_armed_by_commit``                                  top commit_every_pos
+a KNEE_INIT write that arms                              fg_shadow base case        ``ap_idle_until_commit``                                regs knee_load
+disarmed 20 clocks after the copy                        fg_shadow induction        ``ap_armed_until_activation``                           top commit_every_pos
+still armed after the activation                         fg_shadow induction        ``ap_activation_clears_armed``                          top commit_every_pos
+PERIOD clamp lowered to 12                               fg_shadow base case        none, the regs testbench stops on the pending PERIOD    regs clamps
+DT_LH of the active set forced to 2 at activation        fg_shadow induction        ``ap_active_legal``                                     top commit_every_pos
+wrap one clock late                                      fg_shadow induction        ``ap_master_in_frame``, ``ap_wrap_at_frame_end``        top regulate
+on-time bound latched as MAX_ON                          both, base case            ``a_shadow_timing``, ``a_bound_room``                   top regulate
+phase shadow also loaded on an offset hit                both, base case            ``a_shadow_hold``                                       top regulate
+hs_on also high in the low-side state                    both, induction            ``a_no_overlap``                                        top regulate
+first dead time one clock short                          both, base case            ``a_dead_before_high``                                  top regulate
+second dead time one clock short                         both, induction            ``a_dead_before_low``                                   top regulate
+DT_HL latched as 3                                       both, base case            ``a_dead_min``, ``a_shadow_timing``                     top regulate
+high side one clock past the on-time                     both                       ``a_on_bound``                                          top max_duty_4mhz
+truncation ignored in the high state                     both, induction            ``a_trunc_cut``                                         top latency
+kills ignored in the high state                          both, induction            ``a_kill_high``                                         top uvp_ocp_random
+kills ignored in the low state                           both, induction            ``a_kill_low``                                          top uvp_ocp_random
+=======================================================  =========================  ======================================================  ==================
+
+``make formal`` uses about 80 s of processor time. It took 72 s on the 8-core machine under light load (fg_dpwm 41 s with its two tasks in parallel, then fg_shadow 30 s) and 161 s when held to two cores of the same machine under a load of about 30. Each job has a time-out of 600 s, and a job that times out, ends without an answer from its engine or fails its base case or induction step fails the target.
+
+The proofs run at two phases and at the default sample width and window, which change only the width of the current fields in the register block. The interleave offsets, masks and trims from fg_phase are free inputs, so nothing is proved about where a phase starts. The other units have no formal proof. The top-level tests never write the programmed set while a commit is in flight, so ``ap_active_from_commit`` and ``ap_phase_from_commit`` have only been seen to fire in the regs unit tests.
 
 Coverage measurement
 --------------------

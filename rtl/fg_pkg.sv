@@ -63,6 +63,7 @@ package fg_pkg;
   // Detection formats
   localparam int RATIO_W = 8;  // unsigned Q4.4
   localparam int CURV_W = 8;  // unsigned Q4.4, LSB per sample squared
+  localparam int MARGIN_W = 8;  // unsigned Q4.4, LSB per sample
   localparam int SLOPE_W = 18;  // signed Q13.4, LSB per sample
   localparam int SLOPE_FRAC = 4;
   localparam int INV_L_W = 16;
@@ -77,6 +78,7 @@ package fg_pkg;
   localparam int DWELL_W = 8;
   localparam int SHED_CNT_W = 8;
   localparam int BAL_GAIN_W = 8;
+  localparam int BAL_SHIFT_W = 2;
   localparam int INTERVAL_W = 16;
   localparam int PROT_TH_W = 8;
   localparam int DEB_W = 4;
@@ -129,6 +131,7 @@ package fg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_OCP = 12'h090;
   localparam logic [APB_ADDR_W-1:0] ADDR_HICCUP = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_PGOOD = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SAT_MARGIN = 12'h09C;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SAMPLE_ERR = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_STALE = 12'h0A4;
@@ -139,6 +142,7 @@ package fg_pkg;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_COEF_A = 12'h0C0;  // B0 B1 B2 A1 A2 A3
   localparam logic [APB_ADDR_W-1:0] ADDR_COEF_B = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BAL_KI = 12'h0D8;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_PHASE_BASE = 12'h100;
   localparam int PHASE_STRIDE = 'h20;
@@ -248,6 +252,7 @@ package fg_pkg;
     logic [CUR_MAX_W-1:0]       knee_margin;
     logic [BASE_W-1:0]          base_bound;
     logic [VREF_SCALE_W-1:0]    vref_scale;
+    logic [MARGIN_W-1:0]        slope_margin;
     // Voltage loop
     logic                  coef_sel;
     logic                  nl_en;
@@ -269,6 +274,8 @@ package fg_pkg;
     logic [TRIM_W-2:0]     trim_max;
     logic [DWELL_W-1:0]    dwell;
     logic [SHED_CNT_W-1:0] shed_count;
+    logic [BAL_GAIN_W-1:0] bal_ki;
+    logic [BAL_SHIFT_W-1:0] bal_shift;
     // Sequencing and protection
     logic [VREF_W-1:0]     vref_target;
     logic [INTERVAL_W-1:0] ss_interval;
@@ -313,6 +320,7 @@ package fg_pkg;
     c.base_shift = SHIFT_W'(3);
     c.base_bound = BASE_W'('h0100);
     c.vref_scale = VREF_SCALE_W'('h400);
+    c.slope_margin = MARGIN_W'('h18);
     c.nl_thresh = 8'd64;
     c.duty_max = DUTY_W'('hE000);
     c.add_th = CUR_MAX_W'('h1FFF);
@@ -397,6 +405,17 @@ package fg_pkg;
     endcase
   endfunction
 
+  // Ratio-test margin weight, round(16 sqrt(10 / N_m))
+  function automatic int margin_weight(input int m);
+    case (m)
+      4: return 16;
+      5: return 11;
+      6: return 9;
+      7: return 7;
+      default: return 6;
+    endcase
+  endfunction
+
   // round(16 * 2^16 / N_m) for the Q.4 slope readout
   localparam int SLOPE_RECIP_SHIFT = 16;
   function automatic int slope_recip(input int m);
@@ -410,6 +429,39 @@ package fg_pkg;
   endfunction
 
   // round(2^16 / n) for n active phases, n = 1 to 8
+  // Whole-cycle sample counts: floor(2^30 / N) for N = floor(PERIOD / 4)
+  localparam int SAMPLES_W = PERIOD_W - 2;
+  localparam int SAMPLE_RECIP_MIN = PERIOD_MIN / 4;
+  typedef logic [RECIP_W-1:0] sample_recip_table_t[2**SAMPLES_W];
+
+  function automatic sample_recip_table_t sample_recip_table();
+    sample_recip_table_t table_value;
+    for (int n = 0; n < 2 ** SAMPLES_W; n++) begin
+      if (n < SAMPLE_RECIP_MIN) table_value[n] = '0;
+      else table_value[n] = RECIP_W'((64'd1 << 30) / n);
+    end
+    return table_value;
+  endfunction
+
+  localparam sample_recip_table_t SAMPLE_RECIP = sample_recip_table();
+
+  // Balance gain scale: floor(2^17 / (2i + 1)) for the top seven Vin bits i,
+  // zero below code 32 so that the balance holds until Vin telemetry arrives
+  localparam int VIN_INDEX_W = 7;
+  localparam int VIN_RECIP_W = 17;
+  typedef logic [VIN_RECIP_W-1:0] vin_recip_table_t[2**VIN_INDEX_W];
+
+  function automatic vin_recip_table_t vin_recip_table();
+    vin_recip_table_t table_value;
+    table_value[0] = '0;
+    for (int i = 1; i < 2 ** VIN_INDEX_W; i++) begin
+      table_value[i] = VIN_RECIP_W'((64'd1 << 17) / (2 * i + 1));
+    end
+    return table_value;
+  endfunction
+
+  localparam vin_recip_table_t VIN_RECIP = vin_recip_table();
+
   localparam int COUNT_RECIP_W = 17;
   function automatic logic [COUNT_RECIP_W-1:0] count_recip(input logic [3:0] n);
     case (n)

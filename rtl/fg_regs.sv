@@ -77,9 +77,11 @@ module fg_regs
   localparam logic [WORD_W-1:0] W_OCP = ADDR_OCP[7:2];
   localparam logic [WORD_W-1:0] W_HICCUP = ADDR_HICCUP[7:2];
   localparam logic [WORD_W-1:0] W_PGOOD = ADDR_PGOOD[7:2];
+  localparam logic [WORD_W-1:0] W_SAT_MARGIN = ADDR_SAT_MARGIN[7:2];
   localparam logic [WORD_W-1:0] W_CNT_FIRST = ADDR_CNT_SAMPLE_ERR[7:2];
   localparam logic [WORD_W-1:0] W_COEF_A = ADDR_COEF_A[7:2];
   localparam logic [WORD_W-1:0] W_COEF_B = ADDR_COEF_B[7:2];
+  localparam logic [WORD_W-1:0] W_BAL_KI = ADDR_BAL_KI[7:2];
   localparam int COEF_WORDS = 6;
   localparam logic [WORD_W-1:0] W_CNT_LAST = W_CNT_FIRST + WORD_W'(NUM_COUNTERS - 1);
   localparam logic [WORD_W-1:0] W_COEF_A_LAST = W_COEF_A + WORD_W'(COEF_WORDS - 1);
@@ -106,9 +108,11 @@ module fg_regs
   function automatic logic global_mapped(input logic [WORD_W-1:0] word);
     if (word <= W_DUTY) return 1'b1;
     if (word >= W_PERIOD && word <= W_PGOOD) return 1'b1;
+    if (word == W_SAT_MARGIN) return 1'b1;
     if (word >= W_CNT_FIRST && word <= W_CNT_LAST) return 1'b1;
     if (word >= W_COEF_A && word <= W_COEF_A_LAST) return 1'b1;
     if (word >= W_COEF_B && word <= W_COEF_B_LAST) return 1'b1;
+    if (word == W_BAL_KI) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -333,6 +337,7 @@ module fg_regs
           word = merge(global_view[W_BALANCE], pwdata, byte_mask);
           prog_d.bal_gain = word[BAL_GAIN_W-1:0];
           prog_d.avg_shift = word[8+:SHIFT_W];
+          prog_d.bal_shift = word[11+:BAL_SHIFT_W];
           prog_d.trim_max = word[16+:TRIM_W-1];
         end
         W_PHASE_TIMING: begin
@@ -369,6 +374,14 @@ module fg_regs
           word = merge(global_view[W_PGOOD], pwdata, byte_mask);
           prog_d.pg_win = word[PG_W-1:0];
           prog_d.pg_deb = word[8+:PG_W];
+        end
+        W_BAL_KI: begin
+          word = merge(global_view[W_BAL_KI], pwdata, byte_mask);
+          prog_d.bal_ki = word[BAL_GAIN_W-1:0];
+        end
+        W_SAT_MARGIN: begin
+          word = merge(global_view[W_SAT_MARGIN], pwdata, byte_mask);
+          prog_d.slope_margin = word[MARGIN_W-1:0];
         end
         default: begin
           for (int k = 0; k < COEF_WORDS; k++) begin
@@ -645,7 +658,9 @@ module fg_regs
     global_view[W_DUTY_MAX] = 32'(prog_q.duty_max);
     global_view[W_ADD_TH] = 32'(prog_q.add_th);
     global_view[W_DROP_TH] = 32'(prog_q.drop_th);
-    global_view[W_BALANCE] = {5'h0, prog_q.trim_max, 5'h0, prog_q.avg_shift, prog_q.bal_gain};
+    global_view[W_BALANCE] = {
+      5'h0, prog_q.trim_max, 3'h0, prog_q.bal_shift, prog_q.avg_shift, prog_q.bal_gain
+    };
     global_view[W_PHASE_TIMING] = {16'h0, prog_q.shed_count, prog_q.dwell};
     global_view[W_VREF_TARGET] = 32'(prog_q.vref_target);
     global_view[W_SLEW] = {prog_q.dvfs_interval, prog_q.ss_interval};
@@ -653,6 +668,8 @@ module fg_regs
     global_view[W_OCP] = {12'h0, prog_q.ocp_deb, 2'h0, prog_q.ocp_limit};
     global_view[W_HICCUP] = {12'h0, prog_q.retry_max, prog_q.hiccup_time};
     global_view[W_PGOOD] = {16'h0, prog_q.pg_deb, prog_q.pg_win};
+    global_view[W_BAL_KI] = 32'(prog_q.bal_ki);
+    global_view[W_SAT_MARGIN] = 32'(prog_q.slope_margin);
 
     for (int k = 0; k < NUM_COUNTERS; k++) global_view[W_CNT_FIRST+WORD_W'(k)] = 32'(count_q[k]);
     global_view[W_COEF_A+0] = 32'($unsigned(prog_q.coef_a.b0));

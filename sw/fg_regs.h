@@ -40,6 +40,7 @@
 #define FG_OCP                  0x090u
 #define FG_HICCUP               0x094u
 #define FG_PGOOD                0x098u
+#define FG_SAT_MARGIN           0x09Cu
 
 /* Event counters; any write clears */
 #define FG_CNT_SAMPLE_ERR       0x0A0u
@@ -52,6 +53,7 @@
 /* Compensator coefficient sets, word k of B0 B1 B2 A1 A2 A3 */
 #define FG_COEF_A(k)            (0x0C0u + 4u * (uint32_t)(k))
 #define FG_COEF_B(k)            (0x0E0u + 4u * (uint32_t)(k))
+#define FG_BAL_KI               0x0D8u
 #define FG_COEF_B0              0u
 #define FG_COEF_B1              1u
 #define FG_COEF_B2              2u
@@ -197,6 +199,10 @@
 #define FG_BASE_SHIFT_SHIFT     24
 #define FG_BASE_SHIFT_MASK      0x7u
 
+/* SAT_MARGIN: LSB per sample at a four-sample fit, Q4.4 */
+#define FG_SLOPE_MARGIN_SHIFT   0
+#define FG_SLOPE_MARGIN_MASK    0xFFu
+
 /* Currents are 14-bit fields, sign-extended from the trimmed-current width */
 #define FG_CURRENT_MASK         0x3FFFu
 
@@ -225,8 +231,13 @@
 #define FG_BAL_GAIN_MASK        0xFFu
 #define FG_AVG_SHIFT_SHIFT      8
 #define FG_AVG_SHIFT_MASK       0x7u
+#define FG_BAL_SHIFT_SHIFT      11
+#define FG_BAL_SHIFT_MASK       0x3u
 #define FG_TRIM_MAX_SHIFT       16
 #define FG_TRIM_MAX_MASK        0x7FFu
+
+/* BAL_KI */
+#define FG_BAL_KI_MASK          0xFFu
 
 /* PHASE_TIMING */
 #define FG_DWELL_SHIFT          0
@@ -304,8 +315,10 @@
 #define FG_SLEW_RESET           0x00400040u
 #define FG_VPROT_RESET          0x00044040u
 #define FG_OCP_RESET            0x00041FFFu
+#define FG_BAL_KI_RESET         0x00000000u
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
+#define FG_SAT_MARGIN_RESET     0x00000018u
 #define FG_GAIN_RESET           0x00000800u
 #define FG_OFFSET_RESET         0x00000000u
 #define FG_INV_L_RESET          0x00000000u

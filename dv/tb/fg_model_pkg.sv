@@ -58,6 +58,17 @@ package fg_model_pkg;
     return s;
   endfunction
 
+  // Weight of SLOPE_MARGIN in the ratio test, D_m
+  function automatic longint margin_weight(int m);
+    case (m)
+      4: return 16;
+      5: return 11;
+      6: return 9;
+      7: return 7;
+      default: return 6;
+    endcase
+  endfunction
+
   function automatic longint slope_readout(longint s, int m);
     return floor_div(s * slope_recip(m) + 32768, 65536);
   endfunction
@@ -85,6 +96,7 @@ package fg_model_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int base_bound = 'h100;
+    int slope_margin = 'h18;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -100,6 +112,8 @@ package fg_model_pkg;
     int add_th = 'h1FFF;
     int drop_th = 0;
     int bal_gain = 0;
+    int bal_ki = 0;
+    int bal_shift = 0;
     int avg_shift = 4;
     int trim_max = 256;
     int dwell = 8;
@@ -154,6 +168,7 @@ package fg_model_pkg;
       c.base_shift = base_shift;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
+      c.slope_margin = slope_margin;
       c.vref_scale = vref_scale;
       c.coef_sel = coef_sel;
       c.nl_en = nl_en;
@@ -169,6 +184,8 @@ package fg_model_pkg;
       c.add_th = add_th;
       c.drop_th = drop_th;
       c.bal_gain = bal_gain;
+      c.bal_ki = bal_ki;
+      c.bal_shift = bal_shift;
       c.avg_shift = avg_shift;
       c.trim_max = trim_max;
       c.dwell = dwell;
@@ -222,6 +239,7 @@ package fg_model_pkg;
       word[ADDR_ADD_TH] = 'h1FFF;
       word[ADDR_DROP_TH] = 0;
       word[ADDR_BALANCE] = (256 << 16) | (4 << 8);
+      word[ADDR_BAL_KI] = 0;
       word[ADDR_PHASE_TIMING] = 8;
       word[ADDR_VREF_TARGET] = 0;
       word[ADDR_SLEW] = (64 << 16) | 64;
@@ -229,6 +247,7 @@ package fg_model_pkg;
       word[ADDR_OCP] = (4 << 16) | 'h1FFF;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
+      word[ADDR_SAT_MARGIN] = 'h18;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -274,7 +293,8 @@ package fg_model_pkg;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
         ADDR_DROP_TH: return 32'h3FFF;
-        ADDR_BALANCE: return 32'h07FF_07FF;
+        ADDR_BALANCE: return 32'h07FF_1FFF;
+        ADDR_BAL_KI: return 32'h0000_00FF;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
@@ -282,6 +302,7 @@ package fg_model_pkg;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
+        ADDR_SAT_MARGIN: return 32'h00FF;
         default: return 0;
       endcase
     endfunction
@@ -418,7 +439,9 @@ package fg_model_pkg;
       w = get(ADDR_BALANCE);
       s.bal_gain = w[7:0];
       s.avg_shift = w[10:8];
+      s.bal_shift = w[12:11];
       s.trim_max = w[26:16];
+      s.bal_ki = get(ADDR_BAL_KI) & 'hFF;
       w = get(ADDR_PHASE_TIMING);
       s.dwell = w[7:0];
       s.shed_count = w[15:8];
@@ -440,6 +463,7 @@ package fg_model_pkg;
       w = get(ADDR_PGOOD);
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
+      s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -515,6 +539,9 @@ package fg_model_pkg;
     int persist;
     bit peak_backstop;
     int knee_shift;
+    int base_shift;
+    int base_bound;
+    int slope_margin;
 
     // First request of the cycle
     bit raised;
@@ -530,7 +557,6 @@ package fg_model_pkg;
     bit first_broken;
     longint early_slope;
     bit curv3_failed;
-    bit knee_in_first4;
 
     // Scoreboard bookkeeping
     fg_trunc_rec trunc;
@@ -570,6 +596,27 @@ package fg_model_pkg;
     longint clock;
   } fg_shed_t;
 
+  // One step of a balance update in flight: the integrator read (BAL_READ),
+  // the integrator write (BAL_INTEG) or the trim write (BAL_TRIM)
+  typedef enum int {
+    BAL_READ,
+    BAL_INTEG,
+    BAL_TRIM
+  } fg_bal_kind_e;
+
+  typedef struct {
+    longint clock;
+    fg_bal_kind_e kind;
+    int phase;
+    longint e;
+    longint ei;
+    longint kp;
+    longint ki;
+    int shift;
+    longint limit;
+    longint value;
+  } fg_bal_step_t;
+
   // ---------------------------------------------------------------------------
   // Clock-by-clock model of the whole block
   class fg_model;
@@ -580,7 +627,10 @@ package fg_model_pkg;
 
     // Latencies of the interface; a plusarg may override one for a trial
     int vloop_lat = VLOOP_LAT;
-    int phase_lat = 9;
+    int bal_lat = 13;
+    bit bal_trunc[8];
+    bit frame_trunc[8];
+    bit bal_live;
     int phase_avg_lat = 7;
     int precheck_lat = PRECHECK_LAT;
     int ton_valid_lat = 3;
@@ -664,6 +714,7 @@ package fg_model_pkg;
     int curv_last[8];
     int dec_count[8];
     int knee[8];
+    longint knee_floor[8];
     longint corr[8];
     longint last_off_x[8];
     longint vin_first = -1;
@@ -708,6 +759,10 @@ package fg_model_pkg;
     longint last_stop = -1;
     bit nl_keep_shortfall;
 
+    // A frame resolved while running whose wrap edge finds the sequencer
+    // stopped: set means its sheds still land there, clear means the idle
+    // reload discards them
+
     // Superseded loop rules, for showing that a test tells them apart
     bit probe_new_period;
     bit probe_sum_losses;
@@ -734,7 +789,7 @@ package fg_model_pkg;
     longint acc_sum[8];
     int acc_count[8];
     int acc_n[8];
-    longint acc_recip[8];
+    longint acc_rn[8];
     bit acc_broken[8];
     int newest_id[8][2];
     int newest_period[8][2];
@@ -747,11 +802,20 @@ package fg_model_pkg;
     int frame_mask;
     int frame_shed;
     int frame_run[8];
-    int frame_trim[8];
     bit frame_running;
+    longint frame_y[8];
+    bit frame_ready[8];
+
+    // Balance: newest cycle averages, ready bits, trims and integrators, with
+    // the updates that land on later edges
+    longint cycle_y[8];
+    bit ready[8];
     int trim[8];
-    longint trim_at_q[$];
-    int trim_val_q[$][8];
+    longint integ[8];
+    longint yset_at[$];
+    int yset_phase[$];
+    longint yset_val[$];
+    fg_bal_step_t bal_steps[$];
     int add_run;
     int drop_run;
     int shed_run[8];
@@ -857,10 +921,16 @@ package fg_model_pkg;
         curv_last[p] = -100;
         dec_count[p] = 0;
         knee[p] = act.knee_init[p];
+        knee_floor[p] = knee_floor_of(act.knee_init[p]);
         corr[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
         trim[p] = 0;
+        integ[p] = 0;
+        cycle_y[p] = 0;
+        ready[p] = 0;
+        bal_trunc[p] = 0;
+        frame_trunc[p] = 0;
         shed_run[p] = 0;
         shed_flag[p] = 0;
         ocp_count[p] = 0;
@@ -894,8 +964,11 @@ package fg_model_pkg;
       ff_step_val_q.delete();
       seq_before_clock = SEQ_OFF;
       nl_request = 0;
-      trim_at_q.delete();
-      trim_val_q.delete();
+      yset_at.delete();
+      yset_phase.delete();
+      yset_val.delete();
+      bal_steps.delete();
+      bal_live = 0;
       add_run = 0;
       drop_run = 0;
       seq = SEQ_OFF;
@@ -1051,9 +1124,11 @@ package fg_model_pkg;
       if (a >= ADDR_PHASE_BASE) return a < ADDR_PHASE_BASE + PHASE_STRIDE * num_phases;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
+      if (a == ADDR_SAT_MARGIN) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
+      if (a == ADDR_BAL_KI) return 1;
       return 0;
     endfunction
 
@@ -1363,8 +1438,15 @@ package fg_model_pkg;
         restart_window(p);
         return;
       end
-      if (!post) return;
+      if (!post) begin
+        win_open[p] = 0;
+        return;
+      end
       detect(it);
+    endfunction
+
+    function longint knee_floor_of(longint seed);
+      return seed - floor_div(seed, 4);
     endfunction
 
     // Whole-cycle average: the first N samples tagged with one cycle id. A drop
@@ -1398,16 +1480,20 @@ package fg_model_pkg;
         acc_count[p] = 0;
         acc_broken[p] = 0;
         acc_n[p] = newest_period[p][which] / 4;
-        acc_recip[p] = (longint'(1) << 32) / newest_period[p][which];
+        acc_rn[p] = (longint'(1) << 30) / acc_n[p];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
 
       acc_sum[p] += x;
       acc_count[p]++;
       if (acc_count[p] == acc_n[p]) begin
+        longint y = (acc_sum[p] * acc_rn[p]) >>> 22;
         avg_at_q.push_back(it.lane_clock + phase_avg_lat);
         avg_phase_q.push_back(p);
-        avg_y_q.push_back((acc_sum[p] * acc_recip[p]) >>> 22);
+        avg_y_q.push_back(y);
+        yset_at.push_back(it.lane_clock + 5);
+        yset_phase.push_back(p);
+        yset_val.push_back(y);
       end
     endfunction
 
@@ -1462,7 +1548,9 @@ package fg_model_pkg;
         m = (n + 1 < window) ? n + 1 : window;
         sum_s = slope_sum(win_x[p], m);
         sum_q = curv_sum(win_x[p], m);
-        ratio_ok = 256 * sum_s >= longint'(c.ratio) * c.baseline * slope_norm(m);
+        ratio_ok = 256 * sum_s >=
+            (longint'(c.ratio) * c.baseline + longint'(c.slope_margin) * margin_weight(m)) *
+            slope_norm(m);
         curv_ok = 16 * sum_q >= longint'(c.curv_min) * curv_norm(m);
         dec_count[p]++;
         if (ratio_ok) ratio_run[p]++;
@@ -1473,7 +1561,6 @@ package fg_model_pkg;
       // Learning record of the first run
       if (!c.first_broken && c.first_count < 4) begin
         c.first_count++;
-        if (it.x >= c.knee_limit) c.knee_in_first4 = 1;
         if (c.first_count == 4 && n == 3) begin
           c.early_slope  = slope_readout(sum_s, 4);
           c.curv3_failed = !curv_ok;
@@ -1518,7 +1605,8 @@ package fg_model_pkg;
         c.trig_lane_clock = it.lane_clock;
         c.trig_x = it.x;
         push_request(p, it.cyc, now + 1);
-        if (confirm) knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+        if (confirm && it.x >= knee_floor[p])
+          knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
       end
     endfunction
 
@@ -1640,6 +1728,7 @@ package fg_model_pkg;
           status |= (1 << ST_TRUNC);
           if (count_trunc[p] != 16'hFFFF) count_trunc[p]++;
         end
+        if (c.truncated) bal_trunc[p] = 1;
         if (!running()) shed_run[p] = 0;
         else if (c.truncated) shed_run[p]++;
         else shed_run[p] = 0;
@@ -1793,6 +1882,9 @@ package fg_model_pkg;
       c.persist = act.persist;
       c.peak_backstop = act.peak_backstop;
       c.knee_shift = act.knee_shift;
+      c.base_shift = act.base_shift;
+      c.base_bound = act.base_bound;
+      c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
 
@@ -1864,13 +1956,17 @@ package fg_model_pkg;
 
     function void learn_correction(int p, fg_cycle c);
       longint delta, bound;
-      longint half;
-      if (!c.armed || c.raised || c.first_count < 4 || !c.curv3_failed || c.knee_in_first4) return;
+      longint half, spread;
+      if (!c.armed || c.first_count < 4 || !c.curv3_failed) return;
 
-      // Rounded to nearest
-      half  = (act.base_shift == 0) ? 0 : longint'(1) << (act.base_shift - 1);
-      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << act.base_shift);
-      bound   = act.base_bound > 32767 ? 32767 : act.base_bound;
+      // Early slope within a quarter of the cycle's baseline
+      spread = c.baseline >>> 2;
+      if (c.early_slope < c.baseline - spread || c.early_slope > c.baseline + spread) return;
+
+      // Rounded to nearest, with the finished cycle's settings
+      half  = (c.base_shift == 0) ? 0 : longint'(1) << (c.base_shift - 1);
+      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << c.base_shift);
+      bound   = c.base_bound > 32767 ? 32767 : c.base_bound;
       corr[p] = clamp(corr[p] + delta, -bound, bound);
       note($sformatf(
            "phase %0d learns from cycle %0d: early slope %0d expected %0d correction %0d",
@@ -2141,10 +2237,6 @@ package fg_model_pkg;
         if (!loop_ready) note($sformatf("loop ready, first command %0d", duty));
         loop_ready = 1;
       end
-      while (trim_at_q.size() > 0 && trim_at_q[0] <= now) begin
-        void'(trim_at_q.pop_front());
-        trim = trim_val_q.pop_front();
-      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2301,12 +2393,132 @@ package fg_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Current balance
+
+    // Newest Vin code whose valid came before this clock, zero before any
+    function longint balance_vin();
+      for (int i = vin_at.size() - 1; i >= 0; i--) if (vin_at[i] < now) return vin_val[i];
+      return 0;
+    endfunction
+
+    // Frame at W over the balancing set: phases in the mask with a cycle
+    // average since they last joined. The highest-index phase takes minus the
+    // sum of the other errors. Phase p reads its integrator in clock W + 6 + p,
+    // writes it on the edge that ends W + 10 + p and writes its trim on the
+    // edge that ends W + BAL_LAT - 1 + p. A stop or a BAL_EN clear after W
+    // drops the frame's later writes.
+    function void balance_frame();
+      longint sum, my, v, rv, rp, sc, kp, ki, others;
+      int n, last;
+      sum  = 0;
+      n    = 0;
+      last = -1;
+      for (int p = 0; p < num_phases; p++)
+      if (frame_mask[p] && frame_ready[p]) begin
+        sum += frame_y[p];
+        n++;
+        last = p;
+      end
+      bal_live = 1;
+      if (n == 0) return;
+      my = (sum * count_recip_int(n)) >>> 16;
+
+      v  = balance_vin();
+      rv = (v < 32) ? 0 : (longint'(1) << 17) / (2 * (v / 32) + 1);
+      rp = ((longint'(1) << 32) / act.period) >>> 9;
+      sc = clamp((rp * rv) >>> 12, 0, (1 << 18) - 1);
+      kp = clamp((longint'(act.bal_gain) * sc) >>> 8, 0, (1 << 17) - 1);
+      ki = clamp((longint'(act.bal_ki) * sc) >>> 8, 0, (1 << 17) - 1);
+
+      others = 0;
+      for (int p = 0; p < num_phases; p++) begin
+        fg_bal_step_t step;
+        if (!(frame_mask[p] && frame_ready[p])) continue;
+        step.clock = now + 6 + p;
+        step.kind = BAL_READ;
+        step.phase = p;
+        step.e = clamp((my - frame_y[p]) >>> 4, -(1 << 17), (1 << 17) - 1);
+        if (p == last) step.e = clamp(-others, -(1 << 17), (1 << 17) - 1);
+        else others += step.e;
+        step.ei = (frame_trunc[p] && step.e > 0) ? 0 : step.e;
+        step.kp = kp;
+        step.ki = ki;
+        step.shift = int'(act.bal_shift);
+        step.limit = act.trim_max;
+        step.value = 0;
+        bal_steps.push_back(step);
+        if (trace)
+          note($sformatf("balance phase %0d: Y %0d MY %0d E %0d EI %0d KP %0d KI %0d", p, frame_y[p],
+                         my, step.e, step.ei, kp, ki));
+      end
+    endfunction
+
+    // Edge at the end of this clock: new cycle averages and ready bits, the
+    // steps of the balance updates, then the clears, which win over both
+    function void balance_edge();
+      bit clear_ready[8];
+      bit clear_trim[8];
+      fg_bal_step_t later[$];
+      for (int p = 0; p < 8; p++) begin
+        clear_ready[p] = !mask[p] || !run_clock;
+        clear_trim[p]  = clear_ready[p] || !act.bal_en;
+      end
+
+      while (yset_at.size() > 0 && yset_at[0] <= now + 1) begin
+        int p;
+        void'(yset_at.pop_front());
+        p = yset_phase.pop_front();
+        cycle_y[p] = yset_val.pop_front();
+        ready[p] = 1;
+      end
+
+      foreach (bal_steps[k]) begin
+        fg_bal_step_t step = bal_steps[k];
+        int p = step.phase;
+        if (step.clock > now) begin
+          later.push_back(step);
+          continue;
+        end
+        case (step.kind)
+          BAL_READ: begin
+            longint i_new, t_new;
+            i_new = clamp((256 * integ[p] + ((step.ei * step.ki) << step.shift) + 128) >>> 8,
+                          -256 * step.limit, 256 * step.limit);
+            t_new = clamp(((((step.e * step.kp) << step.shift) + 2048) >>> 12) + (i_new >>> 8),
+                          -step.limit, step.limit);
+            step.kind = BAL_INTEG;
+            step.clock = now + 4;
+            step.value = i_new;
+            later.push_back(step);
+            step.kind = BAL_TRIM;
+            step.clock = now + bal_lat - 1 - 6;
+            step.value = t_new;
+            later.push_back(step);
+          end
+          BAL_INTEG: if (!clear_trim[p] && bal_live) integ[p] = step.value;
+          default: if (!clear_trim[p] && bal_live) trim[p] = int'(step.value);
+        endcase
+      end
+      bal_steps = later;
+      if (!run_clock || !act.bal_en) bal_live = 0;
+
+      for (int p = 0; p < 8; p++) begin
+        if (clear_ready[p]) ready[p] = 0;
+        if (clear_trim[p]) begin
+          trim[p]  = 0;
+          integ[p] = 0;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Frame evaluation: inputs of the wrap clock W, settings after its edge
     function void frame_snapshot();
       for (int p = 0; p < 8; p++) begin
         frame_avg[p]  = avg[p];
         frame_run[p]  = shed_at_report ? (shed_flag[p] ? 255 : 0) : shed_run[p];
-        frame_trim[p] = trim[p];
+        frame_y[p] = cycle_y[p];
+        frame_ready[p] = ready[p];
       end
       frame_mask = mask;
       frame_shed = shed_bits;
@@ -2317,7 +2529,6 @@ package fg_model_pkg;
       longint sum, m8, m, cr;
       int base, new_mask, shed_set, dwell, added;
       bit do_add, do_drop;
-      int new_trim[8];
 
       sum = 0;
       for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
@@ -2325,18 +2536,12 @@ package fg_model_pkg;
       m8 = (sum * cr) >>> 16;
       m  = m8 >>> 8;
 
-      // Balance
+      // Truncated reports since the previous wrap, taken at every wrap
       for (int p = 0; p < 8; p++) begin
-        new_trim[p] = 0;
-        if (p < num_phases && frame_mask[p] && act.bal_en && frame_running)
-          new_trim[p] = int'(clamp(
-              frame_trim[p] + ((longint'(act.bal_gain) * (m8 - frame_avg[p]) + 8192) >>> 14),
-              -act.trim_max,
-              act.trim_max
-          ));
+        frame_trunc[p] = bal_trunc[p];
+        bal_trunc[p] = 0;
       end
-      trim_at_q.push_back(now + phase_lat);
-      trim_val_q.push_back(new_trim);
+      if (frame_running) balance_frame();
 
       // Sheds of this frame. A mark was made with the SHED_COUNT of its report
       // clock, so a new count activated at this edge does not void it.
@@ -2423,6 +2628,19 @@ package fg_model_pkg;
       end
 
       if (idle_load) begin
+        // A shed resolved while running still lands after a stop
+        if (mask_pending && shed_next != 0) begin
+          shed_bits |= shed_next;
+          status |= (1 << ST_SHED);
+          for (int p = 0; p < num_phases; p++)
+          if (shed_next[p]) begin
+            fg_shed_t e;
+            e.phase = p;
+            e.clock = now;
+            sheds.push_back(e);
+          end
+          idle_mask &= ~shed_next;
+        end
         mask_pending = 0;
         shed_next = 0;
         set_mask(idle_mask);
@@ -2504,22 +2722,27 @@ package fg_model_pkg;
         end
       end
       if (knee_load_at == now) begin
-        for (int p = 0; p < num_phases; p++) if (knee_load[p]) knee[p] = act.knee_init[p];
+        for (int p = 0; p < num_phases; p++)
+          if (knee_load[p]) begin
+            knee[p] = act.knee_init[p];
+            knee_floor[p] = knee_floor_of(act.knee_init[p]);
+          end
         knee_load_at = -1;
       end
       seq_step();
+
+      // A held nonlinear-path request is dropped when the sequencer stops
       if (!run_clock) begin
+        nl_request = 0;
         clear_loop();
         clear_pm_runs();
-        foreach (trim[p]) trim[p] = 0;
-        trim_at_q.delete();
-        trim_val_q.delete();
         foreach (shed_run[p]) begin
           shed_run[p]  = 0;
           shed_flag[p] = 0;
         end
       end
       if (preload_pending && preload_at <= now + 1) preload_apply();
+      balance_edge();
       if (wrap) begin
         wrap_edge();
         frame_eval();
@@ -2592,7 +2815,7 @@ package fg_model_pkg;
       this.num_phases = num_phases;
       model = new(num_phases, sample_width, window);
       if ($value$plusargs("FG_VLOOP_LAT=%d", value)) model.vloop_lat = value;
-      if ($value$plusargs("FG_PHASE_LAT=%d", value)) model.phase_lat = value;
+      if ($value$plusargs("FG_BAL_LAT=%d", value)) model.bal_lat = value;
       if ($value$plusargs("FG_PHASE_AVG_LAT=%d", value)) model.phase_avg_lat = value;
       if ($value$plusargs("FG_PRECHECK_LAT=%d", value)) model.precheck_lat = value;
       if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
@@ -2872,8 +3095,8 @@ package fg_model_pkg;
           model.mask_load_lead + 1);
       $display("  soft-start preload in the loop history from S+%0d", model.preload_lat);
       $display(
-          "  fixed latencies: VLOOP_LAT %0d, PHASE_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
-          model.vloop_lat, model.phase_lat, model.precheck_lat, model.sat_fault_lat);
+          "  fixed latencies: VLOOP_LAT %0d, BAL_LAT %0d, PRECHECK_LAT %0d, saturation kill W+%0d",
+          model.vloop_lat, model.bal_lat, model.precheck_lat, model.sat_fault_lat);
       if (mismatches == 0) $display("  mismatches: none");
       else begin
         $display("  mismatches: %0d", mismatches);

@@ -62,11 +62,13 @@ package fg_tb_pkg;
     return value;
   endfunction
 
-  // Current sense: every width spans the same range, -6.4 A at code zero to
-  // about 44.8 A at full scale, as a board scales its ADC to the phase current.
-  // That is 200 mA per LSB at 8 bits, 50 mA at 10 and 12.5 mA at 12.
+  // Current sense: the board puts the positive full scale at about twice the
+  // 10 A knee, so every width spans -3.2 A to 22.4 A. That is 100 mA per LSB at
+  // 8 bits, 25 mA at 10 and 6.25 mA at 12.
+  localparam real SENSE_SPAN = 25.6;
+
   function automatic real isense_lsb(int sample_width);
-    return 0.05 * real'(1 << 12) / real'(1 << (sample_width + 2));
+    return SENSE_SPAN / real'(1 << sample_width);
   endfunction
 
   // ADC code of zero amps, so negative currents stay in range
@@ -1072,6 +1074,7 @@ package fg_tb_pkg;
         "ADD_TH": return ADDR_ADD_TH;
         "DROP_TH": return ADDR_DROP_TH;
         "BALANCE": return ADDR_BALANCE;
+        "BAL_KI": return ADDR_BAL_KI;
         "PHASE_TIMING": return ADDR_PHASE_TIMING;
         "VREF_TARGET": return ADDR_VREF_TARGET;
         "SLEW": return ADDR_SLEW;
@@ -1179,6 +1182,8 @@ package fg_tb_pkg;
     int add_th = 'h1FFF;
     int drop_th = 0;
     int bal_gain = 0;
+    int bal_ki = 0;
+    int bal_shift = 0;
     int avg_shift = 4;
     int trim_max = 256;
     int dwell = 8;
@@ -1235,7 +1240,9 @@ package fg_tb_pkg;
         "DUTY_MAX": return 32'(duty_max);
         "ADD_TH": return 32'(add_th & 'h3FFF);
         "DROP_TH": return 32'(drop_th & 'h3FFF);
-        "BALANCE": return 32'((trim_max << 16) | (avg_shift << 8) | bal_gain);
+        "BALANCE":
+        return 32'((trim_max << 16) | (bal_shift << 11) | (avg_shift << 8) | bal_gain);
+        "BAL_KI": return 32'(bal_ki);
         "PHASE_TIMING": return 32'((shed_count << 8) | dwell);
         "VREF_TARGET": return 32'(vref_target);
         "SLEW": return 32'((dvfs_interval << 16) | ss_interval);
@@ -1480,6 +1487,7 @@ package fg_tb_pkg;
           "PGOOD"
       };
       foreach (names[k]) regs.write(names[k], cfg.word(names[k]));
+      if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
       for (int k = 0; k < 6; k++) begin
         regs.write_addr(ADDR_COEF_A + 12'(4 * k), 32'(cfg.coef_a[k]) & 32'h00FF_FFFF);
         regs.write_addr(ADDR_COEF_B + 12'(4 * k), 32'(cfg.coef_b[k]) & 32'h00FF_FFFF);

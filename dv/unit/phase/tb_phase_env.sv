@@ -13,7 +13,7 @@ module tb_phase_env
   localparam int CUR_HI = (1 << (CUR_W - 1)) - 1;
   localparam int CUR_LO = -(1 << (CUR_W - 1));
   localparam int AVG_W = CUR_W + 8;
-  localparam int PHASE_LAT = 9;
+  localparam int SAT_LAT = 9;
   localparam int PHASE_AVG_LAT = 7;
   localparam int SHIFT_CLOCK = PHASE_AVG_LAT - 2;  // AVG_SHIFT is read here
   localparam int PREP = 32;
@@ -24,6 +24,8 @@ module tb_phase_env
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic vin_valid = 1'b0;
+  logic [VIN_INDEX_W-1:0] vin_index = '0;
 
   fg_cfg_if #(.NUM_PHASES(NUM_PHASES)) cfg ();
   fg_stat_if #(.NUM_PHASES(NUM_PHASES)) stat ();
@@ -42,6 +44,8 @@ module tb_phase_env
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .vin_valid(vin_valid),
+      .vin_index(vin_index),
       .cfg(cfg.sink),
       .lane(lane.sink),
       .pwm(pwm.sink),
@@ -80,6 +84,8 @@ module tb_phase_env
   int tag_shift = 0;  // tags ahead of the starts by this many ids
   bit park_current = 1'b0;  // phases out of the mask carry only noise
   int trunc_mode[NUM_PHASES];  // 0 never, 1 always, 2 half
+  int vin_level = 75;  // top seven bits of a 12 V code at 5 mV
+  int vin_every = 40;
   int report_every = 97;
   int report_jitter = 3;
   bit reports_on = 1'b0;
@@ -238,6 +244,9 @@ module tb_phase_env
         end
       end
 
+      vin_valid = rst_n && ($urandom_range(vin_every - 1) == 0);
+      vin_index = vin_valid ? VIN_INDEX_W'(vin_level) : VIN_INDEX_W'($urandom);
+
       loop.add_all = add_all_req;
       add_all_req = 1'b0;
       cfg.shed_clear = NUM_PHASES'(clear_req);
@@ -288,6 +297,27 @@ module tb_phase_env
   longint parked_average[NUM_PHASES];
   int     parked_checks;
 
+  // Newest cycle averages, ready bits and the balance state
+  longint newest_seen   [NUM_PHASES];
+  bit     ready_seen    [NUM_PHASES];
+  int     vin_held;
+  longint m_integ       [NUM_PHASES];
+  longint bal_error     [NUM_PHASES];
+  longint bal_read      [NUM_PHASES];
+  longint bal_integ     [NUM_PHASES];
+  longint bal_kp, bal_ki;
+  bit     bal_step       [NUM_PHASES];
+  longint bal_wrap;
+  int     snap_vin;
+  bit     snap_ready     [NUM_PHASES];
+  bit     snap_trunc     [NUM_PHASES];
+  bit     trunc_seen     [NUM_PHASES];
+  longint bal_integ_error[NUM_PHASES];
+  int     bal_shift;
+  bit     frame_live;
+  longint snap_newest    [NUM_PHASES];
+  int     balance_writes;
+
   mask_t m_mask, m_shed, m_plan, m_plan_shed, m_event;
   int m_count;
   int m_offset[NUM_PHASES];
@@ -303,7 +333,6 @@ module tb_phase_env
   mask_t snap_mask, snap_take, snap_blocked;
   longint snap_avg         [NUM_PHASES];
   int     pend_when;
-  int     pend_trim        [NUM_PHASES];
   bit     pend_sat;
   longint model_clock;
 
@@ -332,7 +361,11 @@ module tb_phase_env
       avg_seen[p] = 0;
       avg_next[p] = 0;
       m_offset[p] = reset_offset(p);
-      m_trim[p]   = 0;
+      m_trim[p] = 0;
+      m_integ[p] = 0;
+      newest_seen[p] = 0;
+      ready_seen[p] = 1'b0;
+      bal_step[p] = 1'b0;
       shed_run[p] = 0;
       for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
       start_last[p] = -1;
@@ -355,6 +388,13 @@ module tb_phase_env
     drop_dwell = 0;
     snap_valid = 1'b0;
     pend_when = -1;
+    vin_held = 0;
+    bal_wrap = -100;
+    frame_live = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      trunc_seen[p] = 1'b0;
+      snap_trunc[p] = 1'b0;
+    end
     model_clock = 0;
   endtask
 
@@ -389,20 +429,7 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) if (snap_mask[p]) sum += snap_avg[p];
     mean = floor_div(sum * recip, 64'sd1 << 16);  // 1/256 units
 
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      longint t;
-      longint tmax;
-      tmax = longint'(c.trim_max);
-      if (snap_run && c.bal_en && snap_mask[p]) begin
-        t = longint'(m_trim[p]) +
-            floor_div(longint'(c.bal_gain) * (mean - snap_avg[p]) + 8192, 16384);
-        if (t > tmax) t = tmax;
-        if (t < -tmax) t = -tmax;
-      end else begin
-        t = 0;
-      end
-      pend_trim[p] = int'(t);
-    end
+    balance_plan(c);
 
     add_fire  = 1'b0;
     drop_fire = 1'b0;
@@ -448,6 +475,84 @@ module tb_phase_env
       m_plan_shed = m_plan_shed | snap_take;
     end
     evals_done++;
+  endtask
+
+  // Mean of the balancing set, gains scaled by Vin and PERIOD, and each
+  // phase's error; the integrator and trim follow at their own clocks
+  task automatic balance_plan(input cfg_t c);
+    longint sum, my, rv, rp, sc, others;
+    int n, last;
+    n    = 0;
+    sum  = 0;
+    last = -1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (snap_mask[p] && snap_ready[p]) begin
+        n++;
+        sum += snap_newest[p];
+        last = p;
+      end
+    end
+    my = floor_div(sum * longint'(count_recip(4'(n))), 64'sd1 << 16);
+    rv = (snap_vin == 0) ? 0 : (64'sd1 << 17) / longint'(2 * snap_vin + 1);
+    rp = longint'(cfg.period_recip) >> 9;
+    sc = (rp * rv) >> 12;
+    if (sc > 262143) sc = 262143;
+    bal_kp = (longint'(c.bal_gain) * sc) >> 8;
+    bal_ki = (longint'(c.bal_ki) * sc) >> 8;
+    if (bal_kp > 131071) bal_kp = 131071;
+    if (bal_ki > 131071) bal_ki = 131071;
+    bal_shift = int'(c.bal_shift);
+    bal_wrap = model_clock - 1;
+    others = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint e;
+      bal_step[p] = snap_run && snap_mask[p] && snap_ready[p];
+      e = floor_div(my - snap_newest[p], 16);
+      if (e > 131071) e = 131071;
+      if (e < -131072) e = -131072;
+      if (bal_step[p] && p == last) begin
+        e = -others;
+        if (e > 131071) e = 131071;
+        if (e < -131072) e = -131072;
+      end else if (bal_step[p]) begin
+        others += e;
+      end
+      bal_error[p] = e;
+      bal_integ_error[p] = (snap_trunc[p] && e > 0) ? 0 : e;
+    end
+  endtask
+
+  // Balance writes and clears of this clock, before the mask moves
+  task automatic balance_clock(input bit run);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint limit;
+      if (bal_step[p] && model_clock == bal_wrap + 6 + p) bal_read[p] = m_integ[p];
+      if (bal_step[p] && model_clock == bal_wrap + 10 + p) begin
+        limit = longint'(cfg.active.trim_max) * 256;
+        bal_integ[p] =
+            floor_div(256 * bal_read[p] + (bal_integ_error[p] * bal_ki << bal_shift) + 128, 256);
+        if (bal_integ[p] > limit) bal_integ[p] = limit;
+        if (bal_integ[p] < -limit) bal_integ[p] = -limit;
+        if (frame_live) m_integ[p] = bal_integ[p];
+      end
+      if (bal_step[p] && model_clock == bal_wrap + 12 + p) begin
+        longint t;
+        limit = longint'(cfg.active.trim_max);
+        t = floor_div((bal_error[p] * bal_kp << bal_shift) + 2048, 4096) +
+            floor_div(bal_integ[p], 256);
+        if (t > limit) t = limit;
+        if (t < -limit) t = -limit;
+        if (frame_live) m_trim[p] = int'(t);
+        bal_step[p] = 1'b0;
+        balance_writes++;
+      end
+      if (!run || !cfg.active.bal_en || !m_mask[p]) begin
+        m_integ[p] = 0;
+        m_trim[p]  = 0;
+      end
+    end
+    if (pwm.wrap) frame_live = run;
+    else if (!run || !cfg.active.bal_en) frame_live = 1'b0;
   endtask
 
   task automatic check_outputs();
@@ -511,7 +616,7 @@ module tb_phase_env
         start_last[p] = id;
         start_known[p][id] = 1'b1;
         start_target[p][id] = int'(cfg.active.period) / 4;
-        start_recip[p][id] = longint'(cfg.period_recip);
+        start_recip[p][id] = (64'sd1 << 30) / longint'(int'(cfg.active.period) / 4);
         starts_seen[p]++;
       end
     end
@@ -578,8 +683,20 @@ module tb_phase_env
     // Evaluation of the previous wrap clock's snapshot
     if (snap_valid) begin
       evaluate();
-      pend_when  = int'(model_clock) + PHASE_LAT - 2;
+      pend_when  = int'(model_clock) + SAT_LAT - 2;
       snap_valid = 1'b0;
+    end
+
+    // Truncated reports since the previous frame
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      bit truncated;
+      truncated = pwm.report_valid[p] && pwm.report[p].trunc;
+      if (wrap) begin
+        snap_trunc[p] = trunc_seen[p] || truncated;
+        trunc_seen[p] = 1'b0;
+      end else begin
+        trunc_seen[p] = trunc_seen[p] || truncated;
+      end
     end
 
     // Snapshot of this wrap clock
@@ -590,8 +707,11 @@ module tb_phase_env
       snap_blocked = m_shed | m_plan_shed;
       snap_add_all = run && (add_all_pending || loop.add_all);
       snap_take    = '0;
+      snap_vin     = vin_held;
       for (int p = 0; p < NUM_PHASES; p++) begin
         snap_avg[p] = avg_seen[p];
+        snap_newest[p] = newest_seen[p];
+        snap_ready[p] = ready_seen[p];
         if (run && cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count))
           snap_take[p] = 1'b1;
       end
@@ -609,6 +729,15 @@ module tb_phase_env
     // Plan follows the idle set while stopped
     idle = cfg.active.phase_en[NUM_PHASES-1:0] & ~(m_shed | m_plan_shed);
     if (!run) m_plan = idle;
+
+    balance_clock(run);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!run || !m_mask[p]) ready_seen[p] = 1'b0;
+      else if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) ready_seen[p] = 1'b1;
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4)
+        newest_seen[p] = finish_mean[p];
+    end
+    if (vin_valid) vin_held = int'(vin_index);
 
     // Apply on a wrap edge unless a commit is waiting
     period  = cfg.commit_armed ? int'(cfg.next_period) : int'(cfg.active.period);
@@ -638,7 +767,6 @@ module tb_phase_env
     // Trims and the saturation fault after PHASE_LAT
     m_sat = 1'b0;
     if (int'(model_clock) == pend_when) begin
-      for (int p = 0; p < NUM_PHASES; p++) m_trim[p] = pend_trim[p];
       m_sat = pend_sat;
       pend_when = -1;
     end
@@ -739,6 +867,27 @@ module tb_phase_env
       expect_true(cycles_done[p] > 20, $sformatf("phase %0d averaged %0d cycles", p, cycles_done[p]
                   ));
     expect_true(phases.mask == BUILT, "mask is not every enabled phase");
+
+    // A constant current at PERIOD 115, where N = 28 is not PERIOD / 4: the
+    // average must be the true mean, within the floor of the reciprocal
+    c = cfg.active;
+    c.avg_shift = 3'd0;
+    c.period = 11'd115;
+    do_commit(c);
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = CUR_HI / 2 - 3 * p;
+    noise = 0;
+    ripple = 0;
+    drop_permille = 0;
+    valid_pct = 100;
+    tag_shift = 0;
+    frames(4);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      longint truth;
+      truth = 256 * longint'(level[p]);
+      expect_true(longint'(dut.average[p]) <= truth && longint'(dut.average[p]) >= truth - 2,
+                  $sformatf(
+                  "phase %0d average %0d at PERIOD 115, true mean %0d", p, dut.average[p], truth));
+    end
   endtask
 
   // Equal phases whose ripple sits at different points at the wrap clock
@@ -758,7 +907,8 @@ module tb_phase_env
     c = cfg.active;
     c.period = 11'd450;
     c.bal_en = 1'b1;
-    c.bal_gain = 8'd64;
+    c.bal_gain = 8'd16;
+    c.bal_ki = 8'd64;
     c.avg_shift = 3'd2;
     c.trim_max = 11'd2047;
     do_commit(c);
@@ -828,13 +978,23 @@ module tb_phase_env
     c.avg_shift = 3'd1;
     for (int round = 0; round < 12; round++) begin
       c.bal_gain = 8'($urandom);
+      c.bal_ki = 8'($urandom);
+      c.bal_shift = 2'($urandom);
       c.trim_max = 11'($urandom);
-      c.period   = 11'($urandom_range(112, 700));
+      c.period = 11'($urandom_range(112, 700));
+      vin_level = (round % 4 == 1) ? 0 : int'($urandom_range(127));
       do_commit(c);
       for (int p = 0; p < NUM_PHASES; p++)
       level[p] = int'($urandom_range(CUR_HI - CUR_LO)) + CUR_LO;
       if (round % 3 == 0)
         for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
+
+      // One phase at the opposite end of the range from the rest, first or
+      // last, which saturates the balance error on the widest builds
+      if (round % 3 == 2) begin
+        for (int p = 0; p < NUM_PHASES; p++) level[p] = (round % 2) ? CUR_HI : CUR_LO;
+        level[(round%4<2)?0 : NUM_PHASES-1] = (round % 2) ? CUR_LO : CUR_HI;
+      end
       frames(3);
     end
   endtask
@@ -856,7 +1016,8 @@ module tb_phase_env
     c = cfg.active;
     c.period = 11'd200;
     c.bal_en = 1'b1;
-    c.bal_gain = 8'd32;
+    c.bal_gain = 8'd8;
+    c.bal_ki = 8'd32;
     c.avg_shift = 3'd2;
     c.trim_max = 11'd2047;
     do_commit(c);
@@ -908,6 +1069,155 @@ module tb_phase_env
     for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
     frames(NUM_PHASES + 4);
     expect_true(count_before > 0, "no phases");
+  endtask
+
+  // Adds and drops with the balance on: an added phase keeps trim zero until
+  // its first cycle average, and a dropped one loses its trim and integrator
+  task automatic t_balance_add_drop();
+    cfg_t c;
+    int   low_count;
+    budget = 250000;
+    if (NUM_PHASES < 2) return;
+    plant_trim = 1'b1;
+    plant_shift = 1;
+    c = cfg.active;
+    c.period = 11'd150;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd2;
+    c.min_phases = 4'd2;
+    c.add_th = 14'd600;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd1;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd8;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd400;
+    do_commit(c);
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < NUM_PHASES; p++) level[p] = 100 + 15 * p;
+      if (round == 0) set_run(1'b1);
+      frames(3 * NUM_PHASES + 8);
+      low_count = m_count;
+      for (int p = 0; p < NUM_PHASES; p++) level[p] = 900 - 20 * p;
+      frames(3 * NUM_PHASES + 8);
+      expect_true(low_count == 2 && m_count == NUM_PHASES, $sformatf(
+                  "round %0d: %0d phases at low load, %0d at high load", round, low_count, m_count
+                  ));
+    end
+    expect_true(balance_writes > 20 * NUM_PHASES, $sformatf("only %0d balance steps", balance_writes
+                ));
+  endtask
+
+  // 20,000 frames at 4 MHz and 5 V with noisy currents: the errors of a frame
+  // sum to zero, so the trims must not drift together towards a clamp
+  task automatic t_balance_drift();
+    cfg_t c;
+    longint total;
+    int worst;
+    budget = 2400000;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = CUR_HI / 3;
+    plant_trim = 1'b1;
+    plant_shift = 8;
+    noise = 2;
+    vin_level = 31;
+    c = cfg.active;
+    c.period = 11'd112;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd255;
+    c.bal_ki = 8'd200;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    repeat (20000) @(posedge clk iff pwm.wrap);
+    total = 0;
+    worst = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int t;
+      t = int'($signed(phases.trim[p]));
+      total += t;
+      if (t < 0) t = -t;
+      if (t > worst) worst = t;
+    end
+    $display("balance_drift: mean trim %0d / %0d, largest %0d after 20000 frames", total,
+             NUM_PHASES, worst);
+    expect_true(total <= 4 * NUM_PHASES && total >= -4 * NUM_PHASES, $sformatf(
+                "trims drifted together: sum %0d over %0d phases", total, NUM_PHASES));
+    expect_true(worst < 1023, "a trim sits on TRIM_MAX");
+  endtask
+
+  // A phase that truncates every cycle while it runs below the mean: its
+  // integrator must not wind up, though its proportional term still acts
+  task automatic t_trunc_hold();
+    cfg_t   c;
+    longint integ_worst;
+    budget = 150000;
+    if (NUM_PHASES < 2) return;
+    base_levels(CUR_HI / 3);
+    level[0] = CUR_HI / 3 - CUR_HI / 10;
+    plant_trim = 1'b0;
+    reports_on = 1'b1;
+    report_every = 40;
+    for (int p = 0; p < NUM_PHASES; p++) trunc_mode[p] = (p == 0) ? 1 : 0;
+    c = cfg.active;
+    c.period = 11'd200;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd16;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    integ_worst = 0;
+    repeat (300) begin
+      @(posedge clk iff pwm.wrap);
+      if (longint'(dut.integ[0]) > integ_worst) integ_worst = longint'(dut.integ[0]);
+    end
+    $display("trunc_hold: phase 0 trim %0d, integrator at most %0d", $signed(phases.trim[0]),
+             integ_worst);
+    expect_true(integ_worst <= 0, $sformatf("truncating phase's integrator rose to %0d", integ_worst
+                ));
+    expect_true($signed(phases.trim[0]) > 0, "no proportional action on the truncating phase");
+  endtask
+
+  // A stop and restart a few clocks after a wrap: the frame's writes are
+  // dropped, so no trim comes back before new averages
+  task automatic t_restart();
+    cfg_t c;
+    budget = 100000;
+    base_levels(CUR_HI / 3);
+    level[0] = CUR_HI / 4;
+    c = cfg.active;
+    c.period = 11'd300;
+    c.bal_en = 1'b1;
+    c.bal_gain = 8'd64;
+    c.bal_ki = 8'd64;
+    c.trim_max = 11'd1023;
+    do_commit(c);
+    set_run(1'b1);
+    frames(20);
+    expect_true(phases.trim[0] != '0, "no trim before the stop");
+    for (int round = 0; round < 4; round++) begin
+      @(posedge clk iff pwm.wrap);
+      clocks(2 + 2 * round);
+      seq.run = 1'b0;
+      clocks(1 + round);
+      seq.run = 1'b1;
+      clocks(30);
+      for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(phases.trim[p] == '0, $sformatf(
+                  "round %0d: phase %0d trim %0d after a restart inside the frame",
+                  round,
+                  p,
+                  $signed(
+                      phases.trim[p]
+                  )
+                  ));
+      frames(12);
+    end
+  endtask
+
+  task automatic base_levels(input int base);
+    for (int p = 0; p < NUM_PHASES; p++)
+      level[p] = base + (base * (int'($urandom_range(40)) - 20)) / 100;
   endtask
 
   task automatic t_fast_add();
@@ -1143,6 +1453,7 @@ module tb_phase_env
     c.period = 11'd150;
     c.bal_en = 1'b1;
     c.bal_gain = 8'd40;
+    c.bal_ki = 8'd40;
     c.shed_count = 8'd2;
     do_commit(c);
     reports_on   = 1'b1;
@@ -1182,6 +1493,9 @@ module tb_phase_env
       c.auto_phase = 1'($urandom);
       c.bal_en = 1'($urandom);
       c.bal_gain = 8'($urandom);
+      c.bal_ki = 8'($urandom);
+      c.bal_shift = 2'($urandom);
+      vin_level = int'($urandom_range(127));
       c.avg_shift = 3'($urandom);
       c.dwell = 8'($urandom_range(0, 3));
       c.min_phases = 4'($urandom_range(1, NUM_PHASES));
@@ -1344,6 +1658,7 @@ module tb_phase_env
       report_timer[p] = int'($urandom_range(report_every));
     end
     sat_seen = 0;
+    balance_writes = 0;
     evals_done = 0;
     shed_drop_frames = 0;
     drops_used = 0;
@@ -1355,24 +1670,28 @@ module tb_phase_env
     clocks(10);
 
     case (test_name)
-      "ema":        t_ema();
-      "ripple":     t_ripple();
-      "mean":       t_mean();
-      "balance":    t_balance();
-      "add_drop":   t_add_drop();
-      "fast_add":   t_fast_add();
-      "shed":       t_shed();
-      "shed_sat":   t_shed_sat();
-      "shed_drop":  t_shed_drop();
-      "shed_clear": t_shed_clear();
-      "commit":     t_commit();
-      "offsets":    t_offsets();
-      "reset":      t_reset();
-      "random":     t_random();
-      "rand_init":  t_rand_init();
-      "avg_drops":  t_avg_drops();
-      "avg_parked": t_avg_parked();
-      default:      report_error($sformatf("unknown test %s", test_name));
+      "ema":              t_ema();
+      "ripple":           t_ripple();
+      "mean":             t_mean();
+      "balance":          t_balance();
+      "add_drop":         t_add_drop();
+      "balance_add_drop": t_balance_add_drop();
+      "balance_drift":    t_balance_drift();
+      "trunc_hold":       t_trunc_hold();
+      "restart":          t_restart();
+      "fast_add":         t_fast_add();
+      "shed":             t_shed();
+      "shed_sat":         t_shed_sat();
+      "shed_drop":        t_shed_drop();
+      "shed_clear":       t_shed_clear();
+      "commit":           t_commit();
+      "offsets":          t_offsets();
+      "reset":            t_reset();
+      "random":           t_random();
+      "rand_init":        t_rand_init();
+      "avg_drops":        t_avg_drops();
+      "avg_parked":       t_avg_parked();
+      default:            report_error($sformatf("unknown test %s", test_name));
     endcase
     clocks(20);
 
