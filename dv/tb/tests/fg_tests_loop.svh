@@ -810,8 +810,8 @@
       cfg.nl_gain = 300;
       cfg.auto_phase = 1;
       cfg.min_phases = 2;
-      cfg.drop_th = 40;
-      cfg.add_th = 120;
+      cfg.drop_th = current_code(2.0, sample_width);
+      cfg.add_th = current_code(6.0, sample_width);
       env.plant.iload = light;
       env.plant.gload = 1.0;
       reset_dut();
