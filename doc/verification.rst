@@ -739,13 +739,13 @@ Voltage loop and sequencing results
 
 The figures below come from ``make test TESTS='top.nl_step_300k$ top.nl_step_1m$ top.nl_step_4m$ top.dvfs_track$ top.precharge_levels$ top.freq_change_commit$ top.sf_gap$ top.nl_shortfall$ top.windup_min_off$'`` with the seeds of ``dv/tb/tests_loop.txt``. The same tests pass under Verilator in ``make coverage`` with the same selection. The bounds are those of the interface specification.
 
-Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``):
+Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``). The test sets DROP_TH and ADD_TH to the codes of 2 A and 6 A on the plant's own current scale:
 
 ======  ==========  ==========  =========  ===============  ================  ======================
 PERIOD  step        undershoot  overshoot  recovery         bounds            all phases active
 ======  ==========  ==========  =========  ===============  ================  ======================
 1500    3 to 21 A   65.2 mV     65.1 mV    9,031 clocks     80, 80, 12,000    2,993 clocks after
-1500    21 to 3 A   20.5 mV     45.5 mV    59,500 clocks    30, 60, none
+1500    21 to 3 A   18.0 mV     45.5 mV    57,869 clocks    30, 60, none
 450     3 to 21 A   62.7 mV     2.2 mV     18,225 clocks    80, 20, 25,000    1,193 clocks after
 450     21 to 3 A   2.0 mV      45.4 mV    17,597 clocks    30, 60, 25,000
 112     3 to 21 A   48.9 mV     13.2 mV    5,563 clocks     65, 20, 10,000    697 clocks after
@@ -788,7 +788,7 @@ precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 
 A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
 
-``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00192 duty, against a mean loss of 0.00184 per cycle and phase (at AW_SHIFT 3).
+``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00158 duty, against a mean loss of 0.00152 per cycle and phase (at AW_SHIFT 3).
 
 ``windup_min_off`` lowers the on-time bound to 17 clocks at 4 MHz and 5 V in, where 0.8 V needs more. 2,037 samples hold the history over 30,000 clocks, Vout sags to 0.7042 V, and after MIN_OFF is lowered again it peaks at 0.8001 V. DUTY climbs from 0.232 to 0.568 in the limit, because with the history part held b0 alone turns the growing error into command, so the test prints it and does not check it.
 
