@@ -113,6 +113,8 @@ The gains are divided by Vin and PERIOD. Written in switching cycles, the closed
 
 where tau_c is L/R in cycles, V_lsb the Vin code LSB and I_lsb the current LSB. Only the small ``1 / tau_c`` term depends on the frequency, so one register setting serves the whole 300 kHz to 4 MHz range. On a board with 50 mA per current LSB and 5 mV per Vin code, a is 1/675, and BAL_GAIN 255 with BAL_KI 200 gives ``s^2 + 0.378 s + 0.0185`` plus the ``1 / tau_c`` term. The roots are 0.057 and 0.33 per cycle at 4 MHz, 0.053 and 0.35 at 1 MHz, and 0.045 and 0.41 at 300 kHz, so a step settles well within 200 cycles at every frequency. What remains after that is the cycle-to-cycle wander that the loop's command jitter drives, and the proportional term is what holds it down. That is why the setting is this fast. At 50 mA per LSB, 136 and 108 left 6.2 % and 6.9 % in the 300 kHz step at six and eight phases, and 68 and 27 left 10.5 %. We do not go faster, because the average and the trim together lag the plant by one to two cycles, and with a two-cycle lag a proportional step of 0.38 per cycle already leaves a pole at 0.87.
 
+The balance also relies on the voltage loop's error mean. With ERR_AVG zero, b0 turns the output ripple into command steps of a few hundred LSB between the phase starts, and at 300 kHz the wander that those steps drive left 6.3 % in the step from 10 % to 40 % on one random stream. With ERR_AVG 4 the same run settles to 2.8 %, so a board that enables the balance sets ERR_AVG 4 with it.
+
 BAL_EN should be set before the rail is enabled. The law has no limit on the step of one frame, so switching it on in run from a large imbalance moves the trims by up to TRIM_MAX at once. In one 300 kHz run the balance-off spread had reached 270 %, and switching on from there made a phase truncate and the rail trip UVP.
 
 TRIM_MAX must leave room for the command offsets as well as the resistance spread. At 300 kHz the offsets reach about 260 duty LSB, so we use TRIM_MAX 1023 rather than the reset value of 256, on which two trims sat in a 30 % to 80 % step.

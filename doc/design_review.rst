@@ -235,7 +235,7 @@ Review of the later changes
      - At PERIOD 112 every positive command below MIN_ON gave a MIN_ON pulse, 3.6 % of duty at MIN_ON 4, so a soft start from 0 V at 12 V in was pushed above the early reference and tripped OVP.
      - high
      - Below MIN_ON each phase gives MIN_ON pulses at the density of its command from a per-phase accumulator. The same start now peaks at 0.7266 V before RUN with no fault.
-     - PWM test ``low_duty``, top-level test ``precharge_levels``.
+     - PWM test ``low_duty``, top-level test ``precharge_4mhz`` (listed as a known issue after RUN).
    * - DR-37
      - At 5 V in and PERIOD 1500, with NL_THRESH 20 and NL_GAIN 300, a step from 3 A to 21 A leaves the rail about 40 mV low for more than 200,000 clocks. The path engages and releases around its threshold while the vin5 integrator does not restore the level, and each engagement kicks the phases apart (phase currents from -16 A to +22 A).
      - medium

@@ -485,10 +485,10 @@ phases                 6, each 150 nH (no saturation at these currents), 0.6 mOh
 power stages           3 mOhm on-resistance per switch, 0.7 V body diodes
 output capacitor       600 uF with 0.5 mOhm ESR
 load                   1 S plus a constant current stepped from 3 A to 21 A and back
-current sense          0.05 A per code of the trimmed current (10-bit samples)
+current sense          0.025 A per code of the trimmed current (10-bit samples)
 =====================  ================================================================
 
-The settings are the reset values except: VREF_TARGET for 0.75 V, the compensator set B0 1087463, B1 -2161988, B2 1074562, A1 8262779, A2 -4667556, A3 599081 in both sets, NL_EN 1, NL_THRESH 20, NL_GAIN 300, AUTO_PHASE 1, MIN_PHASES 2, DROP_TH 40 (2 A), ADD_TH 120 (6 A), DT_LH and DT_HL 4, MAX_ON equal to PERIOD, and at PERIOD 112 BLANK 4 and ADC_LAT 1. AW_SHIFT is 0. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
+The settings are the reset values except: VREF_TARGET for 0.75 V, the compensator set B0 1087463, B1 -2161988, B2 1074562, A1 8262779, A2 -4667556, A3 599081 in both sets, NL_EN 1, NL_THRESH 20, NL_GAIN 300, AUTO_PHASE 1, MIN_PHASES 2, DROP_TH 80 (2 A), ADD_TH 240 (6 A), DT_LH and DT_HL 4, MAX_ON equal to PERIOD, and at PERIOD 112 BLANK 4 and ADC_LAT 1. AW_SHIFT is 0. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
 
 Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active.
 

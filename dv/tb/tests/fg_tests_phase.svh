@@ -500,6 +500,9 @@
       cfg.uvp_th = 255;
       cfg.ovp_th = 255;
       cfg.vdeb = 8;
+
+      // Loop error mean of the balance setting
+      cfg.err_avg = 4;
       env.plant.spread(0.2, 1);
       for (int p = 0; p < num_phases; p++)
       note($sformatf("phase %0d: L %.1f nH, R %.2f mOhm", p, 1.0e9 * env.plant.l0[p],
