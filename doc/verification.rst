@@ -364,28 +364,28 @@ Current balance
 
 The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
 
-Every case uses one register setting, the one the architecture document gives for 10-bit samples under Current balance: BAL_EN, BAL_GAIN 255, BAL_KI 200, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
+Every case uses one register setting, the one the architecture document gives for the testbench board's 25 mA per LSB under Current balance: BAL_EN, BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4, and ERR_AVG 4 in the voltage loop, which that section asks for with the balance. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
 
 The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
 
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
-balance_step     6       1     simulator  2.96        1.07        1.43      0.78      0.32      0.17
-                               Verilator  2.03        0.85        0.86      0.59      0.31      0.23
-balance_step_s2  6       2     simulator  4.91        0.84        0.94      0.40      0.27      0.18
-                               Verilator  3.10        1.94        0.71      0.51      0.46      0.29
-balance_step_s3  6       3     simulator  3.42        1.22        0.48      0.84      0.38      0.21
-                               Verilator  3.82        0.88        0.63      1.14      0.25      0.17
-balance_step_p2  2       4     simulator  1.52        0.25        0.39      0.15      0.07      0.05
-                               Verilator  0.08        0.14        0.13      0.30      0.13      0.04
-balance_step_p4  4       5     simulator  2.30        3.25        0.95      0.74      0.14      0.03
-                               Verilator  2.25        1.13        0.54      0.43      0.26      0.06
-balance_step_p8  8       6     simulator  4.27        1.19        1.96      0.58      0.34      0.08
-                               Verilator  3.92        1.41        0.54      0.78      0.43      0.16
+balance_step     6       1     simulator  2.82        0.27        0.25      0.12      0.15      0.05
+                               Verilator  2.76        0.24        0.31      0.05      0.18      0.10
+balance_step_s2  6       2     simulator  3.25        0.30        0.09      0.17      0.13      0.04
+                               Verilator  3.07        0.27        0.13      0.15      0.23      0.14
+balance_step_s3  6       3     simulator  2.79        0.29        0.18      0.09      0.13      0.06
+                               Verilator  3.01        0.33        0.20      0.14      0.14      0.08
+balance_step_p2  2       4     simulator  1.83        0.01        0.13      0.06      0.05      0.02
+                               Verilator  1.10        0.04        0.04      0.01      0.11      0.10
+balance_step_p4  4       5     simulator  2.68        0.56        0.16      0.07      0.13      0.03
+                               Verilator  2.85        0.26        0.05      0.18      0.09      0.09
+balance_step_p8  8       6     simulator  3.38        0.34        0.18      0.12      0.19      0.07
+                               Verilator  2.81        0.44        0.21      0.28      0.17      0.09
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 
-Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (4.91 % for seed 2 in the simulator, 4.27 % for eight phases), where the whole-cycle currents still wander from cycle to cycle with the command jitter of the voltage loop. At 1 MHz the worst figure is 1.96 % and at 4 MHz 0.46 %.
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.38 % at eight phases in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.31 % and at 4 MHz 0.23 %.
 
 Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
 
