@@ -125,31 +125,34 @@ fg_phase
 
 Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eight phase copy of the testbench. The model predicts the mask, offsets, trims and shed bits at every wrap.
 
-===============  ===========================================================================
-test             checks
-===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
-balance          balance trims bring every phase within 5 % of the mean
-balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
-add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
-fast_add         the voltage loop's add-all request brings every phase back at once
-shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
-shed_sat         a shed that would empty the set gives a saturation fault and keeps the mask
-shed_drop        a shed and a drop in one frame
-shed_clear       a new shed beats a clear on the same edge
-commit           mask changes that wait for a commit activation
-offsets          interleave offsets for every mask size at PERIOD 112, 1500 and random
-reset            resets in mid-traffic return the reset mask
-random           random settings, loads and truncations
-rand_init        known outputs after a reset from a random start state
-ripple           balance trims stay within the sampling bias when the phase currents carry ripple
-ripple_five      the same on a five-phase build
-ripple_eight     the same on an eight-phase build
-avg_drops        1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
-avg_drops_eight  the same on an eight-phase build
-avg_parked       a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
-avg_parked_two   the same on a two-phase build
-===============  ===========================================================================
+==================  ===========================================================================
+test                checks
+==================  ===========================================================================
+ema, mean           average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
+balance             balance trims bring every phase within 5 % of the mean
+balance_add_drop    adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
+balance_drift       20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
+trunc_hold          a phase truncating every cycle below the mean keeps its integrator at or below zero
+restart             stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
+add_drop            phases dropped at low load down to MIN_PHASES and added back, with DWELL
+fast_add            the voltage loop's add-all request brings every phase back at once
+shed                a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
+shed_sat            a shed that would empty the set gives a saturation fault and keeps the mask
+shed_drop           a shed and a drop in one frame
+shed_clear          a new shed beats a clear on the same edge
+commit              mask changes that wait for a commit activation
+offsets             interleave offsets for every mask size at PERIOD 112, 1500 and random
+reset               resets in mid-traffic return the reset mask
+random              random settings, loads and truncations
+rand_init           known outputs after a reset from a random start state
+ripple              balance trims stay within the sampling bias when the phase currents carry ripple
+ripple_five         the same on a five-phase build
+ripple_eight        the same on an eight-phase build
+avg_drops           1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
+avg_drops_eight     the same on an eight-phase build
+avg_parked          a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
+avg_parked_two      the same on a two-phase build
+==================  ===========================================================================
 
 fg_seq
 ~~~~~~
@@ -308,18 +311,36 @@ The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every le
 
 ``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
 
-``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+The law was then changed by the review (design review, "Review of the balance redesign"): the errors of a frame sum to zero, BAL_SHIFT acts after the gain clamp, truncating phases take no positive integral step and a stop drops the rest of a frame. With 255 and 200 the six ``balance_step`` tests then gave a worst leg of 2.73 % (seed 1), 2.71 % (``_s2``), 3.67 % (``_s3``), 1.10 % (``_p2``), 1.93 % (``_p4``) and 1.70 % (``_p8``, now at 1 MHz), all at 300 kHz but the last, in the simulator. The scoreboard reported mismatches in these runs because the reference model still followed the law before the review, so they show the figures but do not yet close the target.
+
+With the law after the review in both the design and the reference model, and the sense scale of the testbench board (25 mA per LSB at 10 bits, so BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0, TRIM_MAX 1023), the ``balance_step`` tests met 5 % in every leg with no scoreboard mismatch. Worst phase from the mean, in the simulator:
+
+=====================  ========  ============  =======  ============  =======  ============
+test, phases           300 kHz   300 kHz       1 MHz    1 MHz         4 MHz    4 MHz
+                       10-40 %   30-80 %       10-40 %  30-80 %       10-40 %  30-80 %
+=====================  ========  ============  =======  ============  =======  ============
+``balance_step``, 6    3.25 %    1.01 %        1.07 %   0.79 %        0.31 %   0.14 %
+``_s2``, 6             2.87 %    1.95 %        1.12 %   0.23 %        0.31 %   0.17 %
+``_s3``, 6             2.55 %    1.30 %        0.88 %   0.40 %        0.15 %   0.17 %
+``_p2``, 2             0.83 %    0.76 %        0.77 %   0.16 %        0.10 %   0.05 %
+``_p4``, 4             2.62 %    1.06 %        0.92 %   0.55 %        0.16 %   0.07 %
+``_p8``, 8             3.90 %    1.15 %        2.51 %   0.80 %        0.18 %   0.22 %
+=====================  ========  ============  =======  ============  =======  ============
+
+Under Verilator, whose random stream differs, the same six tests passed except ``balance_step`` itself, whose 300 kHz 10 % to 40 % leg gave 6.34 % against 5 % (every other leg at most 3.73 %, scoreboard clean). That miss is in the known issues. What is left at 300 kHz is the cycle-to-cycle wander that the voltage loop's command jitter drives, which the balance cannot follow any faster without going unstable, so the 300 kHz target depends on the loop case above.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the final law and setting, seed 1 and six phases, it gives:
 
 ======  ==============  ============================
 PERIOD  load step       worst phase from the mean
 ======  ==============  ============================
-1500    10 % to 40 %    2.4 %
-450     10 % to 40 %    1.5 %
+1500    10 % to 40 %    3.5 %
+450     10 % to 40 %    0.9 %
 112     10 % to 40 %    0.3 %
-450     30 % to 80 %    0.3 %
+450     30 % to 80 %    0.8 %
 ======  ==============  ============================
 
-Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
+Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator (balance off 166 %, balance on 6.6 % 60 cycles after switching on), and ``char_step_300k`` gives 5.5 % there, which again shows how thin the 300 kHz margin is.
 
 Power-stage plant
 ~~~~~~~~~~~~~~~~~
@@ -343,28 +364,28 @@ Current balance
 
 The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
 
-Every case uses one register setting, the one the architecture document gives for 10-bit samples under Current balance: BAL_EN, BAL_GAIN 255, BAL_KI 200, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
+Every case uses one register setting, the one the architecture document gives for the testbench board's 25 mA per LSB under Current balance: BAL_EN, BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4, and ERR_AVG 4 in the voltage loop, which that section asks for with the balance. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
 
 The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
 
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
-balance_step     6       1     simulator  2.96        1.07        1.43      0.78      0.32      0.17
-                               Verilator  2.03        0.85        0.86      0.59      0.31      0.23
-balance_step_s2  6       2     simulator  4.91        0.84        0.94      0.40      0.27      0.18
-                               Verilator  3.10        1.94        0.71      0.51      0.46      0.29
-balance_step_s3  6       3     simulator  3.42        1.22        0.48      0.84      0.38      0.21
-                               Verilator  3.82        0.88        0.63      1.14      0.25      0.17
-balance_step_p2  2       4     simulator  1.52        0.25        0.39      0.15      0.07      0.05
-                               Verilator  0.08        0.14        0.13      0.30      0.13      0.04
-balance_step_p4  4       5     simulator  2.30        3.25        0.95      0.74      0.14      0.03
-                               Verilator  2.25        1.13        0.54      0.43      0.26      0.06
-balance_step_p8  8       6     simulator  4.27        1.19        1.96      0.58      0.34      0.08
-                               Verilator  3.92        1.41        0.54      0.78      0.43      0.16
+balance_step     6       1     simulator  2.82        0.27        0.25      0.12      0.15      0.05
+                               Verilator  2.76        0.24        0.31      0.05      0.18      0.10
+balance_step_s2  6       2     simulator  3.25        0.30        0.09      0.17      0.13      0.04
+                               Verilator  3.07        0.27        0.13      0.15      0.23      0.14
+balance_step_s3  6       3     simulator  2.79        0.29        0.18      0.09      0.13      0.06
+                               Verilator  3.01        0.33        0.20      0.14      0.14      0.08
+balance_step_p2  2       4     simulator  1.83        0.01        0.13      0.06      0.05      0.02
+                               Verilator  1.10        0.04        0.04      0.01      0.11      0.10
+balance_step_p4  4       5     simulator  2.68        0.56        0.16      0.07      0.13      0.03
+                               Verilator  2.85        0.26        0.05      0.18      0.09      0.09
+balance_step_p8  8       6     simulator  3.38        0.34        0.18      0.12      0.19      0.07
+                               Verilator  2.81        0.44        0.21      0.28      0.17      0.09
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 
-Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (4.91 % for seed 2 in the simulator, 4.27 % for eight phases), where the whole-cycle currents still wander from cycle to cycle with the command jitter of the voltage loop. At 1 MHz the worst figure is 1.96 % and at 4 MHz 0.46 %.
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.38 % at eight phases in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.31 % and at 4 MHz 0.23 %.
 
 Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
 
@@ -718,13 +739,13 @@ Voltage loop and sequencing results
 
 The figures below come from ``make test TESTS='top.nl_step_300k$ top.nl_step_1m$ top.nl_step_4m$ top.dvfs_track$ top.precharge_levels$ top.freq_change_commit$ top.sf_gap$ top.nl_shortfall$ top.windup_min_off$'`` with the seeds of ``dv/tb/tests_loop.txt``. The same tests pass under Verilator in ``make coverage`` with the same selection. The bounds are those of the interface specification.
 
-Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``):
+Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``). The test sets DROP_TH and ADD_TH to the codes of 2 A and 6 A on the plant's own current scale:
 
 ======  ==========  ==========  =========  ===============  ================  ======================
 PERIOD  step        undershoot  overshoot  recovery         bounds            all phases active
 ======  ==========  ==========  =========  ===============  ================  ======================
 1500    3 to 21 A   65.2 mV     65.1 mV    9,031 clocks     80, 80, 12,000    2,993 clocks after
-1500    21 to 3 A   20.5 mV     45.5 mV    59,500 clocks    30, 60, none
+1500    21 to 3 A   18.0 mV     45.5 mV    57,869 clocks    30, 60, none
 450     3 to 21 A   62.7 mV     2.2 mV     18,225 clocks    80, 20, 25,000    1,193 clocks after
 450     21 to 3 A   2.0 mV      45.4 mV    17,597 clocks    30, 60, 25,000
 112     3 to 21 A   48.9 mV     13.2 mV    5,563 clocks     65, 20, 10,000    697 clocks after
@@ -738,23 +759,23 @@ DVFS ramps of 0.55 V to 0.9 V and back under 12 A with FF_EN (``dvfs_track``), w
 ======  ======  ========  ==========
 input   PERIOD  ramp up   ramp down
 ======  ======  ========  ==========
-5 V     1500    9.7 mV    9.3 mV
-12 V    1500    10.2 mV   10.6 mV
-5 V     450     17.4 mV   18.4 mV
-12 V    450     30.6 mV   26.4 mV
-5 V     112     7.2 mV    6.5 mV
+5 V     1500    7.1 mV    12.3 mV
+12 V    1500    11.6 mV   12.7 mV
+5 V     450     18.0 mV   18.2 mV
+12 V    450     28.5 mV   28.6 mV
+5 V     112     7.2 mV    6.9 mV
 12 V    112     7.6 mV    6.6 mV
 ======  ======  ========  ==========
 
-Under Verilator the worst distance is 30.8 mV (12 V, PERIOD 450, ramp up).
+Under Verilator the worst distance is 29.9 mV (12 V, PERIOD 450, ramp down).
 
 Precharged starts at PERIOD 450 with no load up to RUN (``precharge_levels``), against the bounds min(precharge, target) - 15 mV and max(precharge, target) + 40 mV. No start tripped a protection, and every start regulated within 10 mV once the 3 A load came on.
 
 =========  ======  ==================  ======================================
 precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 =========  ======  ==================  ======================================
-0 V        5 V     0 to 0.7102 V       0.7101 to 0.7453 V
-0 V        12 V    0 to 0.7173 V       0.7170 to 0.7469 V
+0 V        5 V     0 to 0.7103 V       0.7102 to 0.7472 V
+0 V        12 V    0 to 0.7160 V       0.7156 to 0.7468 V
 0.40 V     5 V     0.4000 to 0.7105 V  0.7104 to 0.7453 V
 0.40 V     12 V    0.4000 to 0.7169 V  0.7165 to 0.7466 V
 0.72 V     5 V     0.7200 to 0.7459 V  0.7344 to 0.7473 V
@@ -767,7 +788,7 @@ precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
 
 A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
 
-``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00192 duty, against a mean loss of 0.00184 per cycle and phase (at AW_SHIFT 3).
+``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00158 duty, against a mean loss of 0.00152 per cycle and phase (at AW_SHIFT 3).
 
 ``windup_min_off`` lowers the on-time bound to 17 clocks at 4 MHz and 5 V in, where 0.8 V needs more. 2,037 samples hold the history over 30,000 clocks, Vout sags to 0.7042 V, and after MIN_OFF is lowered again it peaks at 0.8001 V. DUTY climbs from 0.232 to 0.568 in the limit, because with the history part held b0 alone turns the growing error into command, so the test prints it and does not check it.
 
