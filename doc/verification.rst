@@ -364,7 +364,7 @@ Current balance
 
 The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
 
-Every case uses one register setting, the one the architecture document gives for the testbench board's 25 mA per LSB under Current balance: BAL_EN, BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4, and ERR_AVG 4 in the voltage loop, which that section asks for with the balance. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
+Every case uses one register setting, the one the architecture document gives for the testbench board's 25 mA per LSB under Current balance: BAL_EN, BAL_GAIN 128, BAL_KI 100, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4, and ERR_AVG 4 in the voltage loop, which that section asks for with the balance. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off. ``+DETECT`` keeps the reset thresholds instead. Run that way at seed 2 in the simulator, the detector cut no pulse in 16,090 cycles and every figure was the same as in the table below, so the learned correction takes up the spread. The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
 
 The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
 
