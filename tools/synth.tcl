@@ -20,9 +20,20 @@ set libs [list \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$libs
 
+# Registers keep the polarity of the RTL so that equivalence can pair them
+set_design_rules -same_polarity
+
 # Units keep their borders so that cells and slack can be reported per unit
 set_keep_hierarchy -ports fg_regs fg_sense fg_satdet fg_vloop fg_phase fg_dpwm fg_seq
-read_rtl -top $top {*}$files
+
+# Build parameters come as NAME=VALUE words in SYNTH_PARAMS
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach word $::env(SYNTH_PARAMS) {
+    lappend parameters -parameter $word
+  }
+}
+read_rtl -top $top {*}$parameters {*}$files
 read_sdc $sdc
 
 # Aim below the period so that the area recovery leaves a margin for the layout

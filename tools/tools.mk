@@ -16,8 +16,19 @@ SYNTH_SCRIPT = tools/synth.tcl
 SYNTH_RUN = gatesyn $(SYNTH_SCRIPT)
 SYNTH_VERSION = gatesyn --version
 
-# Place and route, equivalence
+# Place and route: the stock flow with the router standing in for OpenROAD
+FLOW_HOME ?= /opt/orfs/flow
 PNR_EXE = /usr/local/bin/laypnr
-EQ_RUN = eqcheck --config
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
+PNR_VERSION = laypnr -version
+
+# Equivalence of a routed unit with its RTL
+EQ_UNIT = bash tools/eq_unit.sh
+EQ_VERSION = eqcheck --version
+
+# Gate-level simulation with the PDK's cell models, delays off
+STDCELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SIM_GATE_MODELS = -nospecify $(addprefix -v ,$(wildcard $(STDCELL_MODELS)/asap7sc7p5t_*_RVT_*.v) \
+  $(wildcard $(STDCELL_MODELS)/empty.v))
 
 export SIM_RUN SIM_TOP_FLAG SIM_SEED_FLAG SIM_RANDOM_INIT
