@@ -55,6 +55,54 @@
     endtask
   endclass
 
+  // Regulation through a load step that saturates the inductors for a few cycles,
+  // so the peak limit cuts pulses until the currents settle below the knee. Short
+  // enough for the gate-level netlist.
+  class fg_test_regulate_trunc extends fg_test_base;
+    real vref = 0.75;
+    real isat = 7.0;
+    real step_amps = 18.0;
+
+    function new(string name = "regulate_trunc");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] status;
+      int knee_code;
+      real mean, vmin, vmax;
+
+      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      cfg.peak_backstop = 1;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 100000, ok);
+      if (!ok) return;
+      wait_clocks(40000);
+      check_regulation(vref, 0.010, 5000, "before the step");
+
+      read_status(status);
+      check(!status[ST_TRUNC], "a pulse was cut before the step");
+      env.plant.iload += step_amps;
+      measure_vout(20000, mean, vmin, vmax);
+      note($sformatf("step up: Vout min %.4f max %.4f", vmin, vmax));
+      read_status(status);
+      check(status[ST_TRUNC], "the step cut no pulse");
+      check(vmin > vref - 0.12 && vmax < vref + 0.12, "step up left the protection band");
+      check_regulation(vref, 0.010, 10000, "after the step");
+      check(vif.pgood === 1'b1, "pgood low after the step");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
   // Start-up from a random flop state; the simulator supplies the state
   class fg_test_random_init extends fg_test_base;
     function new(string name = "random_init");
@@ -1316,6 +1364,10 @@
     case (name)
       "regulate": begin
         fg_test_regulate t = new();
+        return t;
+      end
+      "regulate_trunc": begin
+        fg_test_regulate_trunc t = new();
         return t;
       end
       "random_init": begin
