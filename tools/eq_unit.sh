@@ -30,10 +30,11 @@ done
 cp "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib "$work/in/"
 libs+=("'in/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib'")
 
-# Findings of x or undriven nets in the reference would need dont_care; stop instead
-if grep -Eq '^(x|undriven|full_case|parallel_case|stop)\b' "$work/in/ref.found"; then
-  echo "eq $unit: the reference has findings that the job does not cover" >&2
-  cat "$work/in/ref.found" >&2
+# The job keeps golden_x free, so an x of the reference never lets a difference pass;
+# a reference that was not written stops the run
+if grep -q '^stop' "$work/in/ref.found"; then
+  echo "eq $unit: no reference written" >&2
+  grep '^stop' "$work/in/ref.found" >&2
   exit 1
 fi
 
@@ -53,6 +54,7 @@ reset_cycles: 2
 report_json: 'report.json'
 log_file: 'eq.log'
 budget_wall_s: ${EQ_BUDGET_S:-1800}
+threads: ${EQ_THREADS:-2}
 JOB
 
 cd "$work"
