@@ -74,3 +74,54 @@ $(BUILD):
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout, equivalence and gate-level runs of a release; outside CI
+UNITS := fg_regs fg_sense fg_satdet fg_vloop fg_phase fg_dpwm fg_seq
+SYNTH_NETLIST := $(BUILD)/synth/fg_top.v
+PNR_DIR := $(BUILD)/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/fg_top
+PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
+  UNIT_NETLIST=$(CURDIR)/$(SYNTH_NETLIST) NUM_CORES=4
+
+.PHONY: pnr eq gls
+
+$(SYNTH_NETLIST): $(RTL_FILES) syn/fg_top.sdc $(SYNTH_SCRIPT) | $(BUILD)
+	$(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
+
+# Each unit of the default build is placed and routed alone, one after another
+pnr: $(addprefix pnr-,$(UNITS))
+	python3 syn/check_layout.py $(PNR_DIR) $(UNITS)
+
+pnr-%: $(SYNTH_NETLIST)
+	rm -rf $(PNR_DIR)/*/asap7/fg_top/$*
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) $(PNR_ARGS) UNIT=$* finish > $(PNR_DIR)/$*.log 2>&1 \
+	  || { tail -n 40 $(PNR_DIR)/$*.log; exit 1; }
+	$(PNR_FLOW) $(PNR_ARGS) UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/unit_report.tcl \
+	  > $(PNR_DIR)/$*.report.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*.report.log; exit 1; }
+
+# Every routed unit proved equal to its RTL
+eq: $(addprefix eq-,$(UNITS))
+
+eq-%:
+	@test -f $(PNR_RESULTS)/$*/6_final.v || { echo "eq $*: no routed netlist, run make pnr"; exit 1; }
+	$(EQ_UNIT) $* $(PNR_RESULTS)/$*/6_final.v $(BUILD)/eq/$* $(RTL_FILES)
+
+# The synthesized default build in the top-level testbench, started from unknown state
+GLS_TESTS ?= regulate_trunc regulate sat_min_on
+GLS_DEFINES = +define+FG_GATES_PHASES=6 +define+FG_GATES_SAMPLE_WIDTH=10 +define+FG_GATES_WINDOW=6
+
+gls: $(SYNTH_NETLIST)
+	mkdir -p $(BUILD)/gls
+	sed -e 's/^module fg_top(/module fg_top_gates(/' $(SYNTH_NETLIST) > $(BUILD)/gls/fg_top_gates.v
+	@status=0; for test in $(GLS_TESTS); do \
+	  mkdir -p $(BUILD)/gls/$$test; \
+	  ( cd $(BUILD)/gls/$$test && $(SIM_RUN) -F $(CURDIR)/dv/gls/files.f ../fg_top_gates.v \
+	      $(SIM_GATE_MODELS) $(GLS_DEFINES) $(SIM_TOP_FLAG) tb_top $(SIM_SEED_FLAG) 1 +TEST=$$test \
+	      > sim.log 2>&1 ); \
+	  if [ $$? -eq 0 ] && grep -q "^PASS $$test" $(BUILD)/gls/$$test/sim.log; then \
+	    echo "pass  gls.$$test"; \
+	  else \
+	    echo "FAIL  gls.$$test  see $(BUILD)/gls/$$test/sim.log"; status=1; \
+	  fi; \
+	done; exit $$status
