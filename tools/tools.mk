@@ -22,8 +22,8 @@ PNR_EXE = /usr/local/bin/laypnr
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
 PNR_VERSION = laypnr -version
 
-# Equivalence of a routed unit with its RTL
-EQ_UNIT = bash tools/eq_unit.sh
+# Equivalence: the synthesized top against the RTL, each routed unit against synthesis
+EQ_RUN = bash tools/eq.sh
 EQ_VERSION = eqcheck --version
 
 # Gate-level simulation with the PDK's cell models, delays off
