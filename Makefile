@@ -83,7 +83,7 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/fg_top
 PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
   UNIT_NETLIST=$(CURDIR)/$(SYNTH_NETLIST) NUM_CORES=4
 
-.PHONY: pnr eq gls
+.PHONY: pnr eq eq-synth gls
 
 $(SYNTH_NETLIST): $(RTL_FILES) syn/fg_top.sdc $(SYNTH_SCRIPT) | $(BUILD)
 	$(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
@@ -100,12 +100,16 @@ pnr-%: $(SYNTH_NETLIST)
 	$(PNR_FLOW) $(PNR_ARGS) UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/unit_report.tcl \
 	  > $(PNR_DIR)/$*.report.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*.report.log; exit 1; }
 
-# Every routed unit proved equal to its RTL
-eq: $(addprefix eq-,$(UNITS))
+# Equivalence in two steps: the synthesized top against the RTL, then every routed unit
+# against its module in that netlist
+eq: eq-synth $(addprefix eq-,$(UNITS))
+
+eq-synth: $(SYNTH_NETLIST)
+	$(EQ_RUN) rtl fg_top $(SYNTH_NETLIST) $(BUILD)/synth/stages $(BUILD)/eq/fg_top $(RTL_FILES)
 
 eq-%:
 	@test -f $(PNR_RESULTS)/$*/6_final.v || { echo "eq $*: no routed netlist, run make pnr"; exit 1; }
-	$(EQ_UNIT) $* $(PNR_RESULTS)/$*/6_final.v $(BUILD)/eq/$* $(RTL_FILES)
+	$(EQ_RUN) netlist $* $(SYNTH_NETLIST) $(PNR_RESULTS)/$*/6_final.v $(BUILD)/eq/$*
 
 # The synthesized default build in the top-level testbench, started from unknown state
 GLS_TESTS ?= regulate_trunc regulate sat_min_on
