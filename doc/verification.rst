@@ -125,8 +125,9 @@ Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eigh
 ===============  ===========================================================================
 test             checks
 ===============  ===========================================================================
-ema, mean        average currents for every AVG_SHIFT and the mean of the active phases
+ema, mean        average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
 balance          balance trims bring every phase within 5 % of the mean
+balance_add_drop adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
 add_drop         phases dropped at low load down to MIN_PHASES and added back, with DWELL
 fast_add         the voltage loop's add-all request brings every phase back at once
 shed             a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
@@ -217,15 +218,186 @@ start_offsets         start positions against the interleave offsets for several
 dvfs_ramp             reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
 freq_change           PERIOD changed by commit in both directions while the detector is cutting
 freq_change_pending   the same with a detection pending at the activation
+freq_change_commit    300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
+nl_step_300k          3 A to 21 A and back with the nonlinear path on the reference board, against the specified bounds (also ``_1m`` and ``_4m``)
+nl_shortfall          samples with the nonlinear path engaged that find a loss pending drop it
+sf_gap                a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
+windup_min_off        at 4 MHz with MIN_OFF 87 samples above the on-time bound hold the history, and the rail returns inside the pgood window
+precharge_levels      starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
+precharge_4mhz        starts from 0 V at PERIOD 112 and 5 V and 12 V in, no dip or protection, regulation once loaded
+dvfs_track            DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
 adc_lat_4mhz          PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph         two phases saturating together take a saturation fault and latch (two phases)
 drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance               every phase within 5 % of the mean with power stages spread by 20 %
+balance_step          the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
+balance_mask          drops, adds and a shed under the balance law, with the trims of leaving and joining phases
+shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
+duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
+plant_step            the plant's differential-mode step against the hand figure
 detection             detection within two samples and false truncations, at four builds
 ====================  =======================================================================================
 
-The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8).
+The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
+
+Phase current characterization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The characterization tests are in ``tests_char.txt``. They measure rather than judge, so each one passes when its figures were produced and are finite, and prints them. ``char_spread`` starts six phases at 12 V to 0.75 V with L and the power-stage resistance spread by ±20 %, balance off. It measures the plant's phase means at 30 % and 40 % load after five L/R time constants, and then records every phase's whole-cycle current and delivered on-time over 100 cycles while it reads DUTY back to back (one read every three clocks). It repeats the last two steps with the balance law of the first two designs (BAL_GAIN 32, AVG_SHIFT 2). Rails at 4 MHz trip OVP in soft start, so every run starts at PERIOD 450 and commits its own period in run.
+
+We first checked the plant against a hand calculation. For two identical phases the difference of their currents obeys ``L d(i0 - i1)/dt = Vin (d0 - d1) - R (i0 - i1)``, so a one-clock step of one phase's on-time moves the difference by ``Vin / (PERIOD R)`` with time constant L/R. With Vin 12 V, L 150 nH and R = 0.6 mΩ + 3 mΩ, that is 41.7 µs and 7.41 A at PERIOD 450. ``char_plant`` drives the plant alone, open loop, and finds the time constant from the area above the step response.
+
+======  ===============  ===============  ==============  ==============
+PERIOD  step, hand       step, plant      L/R, hand       L/R, plant
+======  ===============  ===============  ==============  ==============
+1500    2.222 A          2.221 A          41.7 µs         40.0 µs
+450     7.407 A          7.407 A          41.7 µs         41.2 µs
+112     29.76 A          29.76 A          41.7 µs         41.5 µs
+======  ===============  ===============  ==============  ==============
+
+The plant is right. The check does show how stiff the differential mode is. One duty LSB (2^-16) held by one phase moves its mean by ``Vin / (65536 R)`` = 0.051 A at any period, and one clock of on-time moves it by 2.2 A at 300 kHz and by 30 A at 4 MHz.
+
+The spread and the wander with balance off, six phases, seed 1:
+
+========================================  ===============  ===============  ===============
+figure                                    300 kHz (1500)   1 MHz (450)      4 MHz (112)
+========================================  ===============  ===============  ===============
+spread of the phase means, 30 % load      181 %            122 %            58 %
+spread of the phase means, 40 % load      174 %            122 %            23 %
+DUTY range over 100 cycles                1539 LSB         601 LSB          382 LSB
+DUTY standard deviation                   287 LSB          127 LSB          31 LSB
+whole-cycle current, sigma per phase      0.35 to 0.53 A   0.11 to 0.46 A   0.04 to 0.07 A
+largest cycle-to-cycle current step       0.54 to 1.44 A   0.27 to 0.42 A   0.13 to 0.19 A
+delivered on-time, sigma per phase        1.8 to 2.1 clk   0.67 to 0.85     0.24 to 0.27
+mean on-time, lowest and highest phase    84.6, 92.2 clk   28.9, 30.1       8.06, 8.08
+output ripple, peak to peak, 40 % load    22.0 mV          5.8 mV           1.4 mV
+========================================  ===============  ===============  ===============
+
+With the old balance law switched on, the whole-cycle current sigma rose to 1.2 to 4.6 A at 300 kHz, 1.1 to 1.8 A at 1 MHz and 1.2 to 3.1 A at 4 MHz, and the spread 200 cycles later was 10.5 %, 32.4 % and 78.2 %.
+
+There are two sources, and neither is the plant or the truncation path (no pulse was truncated in these runs).
+
+- The voltage loop's command. DUTY moves once per error sample, by about 290 LSB whenever the error code toggles by one LSB, because b0 of the vin12 set is 266 LSB per error LSB. At 300 kHz the output ripple spans eleven error LSBs (2 mV each), which is why the command range is largest there. The error samples are synchronous with the switching ripple, so each phase latches a point of these steps that is offset by its own position in the period. At 1 MHz the mean on-times of the phases differ by 1.2 clocks, where the ±20 % resistance spread needs about 0.2, and that alone spreads the means by 122 %. The dither adds at most one clock per cycle with a zero mean, which is the cycle-to-cycle sigma of the on-time. The case is with the voltage loop, and the figures above stand until the loop changes.
+- The balance law itself. It was purely integral, ran once per frame on a 2^AVG_SHIFT cycle average, and its gain did not depend on the period. Against a differential mode with a time constant of 12.5 cycles at 300 kHz and 168 cycles at 4 MHz it was close to oscillating at 1 MHz and oscillated at 4 MHz, which is the wander of more than 1 A that the balance test reported.
+
+The balance test printed a plant mean of 4.8 A against a cycle average of 2.2 A for phase 5. The two are on the same scale. AVG reads within 0.06 A of the plant's own whole-cycle average for every phase (the test checks this), but the plant mean is taken over the last 40 cycles and the cycle average follows the last four, and under the old law the phase current swung by more than 1 A within that time.
+
+With the proportional-integral law (architecture, "Current balance"), TRIM_MAX 1023 and three gain settings, the ``balance_step`` tests give the worst phase's distance from the mean of the phase means, measured over 40 cycles starting 200 cycles after the step. The tests' own balance setting was replaced by each setting of the table in these runs, and the scoreboard reported no mismatch in any of them. L and resistance are spread ±20 %, in the simulator:
+
+========================  =====  ======  ===========  ===========  ===========
+test, phases              load   PERIOD  68 and 27    136 and 108  255 and 200
+========================  =====  ======  ===========  ===========  ===========
+``balance_step``, 6       10-40  1500    10.5 %       6.2 %        3.0 %
+``balance_step``, 6       30-80  1500    12.6 %       1.1 %        1.1 %
+``balance_step``, 6       10-40  450     2.9 %        1.8 %        1.4 %
+``balance_step``, 6       10-40  112     1.3 %        0.6 %        0.3 %
+``balance_step_s2``, 6    10-40  1500    15.7 %       4.2 %        4.9 %
+``balance_step_s3``, 6    10-40  1500    9.3 %        2.9 %        3.4 %
+``balance_step_p2``, 2    30-80  1500    6.7 %        0.1 %        0.3 %
+``balance_step_p4``, 4    10-40  1500    9.9 %        2.5 %        2.3 %
+``balance_step_p4``, 4    30-80  1500    11.0 %       0.6 %        3.3 %
+``balance_step_p8``, 8    10-40  1500    not run      6.9 %        4.3 %
+========================  =====  ======  ===========  ===========  ===========
+
+The 68 and 27 column ran with TRIM_MAX 256, on which several trims sat. Every leg not listed was below 3.7 % in every column. BAL_GAIN 255 with BAL_KI 200 met 5 % in every leg that ran, which is every leg but the 1 MHz 10 % to 40 % leg of ``_p8``. The margin is smallest at 300 kHz (4.9 %), where the remaining spread is the cycle-to-cycle wander that the command jitter drives (whole-cycle sigma about 0.5 A), which a 40-cycle mean does not average out with an L/R of 12.5 cycles.
+
+``balance_step_p8`` also stopped on OVP in every column, in its 1 MHz leg. The trace shows the cause before the period change, in the 300 kHz rail, when the test drops the load from 64.8 A to 8.8 A at once. Vout rises from 0.747 V to 0.883 V within about 1,000 clocks. The phase currents at that point are not what trips it, so this is a load-release case for the voltage loop.
+
+``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With 255 and 200, seed 1, six phases, it gives:
+
+======  ==============  ============================
+PERIOD  load step       worst phase from the mean
+======  ==============  ============================
+1500    10 % to 40 %    2.4 %
+450     10 % to 40 %    1.5 %
+112     10 % to 40 %    0.3 %
+450     30 % to 80 %    0.3 %
+======  ==============  ============================
+
+Under Verilator, with 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. The characterization tests pass under Verilator too, except ``char_spread_300k``. Its different random stream left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. It is listed in the known issues.
+
+Power-stage plant
+~~~~~~~~~~~~~~~~~
+
+The plant steps every phase once per clock as ``L di/dt = vsw - Vout - R i``, where R is the inductor's DCR plus the power stage's on-resistance, and the switch node sits at Vin with the high side on, at zero with the low side on and on a body diode in the dead times. Vout is the output capacitor's voltage plus the drop across its ESR. Because Vout is common to every phase, the difference of two identical phases does not see it, and a one-clock step of one phase's on-time moves that phase against the others by ``Vin / (PERIOD R)`` with the time constant L/R.
+
+``plant_step`` checks this on the plant alone. It drives six phases with interleaved gate patterns of our own at a fixed on-time (8-clock dead times, a resistive load of 12 A per phase at 12 V), lets the rail settle, and then lengthens phase 0's on-time by one clock. It takes the cycle means of phase 0 minus the mean of the other five, reads the step from the settled value, and gets the time constant from how fast the remaining error shrinks between the first cycle and the cycle where 10 % is left, so the partial first cycle does not matter. The step must be within 2 % of the hand figure and the time constant within 3 %. The hand figures use L = 150 nH and R = 0.6 mΩ + 3 mΩ.
+
+======  ==============  ===============  ==========  ===========
+PERIOD  step, by hand   step, plant      L/R, hand   L/R, plant
+======  ==============  ===============  ==========  ===========
+1500    2.222 A         2.222 A          41.67 µs    41.66 µs
+450     7.407 A         7.407 A          41.67 µs    41.66 µs
+112     29.762 A        29.761 A         41.67 µs    41.66 µs
+======  ==============  ===============  ==========  ===========
+
+The same test repeats the step with L and R spread by ±20 % in shuffled order, on a phase chosen by the seed. Each phase then moves by ``(Vin dTon / PERIOD - dVout) / R_p``, with dVout the change of the mean output voltage, and every phase of every period landed on its hand figure to the milliampere (for example 5.700 A for a 4.03 mΩ phase stepped at PERIOD 450, and -0.853 A to -1.279 A for the others). The plant is right, so it was not changed.
+
+Current balance
+~~~~~~~~~~~~~~~
+
+The target is every phase's mean current within 5 % of the mean of the phases, at 30 % load or more, 200 switching cycles after a load step, with the inductors spread by ±20 %. ``balance_step`` runs it on a 12 V to 0.75 V rail rated 10 A per phase, with L and R spread by ±20 % in an order drawn from the seed. It starts at 300 kHz (PERIOD 1500) and later commits 1 MHz (450) and 4 MHz (112) in run. At each frequency the load steps from 10 % to 40 % and then from 30 % to 80 %, each after 200 cycles at the lower load. The plant's phase means are taken over the 40 cycles that follow the first 200 after the step, and the worst phase's distance from their mean is the figure. The mean must also be within 10 % of the load per phase, so a rail that has collapsed cannot pass.
+
+Every case uses one register setting, the one the architecture document gives for 10-bit samples under Current balance: BAL_EN, BAL_GAIN 255, BAL_KI 200, BAL_SHIFT 0 and TRIM_MAX 1023, with AVG_SHIFT at its reset value of 4. BAL_EN is set before the rail is enabled, as that section asks. The builds are the default (six phases, seeds 1, 2 and 3) and two, four and eight phases (seed 1 each). The inductors are spread against one nominal INV_L, which makes the steepest phase's slope 1.25 times its baseline, and at 300 kHz the slope test then cuts it. A truncation lowers the loop's history and is not what this test measures, so RATIO and CURV_MIN are set to 0xFF and the peak backstop is off (``+DETECT`` keeps the reset thresholds). The scoreboard compares every gate output with the model in every clock, so each trim is checked bit-exactly through the on-times, and each AVG_TRIM read is compared too. Going from one case to the next unloads the rail from 80 % to 10 % at once, which at eight phases overshot into OVP at the reset threshold, so OVP_TH and UVP_TH are raised to 255 with VDEB 8 here too. The test still fails on any fault.
+
+The figures below are the worst phase's distance from the mean, in percent, measured with ``make test TESTS=top.balance_step`` (simulator) and ``make coverage TESTS=top.balance_step`` (Verilator).
+
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+balance_step     6       1     simulator  2.96        1.07        1.43      0.78      0.32      0.17
+                               Verilator  2.03        0.85        0.86      0.59      0.31      0.23
+balance_step_s2  6       2     simulator  4.91        0.84        0.94      0.40      0.27      0.18
+                               Verilator  3.10        1.94        0.71      0.51      0.46      0.29
+balance_step_s3  6       3     simulator  3.42        1.22        0.48      0.84      0.38      0.21
+                               Verilator  3.82        0.88        0.63      1.14      0.25      0.17
+balance_step_p2  2       4     simulator  1.52        0.25        0.39      0.15      0.07      0.05
+                               Verilator  0.08        0.14        0.13      0.30      0.13      0.04
+balance_step_p4  4       5     simulator  2.30        3.25        0.95      0.74      0.14      0.03
+                               Verilator  2.25        1.13        0.54      0.43      0.26      0.06
+balance_step_p8  8       6     simulator  4.27        1.19        1.96      0.58      0.34      0.08
+                               Verilator  3.92        1.41        0.54      0.78      0.43      0.16
+===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
+
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (4.91 % for seed 2 in the simulator, 4.27 % for eight phases), where the whole-cycle currents still wander from cycle to cycle with the command jitter of the voltage loop. At 1 MHz the worst figure is 1.96 % and at 4 MHz 0.46 %.
+
+Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
+
+The first setting of the specification (BAL_GAIN 68 and BAL_KI 27, TRIM_MAX 256) missed the target at 300 kHz in every build (up to 15.74 %) and at 1 MHz in three cases (up to 8.01 %), with no mismatch either. Those figures went back to the design, whose setting was then raised, and the test takes whatever setting the specification gives.
+
+Adds, drops and sheds
+~~~~~~~~~~~~~~~~~~~~~
+
+``balance_mask`` runs six phases at 1 MHz and 40 % load with the balance on and AUTO_PHASE on. After 60 frames at least one phase must carry a trim. DROP_TH is then raised until the set falls to MIN_PHASES (2), one phase per DWELL, and every phase out of the set must read a zero trim. ADD_TH is then lowered until every phase is back, and each added phase must read a zero trim in its first frame, because it joins the balancing set only after its first whole-cycle average. Last, one phase is cut on every cycle by a low knee with the peak backstop until it is shed, and it too must read a zero trim, before software clears its SHED bit and it returns. The test reads STATE after every change, so it also checks that each add and drop moves exactly one phase. Whether the mean is taken over the balancing set only is shown by the scoreboard, which holds every trim to the model.
+
+``shed_hold`` shows the third invariant at the top level. It sheds a phase chosen by the seed in the same way, restores its knee, and then runs twelve rounds of 30 frames. Each round commits a drop setting, an add setting or neither, moves the load to a random point between 20 % and 80 %, and has the nonlinear path engaged (NL_THRESH 10) so that load steps raise add-all requests. A watcher checks ``hs_on`` and ``ls_on`` of the shed phase in every clock from two periods after the shed until the SHED write, and STATE is read every three periods. The test fails if either gate is ever high, if the SHED bit drops or the phase appears in the mask, if the set did not both grow and shrink at least twice, or if the phase is not switching again three periods after software clears its bit. The log must hold exactly one shed entry and no fault.
+
+Both tests raise OVP_TH and UVP_TH to 255 with VDEB 8, because a phase whose pulses are all cut takes a large shortfall from the loop at once and the rail dips past the reset UVP threshold while it is being shed. The cut uses a knee far below zero, so that the pre-check cancels every pulse. With a knee inside the ripple the balance raised the cut phase's trim to TRIM_MAX and let some pulses through, so the run of truncated cycles never reached SHED_COUNT.
+
+Both pass at seed 1 in the simulator and under Verilator, with no scoreboard mismatch. ``balance_mask`` saw four drops and four adds, and ``shed_hold`` held its phase off for 167,850 clocks with no gate high. We also ran both in the simulator at seeds 2 to 11 by hand, and all passed. ``shed_hold_s4`` stays in the list because seed 4 put an engaged error sample three clocks before a wrap, which showed that the model took the add-all request one frame earlier than the design. The specification now says that the loop raises the request VLOOP_LAT clocks after its sample's valid and that a frame takes the requests raised since the previous wrap, while the sequencer runs throughout, and the model follows it.
+
+Duty resolution
+~~~~~~~~~~~~~~~
+
+The target is that the duty averaged over 16 cycles is within 1/16 count of the command. ``duty_res`` measures it at the ports. It programs a compensator that only holds its preload (A1 = 2^22, every other coefficient zero), so the command D stays at the soft-start preload while the rail runs, and it keeps the detector from cutting as above. It then commits PERIOD 112, 127, 200, 333, 450, 700, 1024, 1499, 1500 and two random periods in run, first at 12 V to 0.75 V (D = 0x0AFC) and then at 5 V to 0.9 V (D = 0x1DF3). After three periods it records 40 pulses of every phase and checks every window of 16 consecutive on-times, measured as clocks of ``hs_on`` high, against ``D * PERIOD / 65536``. DUTY must read the same before and after the window. There is one test per build, from one to eight phases (``duty_res`` is six).
+
+The figures were measured with ``make test TESTS=top.duty_res`` (simulator) and ``make coverage TESTS=top.duty_res`` (Verilator). The limit is 0.0625 clocks.
+
+===========  ======  ================  ================  ================
+test         phases  16-cycle windows  worst, simulator  worst, Verilator
+===========  ======  ================  ================  ================
+duty_res_p1  1       550               0.0585            0.0585
+duty_res_p2  2       1100              0.0585            0.0585
+duty_res_p3  3       1650              0.0585            0.0585
+duty_res_p4  4       2200              0.0585            0.0620
+duty_res_p5  5       2750              0.0616            0.0585
+duty_res     6       3300              0.0585            0.0585
+duty_res_p7  7       3850              0.0585            0.0585
+duty_res_p8  8       4400              0.0585            0.0585
+===========  ======  ================  ================  ================
+
+Every window of every build is within the limit, in both simulators. A window of 16 on-times sums to ``floor(D * PERIOD / 4096)`` clocks exactly, so its mean falls short of the command by the fraction of ``D * PERIOD / 4096`` divided by 16, which is always below 1/16 clock. The figures are the largest fraction that the periods of each run happened to give, and the random periods differ between the simulators. The test fails on a fault, on a command that moves during a window and on a build that gives fewer than 20 windows per phase and period.
 
 Cover points
 ------------
@@ -258,6 +430,7 @@ cover point                                   written in                        
 ``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
 ``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
 ``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_phase_checker.c_trim_nonzero``           rtl/checkers/fg_phase_checker.sv  a nonzero balance trim on phase 0 in run
 ``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
 ``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
 ``fg_seq_checker.c_kill_timed_low``           rtl/checkers/fg_seq_checker.sv    the OVP kill kind
@@ -274,6 +447,103 @@ cover point                                   written in                        
 ``fg_regs_checker.c_log_full``                rtl/checkers/fg_regs_checker.sv   a full fault log
 ``fg_regs_checker.c_irq``                     rtl/checkers/fg_regs_checker.sv   ``irq`` rising
 ============================================  ================================  ==================================================================
+
+Invariants
+----------
+
+The requirements name four invariants. The first, second and fourth are proved by SymbiYosys at two phases and also run as concurrent assertions in the bound checkers, so every unit and top-level test checks them too. The third is a bound assertion only.
+
+=====================================================  ==================  =========================================================================================
+invariant                                              proof               assertions in the checkers
+=====================================================  ==================  =========================================================================================
+high and low side never on together, dead time kept    fg_dpwm, fg_shadow  ``a_no_overlap``, ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+no on-time past max duty or the truncation bound       fg_dpwm, fg_shadow  ``a_on_bound``, ``a_trunc_cut``, ``a_kill_high``, ``a_kill_low``
+a shed phase stays off until software re-enables it    none                ``a_shed_out`` in ``fg_phase_checker``
+shadow values never change mid-cycle                   fg_dpwm, fg_shadow  ``a_shadow_hold``, ``a_shadow_load``, ``a_shadow_timing``, the ``ap_`` assertions of ``fg_regs_checker`` below, ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=====================================================  ==================  =========================================================================================
+
+For the fourth invariant we read "mid-cycle" at two levels. The register block may change the active set only on the wrap edge that activates a commit, so a frame of the master counter always runs with one set. Each PWM phase latches its settings at its own start and holds them until its next start, so a phase whose cycle straddles the activating wrap finishes that cycle on the old set. The interleave offsets, trims and mask come from fg_phase and are outside these proofs.
+
+Formal proofs
+-------------
+
+``make formal`` runs two SymbiYosys jobs from ``formal/``, both at NUM_PHASES = 2. Both prove their properties by k-induction at depth 8, so the proofs are unbounded. The base case checks every trace of 8 clocks from reset, and the induction step shows that 8 clocks in which every assertion holds are followed by a ninth in which they hold too. The only assumption in either job is that reset is asserted in the first clock. Reset may be asserted again at any later clock.
+
+=========  ==========================================  ==================  ============================  ====================================
+job        units                                       engine              task and depth                inputs
+=========  ==========================================  ==================  ============================  ====================================
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        prove, k-induction depth 8    every input free, settings included
+fg_dpwm    fg_dpwm (two fg_dpwm_phase)                 smtbmc yices        cover, bounded depth 30       every input free
+fg_shadow  fg_regs (with commit, log and reciprocal)   smtbmc bitwuzla     prove, k-induction depth 8    APB and the other units' outputs free
+           and fg_dpwm, joined as in fg_top
+=========  ==========================================  ==================  ============================  ====================================
+
+The fg_dpwm job takes its settings as free inputs that may change in any clock, so its properties hold whatever the register block does. The fg_shadow job connects the two units exactly as the top level does (the active set from fg_regs to fg_dpwm, and the PWM wrap back to the commit logic), so nothing is assumed at the active-set interface. The settings then come only from APB writes through the commit clamps.
+
+Yosys reads the RTL through read_slang, which takes immediate assertions and a clocked ``assert property`` of one expression. The formal property files (``fg_dpwm_props.sv``, ``fg_regs_props.sv`` and the harness ``fg_shadow_formal.sv``) are therefore written with immediate assertions in clocked blocks, comparing against our own copy of the previous clock where a property spans two clocks. Each of these properties is also written as concurrent SVA in a bound checker.
+
+=================================================================  =========  ==============================================================================
+property                                                           proved in  concurrent assertions
+=================================================================  =========  ==============================================================================
+hs_on and ls_on never high together                                both       ``a_no_overlap``
+DT_LH and DT_HL before each rise, both at least DT_MIN             both       ``a_dead_before_high``, ``a_dead_before_low``, ``a_dead_min``
+on-time below the latched bound                                    both       ``a_on_bound``
+a matching truncation or any kill ends hs_on on the next edge      both       ``a_trunc_cut``, ``a_kill_high``
+a kill other than the timed kind keeps ls_on low                   both       ``a_kill_low``
+latched settings held from start to start                          both       ``a_shadow_hold``
+latched settings taken from the start clock, dead times clamped    both       ``a_shadow_load``, ``a_shadow_timing``
+active set changes only on the edge that ends an activation clock  fg_shadow  ``ap_active_stable``, ``ap_phase_stable``
+activation only in a wrap clock with a commit in flight            fg_shadow  ``ap_activation_on_wrap``
+activation at least PREP_CLOCKS after the copy edge                fg_shadow  ``ap_activation_after_prep``
+the first wrap after that activates                                fg_shadow  ``ap_activation_first``
+COMMIT reads one from the clock after the copy to the activation   fg_shadow  ``ap_armed_by_commit``, ``ap_armed_until_activation``, ``ap_activation_clears_armed``
+a commit is taken only when none is in flight                      fg_shadow  ``ap_idle_until_commit``, ``ap_commit_only_when_idle``
+the activated set is the one copied at the commit                  fg_shadow  ``ap_active_from_commit``, ``ap_phase_from_commit``
+the active set always passes the commit clamps                     fg_shadow  ``ap_active_legal``
+every frame is exactly PERIOD clocks                               fg_shadow  ``ap_master_in_frame``, ``ap_wrap_at_frame_end``
+=================================================================  =========  ==============================================================================
+
+The active set here means the settings, the per-phase settings, the sense offset terms and the period reciprocal. The activated set is compared with the copy for the settings and the per-phase settings. The offset terms and the reciprocal are computed during preparation, and the regs unit tests check their values against the model. Because every frame is exactly PERIOD clocks and the set changes only on a wrap edge, a new set is first used with the master counter at zero. The on-time bound of a start is the smaller of MAX_ON and PERIOD - DT_LH - DT_HL - MIN_OFF, or zero when that room is not positive, with both dead times raised to DT_MIN first.
+
+The ``a_`` assertions sit in ``fg_dpwm_checker`` and the ``ap_`` assertions of the commit in ``fg_regs_checker``. The two frame assertions need both units, so they sit in ``fg_frame_checker``, which is bound to ``fg_top`` and runs only in the top-level tests. The dpwm testbench may change its settings in mid-frame on purpose, where the frame assertions would not hold.
+
+Both jobs also hold helper assertions that make the induction go through. They tie internal state to our own trackers: the PWM state encoding, the timers against the run lengths of the gate enables, the preparation count against the clocks since the copy, and the pending set, which must be legal and equal to the copy while a commit is in flight. They say nothing at the ports, so they have no concurrent counterpart.
+
+The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. fg_shadow has no cover task, because the first activation cannot come before the first wrap at master count 449 of the reset PERIOD, which is far beyond a practical bounded depth. Activation is reached in simulation (``c_activate`` and ``c_wrap_before_ready``), and the only assumption of the job is the first reset, so no assumption can hide a trace.
+
+We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
+
+=======================================================  =========================  ======================================================  ==================
+planted fault                                            make formal                assertion that fired                                    test
+=======================================================  =========================  ======================================================  ==================
+activation one clock before PREP_CLOCKS                  fg_shadow induction        ``ap_activation_after_prep``                            top commit_every_pos
+preparation count stops at 31                            fg_shadow induction        ``ap_activation_first``                                 top commit_every_pos
+activation also in the clock after a wrap                fg_shadow induction        ``ap_activation_on_wrap``                               top commit_every_pos
+active set also loaded on the copy edge                  fg_shadow base case        ``ap_active_stable``                                    top commit_every_pos
+pending set reloaded while a commit is in flight         fg_shadow base case        ``ap_active_from_commit``, ``ap_phase_from_commit``     regs random, random_2
+a second commit taken while one is in flight             fg_shadow base case        ``ap_commit_only_when_idle``                            regs commit_timing
+a commit that does not arm                               fg_shadow base case        ``ap_armed_by_commit``                                  top commit_every_pos
+a KNEE_INIT write that arms                              fg_shadow base case        ``ap_idle_until_commit``                                regs knee_load
+disarmed 20 clocks after the copy                        fg_shadow induction        ``ap_armed_until_activation``                           top commit_every_pos
+still armed after the activation                         fg_shadow induction        ``ap_activation_clears_armed``                          top commit_every_pos
+PERIOD clamp lowered to 12                               fg_shadow base case        none, the regs testbench stops on the pending PERIOD    regs clamps
+DT_LH of the active set forced to 2 at activation        fg_shadow induction        ``ap_active_legal``                                     top commit_every_pos
+wrap one clock late                                      fg_shadow induction        ``ap_master_in_frame``, ``ap_wrap_at_frame_end``        top regulate
+on-time bound latched as MAX_ON                          both, base case            ``a_shadow_timing``, ``a_bound_room``                   top regulate
+phase shadow also loaded on an offset hit                both, base case            ``a_shadow_hold``                                       top regulate
+hs_on also high in the low-side state                    both, induction            ``a_no_overlap``                                        top regulate
+first dead time one clock short                          both, base case            ``a_dead_before_high``                                  top regulate
+second dead time one clock short                         both, induction            ``a_dead_before_low``                                   top regulate
+DT_HL latched as 3                                       both, base case            ``a_dead_min``, ``a_shadow_timing``                     top regulate
+high side one clock past the on-time                     both                       ``a_on_bound``                                          top max_duty_4mhz
+truncation ignored in the high state                     both, induction            ``a_trunc_cut``                                         top latency
+kills ignored in the high state                          both, induction            ``a_kill_high``                                         top uvp_ocp_random
+kills ignored in the low state                           both, induction            ``a_kill_low``                                          top uvp_ocp_random
+=======================================================  =========================  ======================================================  ==================
+
+``make formal`` uses about 80 s of processor time. It took 72 s on the 8-core machine under light load (fg_dpwm 41 s with its two tasks in parallel, then fg_shadow 30 s) and 161 s when held to two cores of the same machine under a load of about 30. Each job has a time-out of 600 s, and a job that times out, ends without an answer from its engine or fails its base case or induction step fails the target.
+
+The proofs run at two phases and at the default sample width and window, which change only the width of the current fields in the register block. The interleave offsets, masks and trims from fg_phase are free inputs, so nothing is proved about where a phase starts. The other units have no formal proof. The top-level tests never write the programmed set while a commit is in flight, so ``ap_active_from_commit`` and ``ap_phase_from_commit`` have only been seen to fire in the regs unit tests.
 
 Coverage measurement
 --------------------
@@ -324,6 +594,66 @@ The missed points are all in the saturation detector and need tests that do not 
 - ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
 
 Two tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both. ``sample_gaps`` also failed under Verilator in this run with 13 scoreboard mismatches; they came from the detector teaching the baseline from a cycle whose first post-blanking sample was dropped, which is now fixed.
+
+Voltage loop and sequencing results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below come from ``make test TESTS='top.nl_step_300k$ top.nl_step_1m$ top.nl_step_4m$ top.dvfs_track$ top.precharge_levels$ top.freq_change_commit$ top.sf_gap$ top.nl_shortfall$ top.windup_min_off$'`` with the seeds of ``dv/tb/tests_loop.txt``. The same tests pass under Verilator in ``make coverage`` with the same selection. The bounds are those of the interface specification.
+
+Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``):
+
+======  ==========  ==========  =========  ===============  ================  ======================
+PERIOD  step        undershoot  overshoot  recovery         bounds            all phases active
+======  ==========  ==========  =========  ===============  ================  ======================
+1500    3 to 21 A   65.2 mV     65.1 mV    9,031 clocks     80, 80, 12,000    2,993 clocks after
+1500    21 to 3 A   20.5 mV     45.5 mV    59,500 clocks    30, 60, none
+450     3 to 21 A   62.7 mV     2.2 mV     18,225 clocks    80, 20, 25,000    1,193 clocks after
+450     21 to 3 A   2.0 mV      45.4 mV    17,597 clocks    30, 60, 25,000
+112     3 to 21 A   48.9 mV     13.2 mV    5,563 clocks     65, 20, 10,000    697 clocks after
+112     21 to 3 A   23.3 mV     40.9 mV    14,678 clocks    30, 60, 25,000
+======  ==========  ==========  =========  ===============  ================  ======================
+
+Under Verilator the same six steps give figures within 2 mV and 1,000 clocks of these, except the recovery of the step up at PERIOD 1500, which is 14,007 clocks against the bound of 12,000. That miss is listed in ``dv/known_issues.txt``. The nonlinear path engaged 41 to 117 times on each step up. On the step down at PERIOD 112 the overshoot stays at 20.4 error LSB, which does not pass NL_THRESH 20, so the path does not engage there. The specification asks for it only on the step up.
+
+DVFS ramps of 0.55 V to 0.9 V and back under 12 A with FF_EN (``dvfs_track``), worst distance of Vout from the reference over the 60,000 clocks after each commit, against 32 mV. ``pgood`` stayed high in every window.
+
+======  ======  ========  ==========
+input   PERIOD  ramp up   ramp down
+======  ======  ========  ==========
+5 V     1500    9.7 mV    9.3 mV
+12 V    1500    10.2 mV   10.6 mV
+5 V     450     17.4 mV   18.4 mV
+12 V    450     30.6 mV   26.4 mV
+5 V     112     7.2 mV    6.5 mV
+12 V    112     7.6 mV    6.6 mV
+======  ======  ========  ==========
+
+Under Verilator the worst distance is 30.8 mV (12 V, PERIOD 450, ramp up).
+
+Precharged starts at PERIOD 450 with no load up to RUN (``precharge_levels``), against the bounds min(precharge, target) - 15 mV and max(precharge, target) + 40 mV. No start tripped a protection, and every start regulated within 10 mV once the 3 A load came on.
+
+=========  ======  ==================  ======================================
+precharge  input   Vout up to RUN      Vout in the first 20,000 clocks of RUN
+=========  ======  ==================  ======================================
+0 V        5 V     0 to 0.7102 V       0.7101 to 0.7453 V
+0 V        12 V    0 to 0.7173 V       0.7170 to 0.7469 V
+0.40 V     5 V     0.4000 to 0.7105 V  0.7104 to 0.7453 V
+0.40 V     12 V    0.4000 to 0.7169 V  0.7165 to 0.7466 V
+0.72 V     5 V     0.7200 to 0.7459 V  0.7344 to 0.7473 V
+0.72 V     12 V    0.7200 to 0.7436 V  0.7398 to 0.7485 V
+0.82 V     5 V     0.8200 V            0.7546 to 0.8327 V
+0.82 V     12 V    0.8200 V            0.7540 to 0.8276 V
+=========  ======  ==================  ======================================
+
+``precharge_4mhz`` starts from 0 V at PERIOD 112 and stays within 0.7233 V up to RUN, but it fails and is listed in ``dv/known_issues.txt``. Unloaded in RUN the output rises to 0.8098 V at 12 V in, and under 3 A it settles 68 mV low within the test's 15,000 clocks.
+
+A start above the target goes through soft start in one clock, so its output only moves in RUN, where it first rises by up to 12.7 mV before the loop brings it down. The specification bounds a start only up to RUN.
+
+``freq_change_commit`` holds 22.7 A through four commits with one pulse cut just before each activation, at AW_SHIFT 0, so the first sample under the new period lowers the history by the whole loss of that pulse (0.0074 to 0.0096 duty). The lowest Vout after the activation is 0.6576 V from 300 kHz to 4 MHz and 0.6863 V from 1 MHz to 4 MHz, and the highest is 0.7572 V from 4 MHz to 300 kHz, all inside the OVP and UVP thresholds. ``sf_gap`` stops the error samples for 6,000 clocks while every cycle is cut, and the first sample after the gap lowers the history by 0.00192 duty, against a mean loss of 0.00184 per cycle and phase (at AW_SHIFT 3).
+
+``windup_min_off`` lowers the on-time bound to 17 clocks at 4 MHz and 5 V in, where 0.8 V needs more. 2,037 samples hold the history over 30,000 clocks, Vout sags to 0.7042 V, and after MIN_OFF is lowered again it peaks at 0.8001 V. DUTY climbs from 0.232 to 0.568 in the limit, because with the history part held b0 alone turns the growing error into command, so the test prints it and does not check it.
+
+The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERIOD`` converts a loss with the period active at the sample, ``+FG_LOSS_SUM`` adds a phase's losses instead of keeping the newest one, ``+FG_NL_KEEP_SHORTFALL`` keeps the loss on samples with the nonlinear path engaged, and ``+FG_BOUND_DUTY_MAX`` holds the history only above DUTY_MAX. Against the design, ``freq_change_commit`` then fails with 7,908 scoreboard mismatches, ``sf_gap`` with 38 and its own check, ``nl_shortfall`` with 372 and ``windup_min_off`` with 2,745 and its own check, so each of these tests tells its rule apart. ``nl_shortfall`` sees 24 engaged samples that find a loss pending.
 
 Not run
 -------

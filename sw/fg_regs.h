@@ -52,6 +52,7 @@
 /* Compensator coefficient sets, word k of B0 B1 B2 A1 A2 A3 */
 #define FG_COEF_A(k)            (0x0C0u + 4u * (uint32_t)(k))
 #define FG_COEF_B(k)            (0x0E0u + 4u * (uint32_t)(k))
+#define FG_BAL_KI               0x0D8u
 #define FG_COEF_B0              0u
 #define FG_COEF_B1              1u
 #define FG_COEF_B2              2u
@@ -208,8 +209,14 @@
 #define FG_COEF_SEL             (1u << 0)
 #define FG_NL_EN                (1u << 1)
 #define FG_NL_USE_B             (1u << 2)
+#define FG_FF_EN                (1u << 3)
+#define FG_LEAD_EN              (1u << 4)
+#define FG_ERR_AVG_SHIFT        5
+#define FG_ERR_AVG_MASK         0x7u
 #define FG_NL_THRESH_SHIFT      8
 #define FG_NL_THRESH_MASK       0xFFu
+#define FG_AW_SHIFT_SHIFT       16
+#define FG_AW_SHIFT_MASK        0x7u
 
 /* NL_GAIN, DUTY_MAX, DUTY: Q0.16 */
 #define FG_DUTY_MASK            0xFFFFu
@@ -219,8 +226,13 @@
 #define FG_BAL_GAIN_MASK        0xFFu
 #define FG_AVG_SHIFT_SHIFT      8
 #define FG_AVG_SHIFT_MASK       0x7u
+#define FG_BAL_SHIFT_SHIFT      11
+#define FG_BAL_SHIFT_MASK       0x3u
 #define FG_TRIM_MAX_SHIFT       16
 #define FG_TRIM_MAX_MASK        0x7FFu
+
+/* BAL_KI */
+#define FG_BAL_KI_MASK          0xFFu
 
 /* PHASE_TIMING */
 #define FG_DWELL_SHIFT          0
@@ -298,6 +310,7 @@
 #define FG_SLEW_RESET           0x00400040u
 #define FG_VPROT_RESET          0x00044040u
 #define FG_OCP_RESET            0x00041FFFu
+#define FG_BAL_KI_RESET         0x00000000u
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
 #define FG_GAIN_RESET           0x00000800u
