@@ -163,6 +163,7 @@ offset   name          fields                                                   
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
+0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0D8    BAL_KI        [7:0] BAL_KI, integral balance gain                         0
 0x0E0    COEF_B        six words, as COEF_A                                        0
@@ -241,7 +242,7 @@ Shed bits and knee registers
 
 Writing one to a ``SHED`` bit clears it, and the phase may return to the active set at the next frame evaluation. A new shed of the same phase in the same clock wins and the bit stays set.
 
-A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value.
+A write to ``KNEE_INIT`` with any strobe marks the phase, even when the value is unchanged. Marks made before a commit's copy load at that commit's activation, on the edge that ends clock w + 1, and marks made after the copy wait for the next commit. A load and a learning update of the same phase in one clock give the loaded value. A load also sets the knee floor from the loaded value (see Requests and learning).
 
 Current sensing
 ---------------
@@ -289,7 +290,7 @@ Saturation detection
 Window and fit
 ~~~~~~~~~~~~~~
 
-The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
+The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. A blanked or off-time sample of the phase ends the window, so the next post-blanking sample starts a new one at n = 0 even when its cycle id has come round again after 16 starts without post-blanking samples (pulses cancelled by the pre-check, for example). The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
 
 - slope ``w_k = 2k - (m - 1)``, normalizer ``N_m = m (m^2 - 1) / 6`` (10, 20, 35, 56, 84 for m = 4 to 8),
 - quadratic ``q_k``: (1 -1 -1 1), (2 -1 -2 -1 2), (5 -1 -4 -4 -1 5), (5 0 -3 -4 -3 0 5), (7 1 -3 -5 -5 -3 1 7), normalizer ``NQ_m`` = 4, 14, 56, 84, 168,
@@ -307,21 +308,35 @@ where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-A cycle teaches the correction when its slope tests were armed, it raised no truncation request, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and none of its first four post-blanking samples reached ``KNEE - KNEE_MARGIN``. The ratio test does not take part: excluding cycles that pass it would teach only from early slopes below RATIO times the baseline, which drags the correction down with noise until the baseline collapses. BASE_BOUND limits how far a cycle that is saturated from its first sample can move the correction. Its early slope ``F`` is the Q.4 slope readout at n = 3 (m = 4). At the next start of the phase, samples of the finished cycle that have not yet arrived are ignored for this purpose, and the correction becomes
+The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
+
+``B - floor(B / 4) <= F <= B + floor(B / 4)``
+
+The learned knee, the cycle's request and the ratio test take no part. The window is symmetric about the baseline, so noise on F is accepted alike above and below it and does not bias the correction. It also leaves out a cycle that is saturated from its first post-blanking sample, whose early slope is at least 1.6 times the healthy one. For example, with B = 160 (10 LSB per sample) a cycle teaches when F is 120 to 200, and with B = 0 only F = 0 teaches.
+
+The sample at n = 3 must be on the lane before the clock of the phase's next start, or the cycle does not teach. At that start the correction becomes
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
-where E_cycle is the E_p latched at that cycle's start and BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations.
+where E_cycle, BASE_SHIFT and BASE_BOUND are the values latched at the finished cycle's start, so a commit between the two starts does not change the update. BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations.
 
 Tests and confirmation
 ~~~~~~~~~~~~~~~~~~~~~~
 
 For a decision sample (n ≥ 3):
 
-- ratio test: ``256 S >= RATIO * B * N_m``;
+- ratio test: ``256 S >= (RATIO * B + SLOPE_MARGIN * D_m) * N_m``, with ``D_m`` = 16, 11, 9, 7, 6 for m = 4 to 8;
 - curvature test: ``16 Q >= CURV_MIN * NQ_m``.
 
+The margin term keeps sense noise from passing the ratio test in short windows. ``SLOPE_MARGIN / 16`` is the margin in LSB per sample at m = 4, and D_m scales it with the noise of the fitted slope, which falls as ``1 / sqrt(N_m)``. For example, with ±2 LSB of uniform noise the slope of a four-sample fit has a standard deviation of 0.63 LSB per sample. The reset value adds 1.5 LSB per sample there, about 2.4 standard deviations, and 0.56 LSB per sample at m = 8. SLOPE_MARGIN is latched at the start with the other detection settings.
+
 The sample confirms a knee when the cycle is in slope mode, the tests are armed, no request has been raised in this cycle, the ratio test passed on this sample and on the PERSIST - 1 decision samples before it in the same window run, and the curvature test passed on at least one of the last ``PERSIST + WINDOW - 1`` decision samples of the run, this one included. Requiring the curvature test on every sample of the run would make PERSIST = 4 unreachable at WINDOW = 4, because a bend stays inside a four-sample window for at most three samples.
+
+Software chooses RATIO by WINDOW and SLOPE_MARGIN by the sense noise, because the two do different jobs. A fit over a full window lags a fresh knee. Two samples after a knee of slope ratio r that falls on a sample, the noiseless fit reaches ``1 + (r - 1)(3m - 5) / N_m`` of the baseline, which for r = 1.6 is 1.42 at m = 4 and only 1.14 at m = 8. To confirm such a knee within two samples, RATIO must lie below that figure for m = WINDOW, and we place it about halfway:
+
+``RATIO = 16 + floor(4.8 (3 WINDOW - 5) / N_WINDOW)``, which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8.
+
+The noise is then left to the margin term, which is largest where the fit is shortest. SLOPE_MARGIN is set to about 2.4 standard deviations of the four-sample slope for the board's own sense noise, so 0x18 for ±2 LSB at any sample width.
 
 Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
 
@@ -337,7 +352,9 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee. With x the confirming sample, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+
+For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
 PWM
 ---

@@ -58,6 +58,17 @@ package fg_model_pkg;
     return s;
   endfunction
 
+  // Weight of SLOPE_MARGIN in the ratio test, D_m
+  function automatic longint margin_weight(int m);
+    case (m)
+      4: return 16;
+      5: return 11;
+      6: return 9;
+      7: return 7;
+      default: return 6;
+    endcase
+  endfunction
+
   function automatic longint slope_readout(longint s, int m);
     return floor_div(s * slope_recip(m) + 32768, 65536);
   endfunction
@@ -85,6 +96,7 @@ package fg_model_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int base_bound = 'h100;
+    int slope_margin = 'h18;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -156,6 +168,7 @@ package fg_model_pkg;
       c.base_shift = base_shift;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
+      c.slope_margin = slope_margin;
       c.vref_scale = vref_scale;
       c.coef_sel = coef_sel;
       c.nl_en = nl_en;
@@ -234,6 +247,7 @@ package fg_model_pkg;
       word[ADDR_OCP] = (4 << 16) | 'h1FFF;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
+      word[ADDR_SAT_MARGIN] = 'h18;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -288,6 +302,7 @@ package fg_model_pkg;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
+        ADDR_SAT_MARGIN: return 32'h00FF;
         default: return 0;
       endcase
     endfunction
@@ -448,6 +463,7 @@ package fg_model_pkg;
       w = get(ADDR_PGOOD);
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
+      s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -523,6 +539,9 @@ package fg_model_pkg;
     int persist;
     bit peak_backstop;
     int knee_shift;
+    int base_shift;
+    int base_bound;
+    int slope_margin;
 
     // First request of the cycle
     bit raised;
@@ -538,7 +557,6 @@ package fg_model_pkg;
     bit first_broken;
     longint early_slope;
     bit curv3_failed;
-    bit knee_in_first4;
 
     // Scoreboard bookkeeping
     fg_trunc_rec trunc;
@@ -691,6 +709,7 @@ package fg_model_pkg;
     int curv_last[8];
     int dec_count[8];
     int knee[8];
+    longint knee_floor[8];
     longint corr[8];
     longint last_off_x[8];
     longint vin_first = -1;
@@ -893,6 +912,7 @@ package fg_model_pkg;
         curv_last[p] = -100;
         dec_count[p] = 0;
         knee[p] = act.knee_init[p];
+        knee_floor[p] = knee_floor_of(act.knee_init[p]);
         corr[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
@@ -1092,6 +1112,7 @@ package fg_model_pkg;
       if (a >= ADDR_PHASE_BASE) return a < ADDR_PHASE_BASE + PHASE_STRIDE * num_phases;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
+      if (a == ADDR_SAT_MARGIN) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
@@ -1405,8 +1426,15 @@ package fg_model_pkg;
         restart_window(p);
         return;
       end
-      if (!post) return;
+      if (!post) begin
+        win_open[p] = 0;
+        return;
+      end
       detect(it);
+    endfunction
+
+    function longint knee_floor_of(longint seed);
+      return seed - floor_div(seed, 4);
     endfunction
 
     // Whole-cycle average: the first N samples tagged with one cycle id. A drop
@@ -1508,7 +1536,9 @@ package fg_model_pkg;
         m = (n + 1 < window) ? n + 1 : window;
         sum_s = slope_sum(win_x[p], m);
         sum_q = curv_sum(win_x[p], m);
-        ratio_ok = 256 * sum_s >= longint'(c.ratio) * c.baseline * slope_norm(m);
+        ratio_ok = 256 * sum_s >=
+            (longint'(c.ratio) * c.baseline + longint'(c.slope_margin) * margin_weight(m)) *
+            slope_norm(m);
         curv_ok = 16 * sum_q >= longint'(c.curv_min) * curv_norm(m);
         dec_count[p]++;
         if (ratio_ok) ratio_run[p]++;
@@ -1519,7 +1549,6 @@ package fg_model_pkg;
       // Learning record of the first run
       if (!c.first_broken && c.first_count < 4) begin
         c.first_count++;
-        if (it.x >= c.knee_limit) c.knee_in_first4 = 1;
         if (c.first_count == 4 && n == 3) begin
           c.early_slope  = slope_readout(sum_s, 4);
           c.curv3_failed = !curv_ok;
@@ -1564,7 +1593,8 @@ package fg_model_pkg;
         c.trig_lane_clock = it.lane_clock;
         c.trig_x = it.x;
         push_request(p, it.cyc, now + 1);
-        if (confirm) knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+        if (confirm && it.x >= knee_floor[p])
+          knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
       end
     endfunction
 
@@ -1839,6 +1869,9 @@ package fg_model_pkg;
       c.persist = act.persist;
       c.peak_backstop = act.peak_backstop;
       c.knee_shift = act.knee_shift;
+      c.base_shift = act.base_shift;
+      c.base_bound = act.base_bound;
+      c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
 
@@ -1910,13 +1943,17 @@ package fg_model_pkg;
 
     function void learn_correction(int p, fg_cycle c);
       longint delta, bound;
-      longint half;
-      if (!c.armed || c.raised || c.first_count < 4 || !c.curv3_failed || c.knee_in_first4) return;
+      longint half, spread;
+      if (!c.armed || c.first_count < 4 || !c.curv3_failed) return;
 
-      // Rounded to nearest
-      half  = (act.base_shift == 0) ? 0 : longint'(1) << (act.base_shift - 1);
-      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << act.base_shift);
-      bound   = act.base_bound > 32767 ? 32767 : act.base_bound;
+      // Early slope within a quarter of the cycle's baseline
+      spread = c.baseline >>> 2;
+      if (c.early_slope < c.baseline - spread || c.early_slope > c.baseline + spread) return;
+
+      // Rounded to nearest, with the finished cycle's settings
+      half  = (c.base_shift == 0) ? 0 : longint'(1) << (c.base_shift - 1);
+      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << c.base_shift);
+      bound   = c.base_bound > 32767 ? 32767 : c.base_bound;
       corr[p] = clamp(corr[p] + delta, -bound, bound);
       note($sformatf(
            "phase %0d learns from cycle %0d: early slope %0d expected %0d correction %0d",
@@ -2644,7 +2681,11 @@ package fg_model_pkg;
         end
       end
       if (knee_load_at == now) begin
-        for (int p = 0; p < num_phases; p++) if (knee_load[p]) knee[p] = act.knee_init[p];
+        for (int p = 0; p < num_phases; p++)
+          if (knee_load[p]) begin
+            knee[p] = act.knee_init[p];
+            knee_floor[p] = knee_floor_of(act.knee_init[p]);
+          end
         knee_load_at = -1;
       end
       seq_step();
