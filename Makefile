@@ -128,7 +128,8 @@ gls: $(SYNTH_NETLIST)
 	  ( cd $(BUILD)/gls/$$test && $(SIM_RUN) -F $(CURDIR)/dv/gls/files.f ../fg_top_gates.v \
 	      $(SIM_GATE_MODELS) $(GLS_DEFINES) $(SIM_TOP_FLAG) tb_top $(SIM_SEED_FLAG) 1 +TEST=$$test \
 	      > sim.log 2>&1 ); \
-	  if [ $$? -eq 0 ] && grep -q "^PASS $$test" $(BUILD)/gls/$$test/sim.log; then \
+	  if [ $$? -eq 0 ] && grep -q "^PASS $$test" $(BUILD)/gls/$$test/sim.log \
+	    && grep -q "^gate level: .* unknown in 0 clocks" $(BUILD)/gls/$$test/sim.log; then \
 	    echo "pass  gls.$$test"; \
 	  else \
 	    echo "FAIL  gls.$$test  see $(BUILD)/gls/$$test/sim.log"; status=1; \
