@@ -272,7 +272,7 @@ Review of the later changes
      - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. By a simple estimate, an ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
      - Top-level tests ``detection_s8`` and ``detection_p2s8w4``, detector test ``detect_s8w4`` at a healthy slope of 6 LSB per sample, which passes.
    * - DR-49
-     - In peak mode the pre-check cancels a whole pulse whose predicted peak reaches the limit by any amount. On the regulate rail with every knee at 7 A, the 18 A step (24 A in all) gives an off-time sample of 101 codes, and a 28-clock pulse at 6.7 codes per clock predicts 288 against a limit of 280, so a pulse that would overshoot by 3% delivers nothing. The shortfall then counts the whole pulse and lowers the command by 680 LSB (0.0104 duty), which the integrator restores only over hundreds of samples. Three such cancellations bring the command from 0x10f0 to 0x0d35 while the error climbs from 45 to 64, and UVP trips. The command is zero only after the fault stops the loop. Bounding the shortfall by the rise of v[n] keeps the command up, but then the longer pulses are cancelled on all six phases in turn and UVP comes sooner. With the pre-check disabled nothing is cut and the rail holds 0.7432 V, so the load is within what the knee-limited phases carry (about 28 A).
+     - In peak mode the pre-check cancels a whole pulse whose predicted peak reaches the limit by any amount. On the regulate rail with every knee at 7 A, the 18 A step (24 A in all) gives an off-time sample of 101 codes, and a 28-clock pulse at 6.7 codes per clock predicts 288 against a limit of 280, so a pulse that would overshoot by 3% delivers nothing. The shortfall then counts the whole pulse and lowers the command by 680 LSB (0.0104 duty), which the integrator restores only over hundreds of samples. Three such cancellations bring the command from 0x10f0 to 0x0d35 while the error climbs from 45 to 64, and UVP trips. The command is zero only after the fault stops the loop. Knees of 6 A with a 12 A step fail the same way (59 + 187 = 246 against 240). Bounding the shortfall by the rise of v[n] keeps the command up, but then the longer pulses are cancelled on all six phases in turn and UVP comes sooner. With the pre-check disabled nothing is cut and the rail holds 0.7432 V, so the load is within what the knee-limited phases carry (about 28 A).
      - high
      - None yet. The pre-check should end the pulse at the predicted crossing, about 26 of the 28 clocks here, and cancel only when the off-time sample is already at the limit. That changes the request timing of the detector, its reference model and the PWM's truncation reports, so it is not a local fix. The shortfall rule stays as it is.
      - Top-level test ``regulate_trunc``, listed as a known issue.
