@@ -17,6 +17,8 @@ fg_satdet_phase.sv
 fg_satdet_lane.sv
 fg_satdet.sv
 fg_vloop_mul.sv
+fg_vloop_preload.sv
+fg_vloop_ff.sv
 fg_vloop.sv
 fg_phase_avg.sv
 fg_phase.sv

@@ -58,43 +58,24 @@ module fg_vloop
   localparam int RECIP_LOW_W = 13;
   localparam int BOUND_W = TON_W + RECIP_W;
   localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
-  localparam int LEAD_W = DT_W + RECIP_W;
   localparam int FIRST_COEF_W = COEF_W + 2;
 
-  // Reference feed-forward: one division every 32 clocks, 2^-32 duty per reference code
-  localparam int FF_COUNT_W = 5;
-  localparam int FF_NUM_W = VREF_SCALE_W + 16;
-  localparam int FF_QUOT_W = 20;
-  localparam int FF_STEP_SHIFT = 6;
-  localparam int FF_STEP_W = FF_QUOT_W + FF_STEP_SHIFT;
+  // Reference feed-forward, 2^-32 duty per reference code
   localparam int FF_SUM_W = 32;
-  localparam logic [FF_COUNT_W-1:0] FF_DIVIDE_LAST = 5'd28;
   localparam logic signed [V_W-1:0] V_MAX = V_W'(64'hFFFF_FFFF);
-  localparam logic signed [FF_SUM_W:0] FF_SUM_MAX = (FF_SUM_W + 1)'(64'h7FFF_FFFF);
-  localparam logic signed [FF_SUM_W:0] FF_SUM_MIN = -(FF_SUM_W + 1)'(64'h8000_0000);
 
-  // Preload steps, counted in clocks after the first clock of soft start. The divider takes
-  // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
-  // the fourth clock of the first sample, when its u[n] reads them.
-  localparam int PRELOAD_LAT = 20;
+  // Preload steps that the loop decodes, as counted in fg_vloop_preload
   localparam int PRE_STEP_W = 5;
-  localparam int QUOTIENT_W = DUTY_W;
-  localparam int REM_W = VIN_W;
-  localparam int REF_PRODUCT_W = VREF_W + VREF_SCALE_W;
-  localparam int SCALE_FRAC = 10;
-  localparam int REF_W = REF_PRODUCT_W - SCALE_FRAC;
+  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_A = 5'd18;
+  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_B = 5'd19;
+  localparam logic [PRE_STEP_W-1:0] PRE_LOW_SUM = 5'd20;
+
+  // Widths of the preloaded history
   localparam int LOW_COEF_W = A_COEF_FRAC - (HIST_FRAC - DUTY_W);
   localparam int HIGH_COEF_W = COEF_W - LOW_COEF_W;
   localparam int HIGH_SUM_W = HIGH_COEF_W + 2;
-  localparam int LOW_PRODUCT_W = LOW_COEF_W + DUTY_W;
   localparam int LOW_TERM_W = DUTY_W;
   localparam int LOW_SUM_W = LOW_TERM_W + 2;
-  localparam logic [PRE_STEP_W-1:0] PRE_DIVIDE_LAST = 5'd16;
-  localparam logic [PRE_STEP_W-1:0] PRE_CLAMP = 5'd17;
-  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_A = 5'd18;
-  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_B = 5'd19;
-  localparam logic [PRE_STEP_W-1:0] PRE_LOW_PAIR = 5'd19;
-  localparam logic [PRE_STEP_W-1:0] PRE_LOW_SUM = 5'd20;
 
   // Schedule steps, counted in clocks after the accepted valid. The last history product
   // must land by step 19, the clock before the next sample's b0 product at the earliest.
@@ -339,280 +320,64 @@ module fg_vloop
     end
   end
 
-  // Preload control
-  logic soft_start_q;
+  // Soft-start preload
+  logic first_done;
+  logic first_pending;
+  logic signed [FIRST_COEF_W-1:0] first_coef[2];
   logic preloading;
   logic [PRE_STEP_W-1:0] pre_step;
-
-  assign preload_begin = running && seq.state == SEQ_SOFT_START && !soft_start_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      soft_start_q <= 1'b0;
-    end else begin
-      soft_start_q <= seq.state == SEQ_SOFT_START;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !running) begin
-      preloading <= 1'b0;
-      pre_step   <= '0;
-      loaded     <= 1'b0;
-    end else if (preload_begin) begin
-      preloading <= 1'b1;
-      pre_step   <= PRE_STEP_W'(1);
-      loaded     <= 1'b0;
-    end else if (preloading) begin
-      preloading <= pre_step != PRE_LOW_SUM;
-      pre_step   <= pre_step + PRE_STEP_W'(1);
-      if (pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
-        loaded <= 1'b1;
-      end
-    end
-  end
-
-  // The first sample after a preload takes its own error as the two older ones. A zero error
-  // history would turn the handover error of a start above the target into a step, and the
-  // type III zeros answer a step with a kick that the clamp at zero only half undoes.
-  logic first_pending;
-  logic signed [FIRST_COEF_W-1:0] error_tail[2];
-  logic signed [FIRST_COEF_W-1:0] first_coef[2];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !running || (busy && step == STEP_CLAMP && !freeze_now)) begin
-      first_pending <= 1'b0;
-    end else if (preloading && pre_step == PRE_STEP_W'(PRELOAD_LAT - 1)) begin
-      first_pending <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (preloading && pre_step == PRE_STEP_W'(1)) begin
-        error_tail[s] <= FIRST_COEF_W'(b1[s]) + FIRST_COEF_W'(b2[s]);
-      end
-    end
-  end
-
-  assign first_coef[0] = FIRST_COEF_W'(cfg.active.coef_a.b0) + error_tail[0];
-  assign first_coef[1] = FIRST_COEF_W'(cfg.active.coef_b.b0) + error_tail[1];
-
-  // Operands of the first soft-start clock. A Vin valid in that clock itself is still in the
-  // port register, so it does not count.
-  logic [REF_PRODUCT_W-1:0] ref_product;
-  logic [VIN_W-1:0] divisor;
-  logic vin_known;
-  logic [DUTY_W-1:0] preload_max;
-  logic [DT_W-1:0] lead_clocks;
-  logic [RECIP_W-1:0] lead_recip;
-
-  always_ff @(posedge clk) begin
-    if (preload_begin) begin
-      ref_product <= seq.vref * cfg.active.vref_scale;
-      divisor     <= vin_valid_q ? vin_code_q : vin_held;
-      vin_known   <= vin_seen || vin_valid_q;
-      preload_max <= cfg.active.duty_max;
-      lead_clocks <= cfg.active.lead_en ? cfg.active.dt_lh : '0;
-      lead_recip  <= cfg.period_recip;
-    end
-  end
-
-  // Dead-time lead, floor(DT_LH * RECIP / 2^16). With the rail unloaded the inductor current
-  // is negative when the low side opens, so the high side's body diode holds the switch node
-  // at Vin in DT_LH until the current is back at zero, which takes about one on-time. We take
-  // that share off the preload, but never more than half of it, or a start near the target
-  // overshoots by about Vin * DT_LH / PERIOD while the integrator catches up.
-  logic [LEAD_W-1:0] lead_high;
-  logic [LEAD_W-1:0] lead_low;
-  logic [DUTY_W-1:0] lead;
-  logic [  DUTY_W:0] clamp_point;
-
-  always_ff @(posedge clk) begin
-    if (preloading && pre_step == PRE_STEP_W'(1)) begin
-      lead_high <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_W-1:RECIP_LOW_W]);
-      lead_low  <= LEAD_W'(lead_clocks) * LEAD_W'(lead_recip[RECIP_LOW_W-1:0]);
-    end
-    if (preloading && pre_step == PRE_STEP_W'(2)) begin
-      lead <= DUTY_W'(((lead_high << RECIP_LOW_W) + lead_low) >> BOUND_SHIFT);
-    end
-    if (preloading && pre_step == PRE_STEP_W'(3)) begin
-      clamp_point <= (DUTY_W + 1)'(preload_max) + (DUTY_W + 1)'(lead);
-    end
-  end
-
-  // Restoring divider, floor(65536 R / VIN) for R < VIN, one quotient bit per clock. The
-  // first step divides R straight from the product register. When VIN is not above R (a zero
-  // VIN or R included) we do not trust the telemetry and preload zero.
-  logic [REF_W-1:0] reference;
-  logic [REM_W-1:0] dividend;
-  logic [REM_W+1:0] trial;
-  logic quotient_bit;
-  logic [REM_W-1:0] remainder;
-  logic [QUOTIENT_W-1:0] quotient;
-  logic out_of_range;
-  logic [DUTY_W-1:0] preload_duty;
-
-  // The lead fits when Q - LEAD is at least floor(Q / 2), that is LEAD <= Q - floor(Q / 2)
-  logic [DUTY_W-1:0] half;
-  logic lead_fits;
-
-  assign half = quotient >> 1;
-  assign lead_fits = lead < half || lead == half || (lead == half + 1'b1 && quotient[0]);
-
-  assign reference = REF_W'(ref_product >> SCALE_FRAC);
-  assign dividend = (pre_step == PRE_STEP_W'(1)) ? REM_W'(reference) : remainder;
-  assign trial = {1'b0, dividend, 1'b0} - (REM_W + 2)'(divisor);
-  assign quotient_bit = !trial[REM_W+1];
-
-  always_ff @(posedge clk) begin
-    if (preloading && pre_step <= PRE_DIVIDE_LAST) begin
-      remainder <= quotient_bit ? trial[REM_W-1:0] : {dividend[REM_W-2:0], 1'b0};
-      quotient  <= {quotient[QUOTIENT_W-2:0], quotient_bit};
-    end
-    if (preloading && pre_step == PRE_STEP_W'(1)) begin
-      out_of_range <= reference >= REF_W'(divisor);
-    end
-    if (preloading && pre_step == PRE_CLAMP) begin
-      if (!vin_known || out_of_range) begin
-        preload_duty <= '0;
-      end else if (lead_fits) begin
-        preload_duty <= ((DUTY_W + 1)'(quotient) > clamp_point) ? preload_max : quotient - lead;
-      end else begin
-        preload_duty <= (half > preload_max) ? preload_max : half;
-      end
-    end
-  end
-
-  // Every history value is 65536 D0, so a_k v / 2^22 is a_k D0 / 64. We split each a_k into
-  // its floor part a_k >>> 6, which goes through the shared multiplier once per set as a sum,
-  // and its low six bits, whose floored terms come from small multipliers and seed the sums.
-  logic signed [HIGH_SUM_W-1:0] high_pair[2];
   logic signed [HIGH_SUM_W-1:0] high_sum[2];
-  logic [LOW_PRODUCT_W-1:0] low_product[2][3];
-  logic [LOW_SUM_W-1:0] low_pair[2];
-  logic [LOW_SUM_W-1:0] low_third[2];
   logic [LOW_SUM_W-1:0] low_sum[2];
   logic signed [V_W-1:0] preload_v;
 
-  assign preload_v = $signed(V_W'({preload_duty, 16'h0000}));
+  assign first_done = busy && step == STEP_CLAMP && !freeze_now;
 
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (preloading && pre_step == PRE_STEP_W'(1)) begin
-        high_pair[s] <= HIGH_SUM_W'(a1[s] >>> LOW_COEF_W) + HIGH_SUM_W'(a2[s] >>> LOW_COEF_W);
-      end
-      if (preloading && pre_step == PRE_STEP_W'(2)) begin
-        high_sum[s] <= high_pair[s] + HIGH_SUM_W'(a3[s] >>> LOW_COEF_W);
-      end
-      if (preloading && pre_step == PRE_ISSUE_A) begin
-        low_product[s][0] <= a1[s][LOW_COEF_W-1:0] * preload_duty;
-        low_product[s][1] <= a2[s][LOW_COEF_W-1:0] * preload_duty;
-        low_product[s][2] <= a3[s][LOW_COEF_W-1:0] * preload_duty;
-      end
-      if (preloading && pre_step == PRE_LOW_PAIR) begin
-        low_pair[s]  <= LOW_SUM_W'(low_product[s][0] >> LOW_COEF_W)
-                      + LOW_SUM_W'(low_product[s][1] >> LOW_COEF_W);
-        low_third[s] <= LOW_SUM_W'(low_product[s][2] >> LOW_COEF_W);
-      end
-    end
-  end
+  fg_vloop_preload u_preload (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .first_done(first_done),
+      .vin_valid_q(vin_valid_q),
+      .vin_code_q(vin_code_q),
+      .vin_seen(vin_seen),
+      .vin_held(vin_held),
+      .b1(b1),
+      .b2(b2),
+      .a1(a1),
+      .a2(a2),
+      .a3(a3),
+      .cfg(cfg),
+      .seq(seq),
+      .preload_begin(preload_begin),
+      .loaded(loaded),
+      .first_pending(first_pending),
+      .first_coef(first_coef),
+      .preloading(preloading),
+      .pre_step(pre_step),
+      .high_sum(high_sum),
+      .low_sum(low_sum),
+      .preload_v(preload_v)
+  );
 
-  assign low_sum[0] = low_pair[0] + low_third[0];
-  assign low_sum[1] = low_pair[1] + low_third[1];
-
-  // Duty per reference code, 64 floor(VREF_SCALE * 2^16 / VIN), from a serial divider that
-  // takes new operands every 32 clocks. A missing or zero Vin gives no feed-forward.
-  logic [FF_COUNT_W-1:0] ff_count;
-  logic [FF_NUM_W-1:0] ff_num;
-  logic [VIN_W-1:0] ff_den;
-  logic ff_den_ok;
-  logic [VIN_W-1:0] ff_rem;
-  logic [FF_NUM_W-1:0] ff_quot;
-  logic [VIN_W+1:0] ff_trial;
-  logic [FF_STEP_W-1:0] ff_step;
-
-  assign ff_trial = {1'b0, ff_rem, ff_num[FF_NUM_W-1]} - (VIN_W + 2)'(ff_den);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ff_count  <= '0;
-      ff_den_ok <= 1'b0;
-      ff_step   <= '0;
-    end else begin
-      ff_count <= ff_count + 1'b1;
-      if (ff_count == '0) begin
-        ff_den_ok <= (vin_seen || vin_valid_q) && (vin_valid_q ? vin_code_q : vin_held) != '0;
-        if (!ff_den_ok) begin
-          ff_step <= '0;
-        end else if (ff_quot[FF_NUM_W-1:FF_QUOT_W] != '0) begin
-          ff_step <= {{FF_QUOT_W{1'b1}}, {FF_STEP_SHIFT{1'b0}}};
-        end else begin
-          ff_step <= {ff_quot[FF_QUOT_W-1:0], {FF_STEP_SHIFT{1'b0}}};
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ff_count == '0) begin
-      ff_num  <= {cfg.active.vref_scale, 16'h0000};
-      ff_den  <= vin_valid_q ? vin_code_q : vin_held;
-      ff_rem  <= '0;
-      ff_quot <= '0;
-    end else if (ff_count <= FF_DIVIDE_LAST) begin
-      ff_num  <= ff_num << 1;
-      ff_rem  <= ff_trial[VIN_W+1] ? {ff_rem[VIN_W-2:0], ff_num[FF_NUM_W-1]} : ff_trial[VIN_W-1:0];
-      ff_quot <= {ff_quot[FF_NUM_W-2:0], !ff_trial[VIN_W+1]};
-    end
-  end
-
-  // Reference steps since the last sample. The first soft-start clock is left out, because
-  // the preload already holds its reference.
-  logic [VREF_W-1:0] vref_last;
-  logic ramp_up;
-  logic ramp_down;
-  logic signed [FF_SUM_W:0] ff_next;
-  logic signed [FF_SUM_W-1:0] ff_pending;
+  // Reference feed-forward
   logic signed [FF_SUM_W-1:0] ff_taken;
 
-  assign ramp_up   = cfg.active.ff_en && running && !preload_begin && seq.vref > vref_last;
-  assign ramp_down = cfg.active.ff_en && running && !preload_begin && seq.vref < vref_last;
-
-  always_comb begin
-    ff_next = start ? '0 : (FF_SUM_W + 1)'(ff_pending);
-    if (ramp_up) begin
-      ff_next = ff_next + (FF_SUM_W + 1)'(ff_step);
-    end else if (ramp_down) begin
-      ff_next = ff_next - (FF_SUM_W + 1)'(ff_step);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      vref_last <= '0;
-    end else begin
-      vref_last <= seq.vref;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !running) begin
-      ff_pending <= '0;
-    end else if (ff_next > FF_SUM_MAX) begin
-      ff_pending <= FF_SUM_W'(FF_SUM_MAX);
-    end else if (ff_next < FF_SUM_MIN) begin
-      ff_pending <= FF_SUM_W'(FF_SUM_MIN);
-    end else begin
-      ff_pending <= FF_SUM_W'(ff_next);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      ff_taken <= ff_pending;
-    end
-  end
+  fg_vloop_ff #(
+      .SUM_W(FF_SUM_W)
+  ) u_ff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .preload_begin(preload_begin),
+      .start(start),
+      .vin_valid_q(vin_valid_q),
+      .vin_code_q(vin_code_q),
+      .vin_seen(vin_seen),
+      .vin_held(vin_held),
+      .cfg(cfg),
+      .seq(seq),
+      .ff_taken(ff_taken)
+  );
 
   // Each phase keeps the reciprocal of the period it started its cycle with, so a report
   // that comes after a period commit is still converted with its own period

@@ -139,11 +139,11 @@ bind fg_vloop fg_vloop_checker u_vloop_checker (
     .accept(accept),
     .loaded(loaded),
     .preload_ready(preloading && pre_step == PRE_ISSUE_A),
-    .preload_duty(preload_duty),
-    .preload_max(preload_max),
+    .preload_duty(u_preload.preload_duty),
+    .preload_max(u_preload.preload_max),
     .busy(busy),
     .hold_history(hold_history),
     .v_last(v_last),
     .v_prev(v_prev),
-    .ff_waiting(ff_pending != '0)
+    .ff_waiting(u_ff.ff_pending != '0)
 );

@@ -6,6 +6,8 @@
 ../../../rtl/fg_loop_if.sv
 ../../../rtl/fg_stat_if.sv
 ../../../rtl/fg_vloop_mul.sv
+../../../rtl/fg_vloop_preload.sv
+../../../rtl/fg_vloop_ff.sv
 ../../../rtl/fg_vloop.sv
 ../../../rtl/checkers/fg_vloop_checker.sv
 vloop_ref_pkg.sv
