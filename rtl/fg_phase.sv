@@ -31,12 +31,6 @@ module fg_phase
   localparam int NUM_LANES = num_lanes(NUM_PHASES);
   localparam int CUR_W = SAMPLE_WIDTH + 2;
   localparam int AVG_W = CUR_W + 8;
-  localparam int PAIR_W = AVG_W + 1;
-  localparam int QUAD_W = AVG_W + 2;
-  localparam int SUM_W = AVG_W + 3;
-  localparam int SUM_HI_W = SUM_W - 8;
-  localparam int HI_PROD_W = SUM_HI_W + COUNT_RECIP_W + 1;
-  localparam int LO_PROD_W = 8 + COUNT_RECIP_W;
   localparam int MEAN_W = AVG_W + 2;
   localparam int CMP_W = CUR_MAX_W + 2;
   localparam int DIFF_W = MEAN_W + 1;
@@ -230,30 +224,24 @@ module fg_phase
   // Frame evaluation
   // -------------------------------------------------------------------------
 
-  logic        [  EVAL_STAGES-1:0] eval_stage;
+  logic        [EVAL_STAGES-1:0] eval_stage;
 
-  logic                            snap_run;
-  mask_t                           snap_shed;
-  mask_t                           snap_blocked;
-  logic                            snap_add_all;
-  logic        [COUNT_RECIP_W-1:0] snap_recip;
-  logic signed [       PAIR_W-1:0] pair_sum      [4];
-  logic signed [       QUAD_W-1:0] quad_sum      [2];
-  logic signed [        SUM_W-1:0] frame_sum;
-  logic signed [    HI_PROD_W-1:0] mean_hi;
-  logic        [    LO_PROD_W-1:0] mean_lo;
-  logic signed [       MEAN_W-1:0] mean;
-  logic                            mean_above;
-  logic                            mean_below;
-  logic        [      DWELL_W-1:0] add_dwell;
-  logic        [      DWELL_W-1:0] drop_dwell;
-  logic                            add_fire;
-  logic                            drop_fire;
-  mask_t                           resolved;
-  mask_t                           resolved_q;
-  mask_t                           new_shed_q;
+  logic                          snap_run;
+  mask_t                         snap_shed;
+  mask_t                         snap_blocked;
+  logic                          snap_add_all;
+  logic signed [     MEAN_W-1:0] mean;
+  logic                          mean_above;
+  logic                          mean_below;
+  logic        [    DWELL_W-1:0] add_dwell;
+  logic        [    DWELL_W-1:0] drop_dwell;
+  logic                          add_fire;
+  logic                          drop_fire;
+  mask_t                         resolved;
+  mask_t                         resolved_q;
+  mask_t                         new_shed_q;
 
-  logic signed [        AVG_W-1:0] masked_average[8];
+  logic signed [      AVG_W-1:0] masked_average[8];
 
   for (genvar i = 0; i < 8; i++) begin : g_masked
     if (i < NUM_PHASES) begin : g_built
@@ -283,24 +271,20 @@ module fg_phase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pwm.wrap) begin
-      snap_recip <= count_recip(count_q);
-      for (int i = 0; i < 4; i++) begin
-        pair_sum[i] <= PAIR_W'(masked_average[2*i]) + PAIR_W'(masked_average[2*i+1]);
-      end
-    end
-  end
-
   // Mean of the active phases
-  always_ff @(posedge clk) begin
-    quad_sum[0] <= QUAD_W'(pair_sum[0]) + QUAD_W'(pair_sum[1]);
-    quad_sum[1] <= QUAD_W'(pair_sum[2]) + QUAD_W'(pair_sum[3]);
-    frame_sum   <= SUM_W'(quad_sum[0]) + SUM_W'(quad_sum[1]);
-    mean_hi     <= HI_PROD_W'($signed(frame_sum[SUM_W-1:8])) * $signed({1'b0, snap_recip});
-    mean_lo     <= frame_sum[7:0] * snap_recip;
-    mean        <= MEAN_W'((mean_hi + $signed(HI_PROD_W'(mean_lo >> 8))) >>> 8);
-  end
+  logic [COUNT_RECIP_W-1:0] active_recip;
+
+  assign active_recip = count_recip(count_q);
+
+  fg_phase_mean #(
+      .VALUE_W(AVG_W)
+  ) u_active_mean (
+      .clk(clk),
+      .load(pwm.wrap),
+      .values(masked_average),
+      .recip(active_recip),
+      .mean(mean)
+  );
 
   // -------------------------------------------------------------------------
   // Current balance
@@ -357,17 +341,10 @@ module fg_phase
   // Mean of the balancing set
   mask_t                           balancing;
   logic signed [        AVG_W-1:0] masked_newest   [8];
-  logic signed [       PAIR_W-1:0] newest_pair     [4];
-  logic signed [       QUAD_W-1:0] newest_quad     [2];
-  logic signed [        SUM_W-1:0] newest_sum;
-  logic signed [     SUM_HI_W-1:0] newest_sum_hi;
   logic        [COUNT_RECIP_W-1:0] balancing_recip;
-  logic signed [    HI_PROD_W-1:0] balance_mean_hi;
-  logic        [    LO_PROD_W-1:0] balance_mean_lo;
   logic signed [       MEAN_W-1:0] balance_mean;
 
   assign balancing = mask_q & ready;
-  assign newest_sum_hi = newest_sum[SUM_W-1:8];
 
   for (genvar i = 0; i < 8; i++) begin : g_masked_newest
     if (i < NUM_PHASES) begin : g_built
@@ -377,23 +354,17 @@ module fg_phase
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pwm.wrap) begin
-      balancing_recip <= count_recip(popcount(balancing));
-      for (int i = 0; i < 4; i++) begin
-        newest_pair[i] <= PAIR_W'(masked_newest[2*i]) + PAIR_W'(masked_newest[2*i+1]);
-      end
-    end
-  end
+  assign balancing_recip = count_recip(popcount(balancing));
 
-  always_ff @(posedge clk) begin
-    newest_quad[0] <= QUAD_W'(newest_pair[0]) + QUAD_W'(newest_pair[1]);
-    newest_quad[1] <= QUAD_W'(newest_pair[2]) + QUAD_W'(newest_pair[3]);
-    newest_sum <= SUM_W'(newest_quad[0]) + SUM_W'(newest_quad[1]);
-    balance_mean_hi <= HI_PROD_W'(newest_sum_hi) * $signed({1'b0, balancing_recip});
-    balance_mean_lo <= newest_sum[7:0] * balancing_recip;
-    balance_mean <= MEAN_W'((balance_mean_hi + $signed(HI_PROD_W'(balance_mean_lo >> 8))) >>> 8);
-  end
+  fg_phase_mean #(
+      .VALUE_W(AVG_W)
+  ) u_balance_mean (
+      .clk(clk),
+      .load(pwm.wrap),
+      .values(masked_newest),
+      .recip(balancing_recip),
+      .mean(balance_mean)
+  );
 
   // One phase per clock: the snapshots shift past a single balance step, so
   // no stage has to select a phase's average

@@ -21,6 +21,7 @@ fg_vloop_preload.sv
 fg_vloop_ff.sv
 fg_vloop.sv
 fg_phase_avg.sv
+fg_phase_mean.sv
 fg_phase.sv
 fg_dpwm_phase.sv
 fg_dpwm.sv

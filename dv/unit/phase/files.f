@@ -7,6 +7,7 @@
 ../../../rtl/fg_phase_if.sv
 ../../../rtl/fg_stat_if.sv
 ../../../rtl/fg_phase_avg.sv
+../../../rtl/fg_phase_mean.sv
 ../../../rtl/fg_phase.sv
 ../../../rtl/checkers/fg_phase_checker.sv
 tb_phase_env.sv
