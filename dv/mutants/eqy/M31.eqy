@@ -4,36 +4,40 @@
 # five-bit step counter. The divider's input wires are unmatched too, because they show the
 # step counter while the loop is idle, where induction would compare two unsynchronized copies.
 [gold]
-read_slang @RTL@/fg_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
+read_slang @RTL@/fg_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop_ff.sv @RTL@/fg_vloop_preload.sv @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
 prep -flatten -top fg_vloop_flat
 memory_map
 opt_clean
 
 [gate]
-read_slang @RTL@/fg_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @MUTANT@ @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
+read_slang @RTL@/fg_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop_ff.sv @MUTANT@ @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
 prep -flatten -top fg_vloop_flat
 memory_map
 opt_clean
 
 [match fg_vloop_flat]
-gold-nomatch u_vloop.out_of_range
-gate-nomatch u_vloop.out_of_range
-gold-nomatch u_vloop.ref_product
-gate-nomatch u_vloop.ref_product
-gold-nomatch u_vloop.divisor
-gate-nomatch u_vloop.divisor
-gold-nomatch u_vloop.reference
-gate-nomatch u_vloop.reference
-gold-nomatch u_vloop.dividend
-gate-nomatch u_vloop.dividend
-gold-nomatch u_vloop.trial
-gate-nomatch u_vloop.trial
-gold-nomatch u_vloop.quotient_bit
-gate-nomatch u_vloop.quotient_bit
+gold-nomatch u_vloop.u_preload.out_of_range
+gate-nomatch u_vloop.u_preload.out_of_range
+gold-nomatch u_vloop.u_preload.ref_product
+gate-nomatch u_vloop.u_preload.ref_product
+gold-nomatch u_vloop.u_preload.divisor
+gate-nomatch u_vloop.u_preload.divisor
+gold-nomatch u_vloop.u_preload.reference
+gate-nomatch u_vloop.u_preload.reference
+gold-nomatch u_vloop.u_preload.dividend
+gate-nomatch u_vloop.u_preload.dividend
+gold-nomatch u_vloop.u_preload.trial
+gate-nomatch u_vloop.u_preload.trial
+gold-nomatch u_vloop.u_preload.quotient_bit
+gate-nomatch u_vloop.u_preload.quotient_bit
 gold-nomatch u_vloop.pre_step
 gate-nomatch u_vloop.pre_step
+gold-nomatch u_vloop.u_preload.pre_step
+gate-nomatch u_vloop.u_preload.pre_step
 gold-nomatch u_vloop.preloading
 gate-nomatch u_vloop.preloading
+gold-nomatch u_vloop.u_preload.preloading
+gate-nomatch u_vloop.u_preload.preloading
 
 [strategy sat]
 use sat
