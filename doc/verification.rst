@@ -327,7 +327,7 @@ test, phases           300 kHz   300 kHz       1 MHz    1 MHz         4 MHz    4
 ``_p8``, 8             3.90 %    1.15 %        2.51 %   0.80 %        0.18 %   0.22 %
 =====================  ========  ============  =======  ============  =======  ============
 
-Under Verilator, whose random stream differs, the same six tests passed except ``balance_step`` itself, whose 300 kHz 10 % to 40 % leg gave 6.34 % against 5 % (every other leg at most 3.73 %, scoreboard clean). That miss is in the known issues. What is left at 300 kHz is the cycle-to-cycle wander that the voltage loop's command jitter drives, which the balance cannot follow any faster without going unstable, so the 300 kHz target depends on the loop case above.
+Under Verilator, whose random stream differs, the same six tests passed except ``balance_step`` itself, whose 300 kHz 10 % to 40 % leg gave 6.34 % against 5 % (every other leg at most 3.73 %, scoreboard clean). What was left at 300 kHz was the wander that the voltage loop's command steps drive. With the loop's error mean on (ERR_AVG 4), which the final setting includes, that leg gives 2.76 % under Verilator and every test meets the target in both simulators (see Current balance below).
 
 ``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the final law and setting, seed 1 and six phases, it gives:
 
