@@ -347,15 +347,15 @@ With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in cl
 
 In peak mode the phase also checks before the pulse, so that it can end the pulse where the predicted current reaches the limit. Let x be the newest off-time sample of the phase on its lane by the clock of the cycle's ``ton_valid``, B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``. A sample arrives every four clocks, so the current is predicted to rise by B / 64 LSB per clock of on-time, and after k clocks of ``hs_on`` it is ``x + floor(B * k / 64)``. The crossing K is the smallest k >= 0 with ``64 x + B k >= 64 L``. K is zero when x is already at or above L, and there is no crossing when B is zero and x is below L.
 
-When the cycle has a pulse (TON > 0) and ``K < TON``, the pre-check raises a request with the new cycle's id in clock
+The pre-check request carries the new cycle's id and is placed in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + K)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-A request in clock r - 1 + K leaves exactly K clocks of ``hs_on``. With K = 0 the request comes before r and cancels the pulse. When the crossing falls before ``start + PRECHECK_LAT`` allows, the request comes in that clock and cancels or cuts the pulse at once, or counts as late when the pulse has already ended. When ``K >= TON`` the pulse ends at or below the limit by itself and the pre-check raises nothing. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``K < TON`` and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse that reaches the limit only in its last clock or later, and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + K leaves exactly K clocks of ``hs_on``, so with K = 0 it cancels the pulse. When the crossing falls before ``start + PRECHECK_LAT`` allows, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check is one of the cycle's requests. It raises nothing when a peak hit has already raised the cycle's request, and once it has raised its own, later samples of the cycle raise nothing. A peak hit during the pulse still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
-For example, with x = 101, B = 429, L = 280, TON = 28 and DT_LH = 8, the crossing is K = 27 (64 x 101 + 429 x 27 = 18047 against 17920, while 26 clocks give 17618). The request comes in clock r + 26 = start + 35, and the pulse delivers 27 of its 28 clocks. With x = 280 instead, K = 0 and the request in clock start + 8 cancels the pulse.
+For example, with x = 101, B = 429, L = 280, TON = 28 and DT_LH = 8, the crossing is K = 27 (64 * 101 + 429 * 27 = 18047 against 64 * 280 = 17920, while 26 clocks give 17618). The request comes in clock r + 26 = start + 35, and the pulse delivers 27 of its 28 clocks. With x = 280 instead, K = 0 and the request in clock start + 8 cancels the pulse.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
