@@ -1,8 +1,10 @@
 // Per-phase cycle state of the saturation detector.
 // At each start we push a new cycle record and keep the previous one, because
 // samples of the old on-time still arrive for up to 34 clocks after the start.
-// Three to five clocks after the start the baseline correction is updated, the
-// mode is chosen from the on-time and, in peak mode, the pre-check may request.
+// Three to five clocks after the start the baseline correction is updated and
+// the mode is chosen from the on-time. In peak mode the pre-check then steps a
+// predicted current by the baseline once per clock of on-time and requests in
+// the clock that ends the pulse where the prediction reaches the limit.
 module fg_satdet_phase
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -50,9 +52,10 @@ module fg_satdet_phase
 );
 
   localparam int MODE_W = 9;
-  localparam int LOW_W = 6;
   localparam int GAP_W = LIMIT_W + 1;
-  localparam int PRE_W = BASE_W + TON_W + 2;
+  localparam int LEAD_W = $clog2(PRECHECK_LAT + 1);
+  localparam int RISE_W = BASE_W + TON_W;
+  localparam int PRE_W = RISE_W + 2;
 
   cycle_t newest_q;
   cycle_t previous_q;
@@ -60,7 +63,7 @@ module fg_satdet_phase
   cycle_t previous_d;
   cycle_t fresh;
 
-  logic [4:0] since;
+  logic [3:0] since;
   logic eligible;
   logic signed [STEP_W-1:0] early_q;
   logic signed [BASE_W-1:0] corr_q;
@@ -70,17 +73,19 @@ module fg_satdet_phase
   logic signed [CUR_W-1:0] off_q;
   logic signed [CUR_W-1:0] snap_q;
   logic [MODE_W-1:0] slope_min_q;
-  logic [BASE_W+LOW_W-1:0] product_lo_q;
-  logic [BASE_W+TON_W-LOW_W-1:0] product_hi_q;
   logic signed [GAP_W-1:0] gap_q;
-  logic live_q;
+  logic [LEAD_W-1:0] lead_q;
+  logic [DT_W-1:0] delay_q;
+  logic [TON_W-1:0] left_q;
+  logic [RISE_W-1:0] rise_q;
+  logic run_q;
 
   // Clocks after the start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       since <= '0;
     end else begin
-      since <= {since[3:0], start};
+      since <= {since[2:0], start};
     end
   end
 
@@ -168,18 +173,13 @@ module fg_satdet_phase
   assign snap_use  = ton_valid ? snap_now : snap_q;
   assign slope_now = ton_now >= TON_W'(slope_min_q);
 
-  // Pre-check, five clocks after the start: x + floor(B * TON / 64) >= limit.
-  // B * TON is kept as two partial products so that the multiply and the
-  // compare each get a clock.
-  logic signed [PRE_W-1:0] pre_sum;
+  // Pre-check compare, from five clocks after the start: 64 x + B k >= 64 L.
+  // rise_q holds B k for the k that a request in this clock would leave.
+  logic signed [PRE_W-1:0] pre_diff;
   logic fire_pre;
 
-  assign pre_sum = PRE_W'($signed(
-      {2'b00, product_hi_q, {LOW_W{1'b0}}}
-  )) + PRE_W'($signed(
-      {2'b00, product_lo_q}
-  )) - (PRE_W'(gap_q) <<< 6);
-  assign fire_pre = since[4] && !newest_q.slope && live_q && !newest_q.req && !pre_sum[PRE_W-1];
+  assign pre_diff = PRE_W'(rise_q) - (PRE_W'(gap_q) <<< 6);
+  assign fire_pre = run_q && delay_q == '0 && !newest_q.slope && !newest_q.req && !pre_diff[PRE_W-1];
 
   // Cycle records
   always_comb begin
@@ -247,13 +247,9 @@ module fg_satdet_phase
   // Pre-check operands
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ton_q <= '0;
-      off_q <= '0;
+      ton_q  <= '0;
+      off_q  <= '0;
       snap_q <= '0;
-      product_lo_q <= '0;
-      product_hi_q <= '0;
-      gap_q <= '0;
-      live_q <= 1'b0;
     end else begin
       if (start) begin
         ton_q <= '0;
@@ -266,11 +262,58 @@ module fg_satdet_phase
       if (ton_valid) begin
         snap_q <= snap_now;
       end
-      if (since[3]) begin
-        product_lo_q <= newest_q.base * ton_now[LOW_W-1:0];
-        product_hi_q <= newest_q.base * ton_now[TON_W-1:LOW_W];
-        gap_q <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
-        live_q <= ton_now != '0;
+    end
+  end
+
+  // Pre-check schedule. Five clocks after the start a request would leave
+  // PRECHECK_LAT - DT_LH clocks of on-time. With a shorter DT_LH the rise starts
+  // that many steps ahead, and with a longer one it waits for the clock before r.
+  logic [RISE_W-1:0] lead_a;
+  logic [RISE_W-1:0] lead_b;
+
+  // B times a lead of at most six is a sum of two shifted terms
+  if (PRECHECK_LAT > 6) begin : g_lead_check
+    $error("the pre-check lead needs more than two terms");
+  end
+
+  assign lead_a = lead_q[2] ? RISE_W'(newest_q.base) << 2
+      : lead_q[1] ? RISE_W'(newest_q.base) << 1 : '0;
+  assign lead_b = lead_q[2] && lead_q[1] ? RISE_W'(newest_q.base) << 1
+      : lead_q[0] ? RISE_W'(newest_q.base) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_q  <= '0;
+      delay_q <= '0;
+      left_q  <= '0;
+      rise_q  <= '0;
+      gap_q   <= '0;
+      run_q   <= 1'b0;
+    end else begin
+      if (start) begin
+        run_q <= 1'b0;
+        if (active.dt_lh < DT_W'(PRECHECK_LAT)) begin
+          lead_q  <= LEAD_W'(DT_W'(PRECHECK_LAT) - active.dt_lh);
+          delay_q <= '0;
+        end else begin
+          lead_q  <= '0;
+          delay_q <= active.dt_lh - DT_W'(PRECHECK_LAT);
+        end
+      end else if (since[3]) begin
+        rise_q <= lead_a + lead_b;
+        left_q <= ton_now - TON_W'(lead_q);
+        gap_q  <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
+        run_q  <= ton_now > TON_W'(lead_q);
+      end else if (run_q) begin
+        if (fire_pre) begin
+          run_q <= 1'b0;
+        end else if (delay_q != '0) begin
+          delay_q <= delay_q - 1'b1;
+        end else begin
+          rise_q <= rise_q + RISE_W'(newest_q.base);
+          left_q <= left_q - 1'b1;
+          run_q  <= left_q > TON_W'(1);
+        end
       end
     end
   end

@@ -32,12 +32,12 @@ module fg_satdet_checker
   // at least four clocks after a Vin code
   localparam int ARM_CLOCKS = 26;
 
-  logic [CYC_W-1:0] cyc_next[NUM_PHASES];
+  logic [CYC_W-1:0] cyc_now[NUM_PHASES];
+  logic [NUM_PHASES-1:0] pre_open;
   logic [15:0] asked[NUM_PHASES];
   logic [NUM_PHASES-1:0] sample_pb;
   logic [CYC_W-1:0] sample_cyc[NUM_PHASES];
   logic [PRECHECK_LAT-1:0] started[NUM_PHASES];
-  logic [CYC_W-1:0] started_cyc[NUM_PHASES][PRECHECK_LAT];
   logic [5:0] since_vin;
   logic [SLOT_W-1:0] slot_lane;
   logic ready;
@@ -93,10 +93,9 @@ module fg_satdet_checker
       for (int p = 0; p < NUM_PHASES; p++) begin
         asked[p]   <= '0;
         started[p] <= '0;
-        for (int i = 0; i < PRECHECK_LAT; i++) begin
-          started_cyc[p][i] <= '0;
-        end
+        cyc_now[p] <= '0;
       end
+      pre_open <= '0;
     end else begin
       if (vin_valid && since_vin == '0) begin
         since_vin <= 6'd1;
@@ -105,9 +104,11 @@ module fg_satdet_checker
       end
       for (int p = 0; p < NUM_PHASES; p++) begin
         started[p] <= {started[p][PRECHECK_LAT-2:0], start[p]};
-        started_cyc[p][0] <= cyc[p] + 1'b1;
-        for (int i = 1; i < PRECHECK_LAT; i++) begin
-          started_cyc[p][i] <= started_cyc[p][i-1];
+        if (start[p]) begin
+          cyc_now[p]  <= cyc[p] + 1'b1;
+          pre_open[p] <= 1'b0;
+        end else if (started[p][PRECHECK_LAT-2]) begin
+          pre_open[p] <= 1'b1;
         end
         if (start[p]) begin
           asked[p][cyc[p]+1'b1] <= 1'b0;
@@ -123,7 +124,6 @@ module fg_satdet_checker
     logic signed [CUR_MAX_W-1:0] knee_p;
     logic signed [BASE_W-1:0] corr_p;
 
-    assign cyc_next[p] = started_cyc[p][PRECHECK_LAT-1];
     assign knee_p = knee[p];
     assign corr_p = corr[p];
 
@@ -131,10 +131,11 @@ module fg_satdet_checker
     assert property (@(posedge clk) disable iff (!rst_n) req[p] |-> !asked[p][req_cyc[p]])
     else $error("phase %0d: second request for cycle %0d", p, req_cyc[p]);
 
-    // A request carries its sample's cycle, or the new cycle after the pre-check
+    // A request carries its sample's cycle, or the current cycle from the
+    // pre-check's earliest clock on
     assert property (@(posedge clk) disable iff (!rst_n)
         req[p] |-> (sample_pb[p] && sample_cyc[p] == req_cyc[p])
-        || (started[p][PRECHECK_LAT-1] && cyc_next[p] == req_cyc[p]))
+        || (pre_open[p] && cyc_now[p] == req_cyc[p]))
     else $error("phase %0d: request for cycle %0d matches no sample", p, req_cyc[p]);
 
     // Slope confirmations only once Vin has armed the tests
