@@ -228,6 +228,8 @@ module tb_satdet_env
   int m_off[NUM_PHASES];
   int m_snap[NUM_PHASES];
   int m_ton[NUM_PHASES];
+  int m_pre_fire_at[NUM_PHASES];
+  int m_pre_cross[NUM_PHASES];
   int m_start_clock[NUM_PHASES];
   bit m_eligible[NUM_PHASES];
   int m_dt_lh[NUM_PHASES];
@@ -370,6 +372,7 @@ module tb_satdet_env
       m_snap[p] = 0;
       m_ton[p] = 0;
       m_start_clock[p] = -100;
+      m_pre_fire_at[p] = NEVER;
       m_eligible[p] = 0;
       m_learn[p] = 0;
       m_expected[p] = 0;
@@ -555,15 +558,33 @@ module tb_satdet_env
       pre_fire[p] = 0;
     end
 
-    // Pre-check, five clocks after the start, on the state before this clock's samples
+    // Pre-check on the state before this clock's samples. Five clocks after the start
+    // everything is known: the crossing K, the request clock c and whether c shortens
+    // the pulse. The phase raises it in clock c unless the cycle already requested.
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
-        longint lift;
-        lift = (longint'(rec[p][0].base) * m_ton[p]) >>> 6;
-        if (!rec[p][0].slope && m_ton[p] != 0 && !rec[p][0].req
-            && m_snap[p] + lift >= rec[p][0].limit) begin
-          pre_fire[p] = 1;
+        longint need;
+        int crossing;
+        int r;
+        int c;
+        m_pre_fire_at[p] = NEVER;
+        need = 64 * (longint'(rec[p][0].limit) - m_snap[p]);
+        if (need <= 0) crossing = 0;
+        else if (rec[p][0].base == 0) crossing = NEVER;
+        else crossing = int'((need + rec[p][0].base - 1) / rec[p][0].base);
+        r = m_start_clock[p] + 1 + m_dt_lh[p];
+        if (crossing != NEVER) begin
+          c = r - 1 + crossing;
+          if (c < m_start_clock[p] + PRECHECK_LAT) c = m_start_clock[p] + PRECHECK_LAT;
+          if (c <= r + m_ton[p] - 2) begin
+            m_pre_fire_at[p] = c - 1;
+            m_pre_cross[p]   = crossing;
+          end
         end
+      end
+      if (now_clock == m_pre_fire_at[p]) begin
+        m_pre_fire_at[p] = NEVER;
+        if (!rec[p][0].slope && !rec[p][0].req) pre_fire[p] = 1;
       end
     end
 
@@ -679,6 +700,7 @@ module tb_satdet_env
         rec[p][1] = rec[p][0];
         rec[p][0] = fresh;
         m_start_clock[p] = now_clock;
+        m_pre_fire_at[p] = NEVER;
         m_ton[p] = 0;
         m_dt_lh[p] = cfg_bus.active.dt_lh;
         m_blank[p] = cfg_bus.active.blank;
@@ -766,6 +788,9 @@ module tb_satdet_env
     int  fire_index;
     bit  fire_slope;
     bit  fire_pre;
+    int  pre_cross;
+    int  pre_clock;
+    int  pre_delivered;
     bit  late;
     int  confirms;
     int  knee_changes;
@@ -889,6 +914,9 @@ module tb_satdet_env
         fire_index: -1,
         fire_slope: 0,
         fire_pre: 0,
+        pre_cross: -1,
+        pre_clock: -1,
+        pre_delivered: -1,
         late: 0,
         confirms: 0,
         knee_changes: 0,
@@ -1198,7 +1226,16 @@ module tb_satdet_env
           stats[key].fire_index = exp_fire_index[p];
           stats[key].fire_slope = exp_fire_slope[p];
         end
-        if (exp_fire_pre[p]) stats[key].fire_pre = 1;
+        if (exp_fire_pre[p]) begin
+          int delivered;
+          delivered = now + 1 - ph_r[p];
+          if (delivered < 0) delivered = 0;
+          if (delivered > ph_ton[p]) delivered = ph_ton[p];
+          stats[key].fire_pre = 1;
+          stats[key].pre_cross = m_pre_cross[p];
+          stats[key].pre_clock = now - ph_s[p];
+          stats[key].pre_delivered = delivered;
+        end
         if (trunc_bus.req_cyc[p] == CYC_W'(ph_cyc[p]) && !hs_at(p, now) && now >= ph_r[p]) begin
           stats[key].late = 1;
         end
@@ -1613,6 +1650,28 @@ module tb_satdet_env
         run_clocks = 24_000;
         budget = 26_000;
       end
+      "precheck_cut", "precheck_lead": begin
+        // Mostly peak mode, with off-time samples below and above the limit so that
+        // the pre-check cancels, cuts at the crossing and leaves pulses alone
+        period = 112;
+        dt_lh = (scenario == "precheck_cut") ? 8 : 2;
+        blank = 4;
+        adc_lat = 31;
+        ton_min = 3;
+        ton_max = 60;
+        tv_min = 1;
+        tv_max = 4;
+        vin_value = 4000;
+        vref_start = 180;
+        vref_end = 180;
+        knee_init_value = 250;
+        knee_margin = 20;
+        sat_percent = 0;
+        valley_min = 0;
+        valley_max = 260;
+        run_clocks = 60_000;
+        budget = 70_000;
+      end
       "random_init": begin
         period = 200;
         sat_percent = 50;
@@ -1643,6 +1702,10 @@ module tb_satdet_env
     int swept_found;
     int not_four;
     int peak_requests;
+    int pre_cancels;
+    int pre_cuts;
+    int pre_early;
+    int pre_wrong;
     real rate;
     string reason;
 
@@ -1661,6 +1724,10 @@ module tb_satdet_env
     swept_found = 0;
     not_four = 0;
     peak_requests = 0;
+    pre_cancels = 0;
+    pre_cuts = 0;
+    pre_early = 0;
+    pre_wrong = 0;
     foreach (stats[key]) begin
       cycle_stat_t c;
       c = stats[key];
@@ -1668,7 +1735,18 @@ module tb_satdet_env
       if (c.slope_mode) slope_cycles++;
       else peak_cycles++;
       if (c.confirms > 0) confirms++;
-      if (c.fire_pre) pre_requests++;
+      if (c.fire_pre) begin
+        int due;
+        pre_requests++;
+        // Request at max(PRECHECK_LAT, DT_LH + K) after the start, leaving K clocks
+        // when the crossing is not earlier than that
+        due = dt_lh + c.pre_cross;
+        if (due < PRECHECK_LAT) due = PRECHECK_LAT;
+        if (c.pre_clock != due || c.pre_delivered >= c.ton) pre_wrong++;
+        else if (c.pre_delivered == 0) pre_cancels++;
+        else if (c.pre_delivered == c.pre_cross) pre_cuts++;
+        else pre_early++;
+      end
       if (c.fire_index >= 0 && !c.fire_slope) peak_requests++;
       if (c.late) late++;
       if (c.knee_changes > 1 || c.confirms > 1) multi_updates++;
@@ -1724,6 +1802,17 @@ module tb_satdet_env
       "mode_lat31": begin
         if (slope_cycles != 0) reason = "slope mode with ADC latency 31 at 4 MHz";
         else if (pre_requests < 5) reason = "too few pre-check requests";
+      end
+      "precheck_cut", "precheck_lead": begin
+        $display(
+            "%s: pre-check %0d cancels, %0d cuts at the crossing, %0d cuts after it, %0d wrong",
+            test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
+        if (pre_wrong != 0)
+          reason = $sformatf("%0d pre-check requests off the crossing rule", pre_wrong);
+        else if (pre_cuts < 100) reason = "too few cuts at the crossing";
+        else if (scenario == "precheck_cut" && pre_cancels < 20) reason = "too few cancels";
+        else if (scenario == "precheck_lead" && pre_early < 20)
+          reason = "too few crossings before the pre-check's earliest clock";
       end
       "vref_ramp": begin
         $display("%s: expected slope of phase 0 moved from %0d to %0d", test_name, first_e,
