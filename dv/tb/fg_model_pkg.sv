@@ -545,6 +545,7 @@ package fg_model_pkg;
 
     // First request of the cycle
     bit raised;
+    longint precheck_clock = -1;
     string trig_kind = "";
     int trig_idx = -1;
     int trig_sample_cyc = -1;
@@ -1528,7 +1529,7 @@ package fg_model_pkg;
       int p, n, m;
       fg_cycle c;
       longint sum_s, sum_q;
-      bit ratio_ok, curv_ok, confirm, peak;
+      bit ratio_ok, curv_ok, confirm, peak, blocked;
       p = it.phase;
       if (!win_open[p] || win_cyc[p] != it.cyc) begin
         restart_window(p);
@@ -1581,13 +1582,19 @@ package fg_model_pkg;
              curv_last[p],
              dec_count[p]
              ));
+      // A pending pre-check counts as raised from its own request clock on
+      blocked = c.raised || (c.precheck_clock >= 0 && c.precheck_clock <= now + 1);
       confirm = 0;
-      if (n >= 3 && c.slope_mode && c.armed && !c.raised && ratio_ok &&
+      if (n >= 3 && c.slope_mode && c.armed && !blocked && ratio_ok &&
           ratio_run[p] >= c.persist && dec_count[p] - curv_last[p] < c.persist + window - 1)
         confirm = 1;
-      peak = (it.x >= c.knee_limit) && (!c.slope_mode || c.peak_backstop) && !c.raised;
+      peak = (it.x >= c.knee_limit) && (!c.slope_mode || c.peak_backstop) && !blocked;
 
       if (confirm || peak) begin
+        if (c.precheck_clock >= 0) begin
+          drop_request(p, c.cyc, c.precheck_clock);
+          c.precheck_clock = -1;
+        end
         note($sformatf(
              "phase %0d %s request for cycle %0d, sample x %0d idx %0d valid %0d",
              p,
@@ -1607,6 +1614,16 @@ package fg_model_pkg;
         push_request(p, it.cyc, now + 1);
         if (confirm && it.x >= knee_floor[p])
           knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+      end
+    endfunction
+
+    function void drop_request(int p, int cyc, longint clock);
+      foreach (req_clock_q[i])
+      if (req_clock_q[i] == clock && req_phase_q[i] == p && req_cyc_q[i] == cyc) begin
+        req_clock_q.delete(i);
+        req_phase_q.delete(i);
+        req_cyc_q.delete(i);
+        return;
       end
     endfunction
 
@@ -1917,28 +1934,40 @@ package fg_model_pkg;
     endfunction
 
     // Peak-mode pre-check on the newest off-time sample on the lane by the end
-    // of the cycle's ton_valid clock
+    // of the cycle's ton_valid clock. The request is placed where the predicted
+    // current reaches the limit, and only when it shortens the pulse.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
-        longint  lim;
+        longint x, gap, crossing, clock;
         if (precheck_at[p] != now) continue;
         precheck_at[p] = -1;
         c = precheck_cycle[p];
-        if (c == null || c.raised) continue;
-        lim = last_off_x[p] + ((c.baseline * c.ton) >>> 6);
-        if (lim >= c.knee_limit) begin
-          note($sformatf(
-               "phase %0d pre-check request, off-time x %0d, limit %0d",
-               p,
-               last_off_x[p],
-               c.knee_limit
-               ));
-          c.trig_kind = "precheck";
-          c.raised = 1;
-          c.trig_x = last_off_x[p];
-          push_request(p, c.cyc, c.start + precheck_lat);
-        end
+        if (c == null || c.raised || c.ton <= 0) continue;
+
+        // Crossing of 64 x + B k >= 64 L
+        x   = last_off_x[p];
+        gap = 64 * (longint'(c.knee_limit) - x);
+        if (gap <= 0) crossing = 0;
+        else if (c.baseline <= 0) continue;
+        else crossing = (gap + c.baseline - 1) / c.baseline;
+
+        clock = c.rise - 1 + crossing;
+        if (clock < c.start + precheck_lat) clock = c.start + precheck_lat;
+        if (clock > c.rise + c.ton - 2) continue;
+
+        note($sformatf(
+             "phase %0d pre-check request in %0d, off-time x %0d, limit %0d, crossing %0d",
+             p,
+             clock,
+             x,
+             c.knee_limit,
+             crossing
+             ));
+        c.trig_kind = "precheck";
+        c.trig_x = x;
+        c.precheck_clock = clock;
+        push_request(p, c.cyc, clock);
       end
     endfunction
 
