@@ -351,7 +351,7 @@ The pre-check request carries the new cycle's id and is placed in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + K)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``K < TON`` and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse that reaches the limit only in its last clock or later, and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + K leaves exactly K clocks of ``hs_on``, so with K = 0 it cancels the pulse. When the crossing falls before ``start + PRECHECK_LAT`` allows, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised when TON > 0 and ``c <= r + TON - 1``, that is while ``hs_on`` is still high in clock c or before the pulse. This holds when ``K <= TON`` and ``DT_LH + TON >= PRECHECK_LAT``. A skipped pulse, a pulse that ends below the predicted limit (``K > TON``) and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + K leaves exactly K clocks of ``hs_on``, so with K = 0 it cancels the pulse. With K = TON the request falls in the last high clock, so the pulse keeps its full on-time but is reported as truncated. When the crossing falls before ``start + PRECHECK_LAT`` allows, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check is one of the cycle's requests. It raises nothing when a peak hit has already raised the cycle's request, and once it has raised its own, later samples of the cycle raise nothing. A peak hit during the pulse still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
