@@ -303,7 +303,7 @@ module fg_satdet_phase
         rise_q <= lead_a + lead_b;
         left_q <= ton_now - TON_W'(lead_q);
         gap_q  <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
-        run_q  <= ton_now > TON_W'(lead_q);
+        run_q  <= ton_now >= TON_W'(lead_q) && ton_now != '0;
       end else if (run_q) begin
         if (fire_pre) begin
           run_q <= 1'b0;
@@ -312,7 +312,7 @@ module fg_satdet_phase
         end else begin
           rise_q <= rise_q + RISE_W'(newest_q.base);
           left_q <= left_q - 1'b1;
-          run_q  <= left_q > TON_W'(1);
+          run_q  <= left_q != '0;
         end
       end
     end

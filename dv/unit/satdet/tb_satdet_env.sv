@@ -559,8 +559,8 @@ module tb_satdet_env
     end
 
     // Pre-check on the state before this clock's samples. Five clocks after the start
-    // everything is known: the crossing K, the request clock c and whether c shortens
-    // the pulse. The phase raises it in clock c unless the cycle already requested.
+    // everything is known: the crossing K, the request clock c and whether c still
+    // falls in the pulse. The phase raises it in clock c unless the cycle already requested.
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
         longint need;
@@ -576,7 +576,7 @@ module tb_satdet_env
         if (crossing != NEVER) begin
           c = r - 1 + crossing;
           if (c < m_start_clock[p] + PRECHECK_LAT) c = m_start_clock[p] + PRECHECK_LAT;
-          if (c <= r + m_ton[p] - 2) begin
+          if (m_ton[p] > 0 && c <= r + m_ton[p] - 1) begin
             m_pre_fire_at[p] = c - 1;
             m_pre_cross[p]   = crossing;
           end
@@ -1742,7 +1742,7 @@ module tb_satdet_env
         // when the crossing is not earlier than that
         due = dt_lh + c.pre_cross;
         if (due < PRECHECK_LAT) due = PRECHECK_LAT;
-        if (c.pre_clock != due || c.pre_delivered >= c.ton) pre_wrong++;
+        if (c.pre_clock != due || c.pre_delivered > c.ton) pre_wrong++;
         else if (c.pre_delivered == 0) pre_cancels++;
         else if (c.pre_delivered == c.pre_cross) pre_cuts++;
         else pre_early++;
