@@ -345,17 +345,17 @@ Mode
 
 With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in clock t is useful when ``t + ADC_LAT + 5 < r + TON``, that is, its truncation would shorten the pulse. The cycle is in slope mode when it has at least ``3 + PERSIST`` useful strobes and in peak mode otherwise.
 
-In peak mode the phase also checks before the pulse, so that it can end the pulse where the predicted current reaches the limit. Let x be the newest off-time sample of the phase on its lane by the clock of the cycle's ``ton_valid``, B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``. A sample arrives every four clocks, so the current is predicted to rise by B / 64 LSB per clock of on-time, and after k clocks of ``hs_on`` it is ``x + floor(B * k / 64)``. The crossing K is the smallest k >= 0 with ``64 x + B k >= 64 L``. K is zero when x is already at or above L, and there is no crossing when B is zero and x is below L.
+In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. Let x be the newest off-time sample of the phase on its lane by the clock of the cycle's ``ton_valid``, B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``. A sample arrives every four clocks, so the current is predicted to rise by B / 64 LSB per clock of on-time, and after j clocks of ``hs_on`` it is ``x + floor(B * j / 64)``. The pulse may run for J clocks, the largest j with ``64 x + B j < 64 L``, or zero when x is already at or above L. J is unbounded when B is zero and x is below L.
 
-The pre-check request carries the new cycle's id and is placed in clock
+The pre-check request carries the new cycle's id and is raised in clock
 
-``c = max(start + PRECHECK_LAT, r - 1 + K)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
+``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised when TON > 0 and ``c <= r + TON - 1``, that is while ``hs_on`` is still high in clock c or before the pulse. This holds when ``K <= TON`` and ``DT_LH + TON >= PRECHECK_LAT``. A skipped pulse, a pulse that ends below the predicted limit (``K > TON``) and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + K leaves exactly K clocks of ``hs_on``, so with K = 0 it cancels the pulse. With K = TON the request falls in the last high clock, so the pulse keeps its full on-time but is reported as truncated. When the crossing falls before ``start + PRECHECK_LAT`` allows, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``64 x + B * TON >= 64 L``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when x is at or above L or when a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
-The pre-check is one of the cycle's requests. It raises nothing when a peak hit has already raised the cycle's request, and once it has raised its own, later samples of the cycle raise nothing. A peak hit during the pulse still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
+The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
-For example, with x = 101, B = 429, L = 280, TON = 28 and DT_LH = 8, the crossing is K = 27 (64 * 101 + 429 * 27 = 18047 against 64 * 280 = 17920, while 26 clocks give 17618). The request comes in clock r + 26 = start + 35, and the pulse delivers 27 of its 28 clocks. With x = 280 instead, K = 0 and the request in clock start + 8 cancels the pulse.
+For example, with x = 101, B = 429, L = 280, TON = 28 and DT_LH = 8, the pulse may run J = 26 clocks (64 * 101 + 429 * 26 = 17618 is below 64 * 280 = 17920, while 27 clocks give 18047). The request comes in clock r + 25 = start + 34, and the pulse delivers 26 of its 28 clocks. With x = 280 instead, J = 0 and the request in clock start + 8 cancels the pulse.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
