@@ -4,7 +4,7 @@
 // Three to five clocks after the start the baseline correction is updated and
 // the mode is chosen from the on-time. In peak mode the pre-check then steps a
 // predicted current by the baseline once per clock of on-time and requests in
-// the clock that ends the pulse where the prediction reaches the limit.
+// the clock that ends the pulse before the prediction reaches the limit.
 module fg_satdet_phase
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -53,7 +53,7 @@ module fg_satdet_phase
 
   localparam int MODE_W = 9;
   localparam int GAP_W = LIMIT_W + 1;
-  localparam int LEAD_W = $clog2(PRECHECK_LAT + 1);
+  localparam int LEAD_W = $clog2(PRECHECK_LAT + 2);
   localparam int RISE_W = BASE_W + TON_W;
   localparam int PRE_W = RISE_W + 2;
 
@@ -173,8 +173,8 @@ module fg_satdet_phase
   assign snap_use  = ton_valid ? snap_now : snap_q;
   assign slope_now = ton_now >= TON_W'(slope_min_q);
 
-  // Pre-check compare, from five clocks after the start: 64 x + B k >= 64 L.
-  // rise_q holds B k for the k that a request in this clock would leave.
+  // Pre-check compare, from five clocks after the start: 64 x + B (j + 1) >= 64 L,
+  // where j is the on-time that a request raised from this clock would leave.
   logic signed [PRE_W-1:0] pre_diff;
   logic fire_pre;
 
@@ -268,17 +268,21 @@ module fg_satdet_phase
   // Pre-check schedule. Five clocks after the start a request would leave
   // PRECHECK_LAT - DT_LH clocks of on-time. With a shorter DT_LH the rise starts
   // that many steps ahead, and with a longer one it waits for the clock before r.
+  // lead_q holds that on-time plus one, from 1 to 7.
   logic [RISE_W-1:0] lead_a;
   logic [RISE_W-1:0] lead_b;
+  logic lead_seven;
 
-  // B times a lead of at most six is a sum of two shifted terms
+  // B times a lead of at most seven is two shifted terms, with 7 B = 8 B - B
   if (PRECHECK_LAT > 6) begin : g_lead_check
     $error("the pre-check lead needs more than two terms");
   end
 
-  assign lead_a = lead_q[2] ? RISE_W'(newest_q.base) << 2
+  assign lead_seven = lead_q == LEAD_W'(7);
+  assign lead_a = lead_seven ? RISE_W'(newest_q.base) << 3
+      : lead_q[2] ? RISE_W'(newest_q.base) << 2
       : lead_q[1] ? RISE_W'(newest_q.base) << 1 : '0;
-  assign lead_b = lead_q[2] && lead_q[1] ? RISE_W'(newest_q.base) << 1
+  assign lead_b = lead_q == LEAD_W'(6) ? RISE_W'(newest_q.base) << 1
       : lead_q[0] ? RISE_W'(newest_q.base) : '0;
 
   always_ff @(posedge clk) begin
@@ -293,17 +297,17 @@ module fg_satdet_phase
       if (start) begin
         run_q <= 1'b0;
         if (active.dt_lh < DT_W'(PRECHECK_LAT)) begin
-          lead_q  <= LEAD_W'(DT_W'(PRECHECK_LAT) - active.dt_lh);
+          lead_q  <= LEAD_W'(DT_W'(PRECHECK_LAT + 1) - active.dt_lh);
           delay_q <= '0;
         end else begin
-          lead_q  <= '0;
+          lead_q  <= LEAD_W'(1);
           delay_q <= active.dt_lh - DT_W'(PRECHECK_LAT);
         end
       end else if (since[3]) begin
-        rise_q <= lead_a + lead_b;
-        left_q <= ton_now - TON_W'(lead_q);
+        rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
+        left_q <= ton_now - TON_W'(lead_q) + 1'b1;
         gap_q  <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
-        run_q  <= ton_now >= TON_W'(lead_q) && ton_now != '0;
+        run_q  <= ton_now >= TON_W'(lead_q);
       end else if (run_q) begin
         if (fire_pre) begin
           run_q <= 1'b0;
@@ -312,7 +316,7 @@ module fg_satdet_phase
         end else begin
           rise_q <= rise_q + RISE_W'(newest_q.base);
           left_q <= left_q - 1'b1;
-          run_q  <= left_q != '0;
+          run_q  <= left_q > TON_W'(1);
         end
       end
     end
