@@ -229,7 +229,7 @@ module tb_satdet_env
   int m_snap[NUM_PHASES];
   int m_ton[NUM_PHASES];
   int m_pre_fire_at[NUM_PHASES];
-  int m_pre_cross[NUM_PHASES];
+  int m_pre_allowed[NUM_PHASES];
   int m_start_clock[NUM_PHASES];
   bit m_eligible[NUM_PHASES];
   int m_dt_lh[NUM_PHASES];
@@ -559,26 +559,27 @@ module tb_satdet_env
     end
 
     // Pre-check on the state before this clock's samples. Five clocks after the start
-    // everything is known: the crossing K, the request clock c and whether c still
-    // falls in the pulse. The phase raises it in clock c unless the cycle already requested.
+    // everything is known: the on-time J the prediction allows, the request clock c and
+    // whether c shortens the pulse. The phase raises it in clock c unless the cycle
+    // already requested.
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
         longint need;
-        int crossing;
+        int allowed;
         int r;
         int c;
         m_pre_fire_at[p] = NEVER;
         need = 64 * (longint'(rec[p][0].limit) - m_snap[p]);
-        if (need <= 0) crossing = 0;
-        else if (rec[p][0].base == 0) crossing = NEVER;
-        else crossing = int'((need + rec[p][0].base - 1) / rec[p][0].base);
+        if (need <= 0) allowed = 0;
+        else if (rec[p][0].base == 0) allowed = NEVER;
+        else allowed = int'((need - 1) / rec[p][0].base);
         r = m_start_clock[p] + 1 + m_dt_lh[p];
-        if (crossing != NEVER) begin
-          c = r - 1 + crossing;
+        if (allowed != NEVER) begin
+          c = r - 1 + allowed;
           if (c < m_start_clock[p] + PRECHECK_LAT) c = m_start_clock[p] + PRECHECK_LAT;
-          if (m_ton[p] > 0 && c <= r + m_ton[p] - 1) begin
+          if (c <= r + m_ton[p] - 2) begin
             m_pre_fire_at[p] = c - 1;
-            m_pre_cross[p]   = crossing;
+            m_pre_allowed[p] = allowed;
           end
         end
       end
@@ -788,7 +789,7 @@ module tb_satdet_env
     int  fire_index;
     bit  fire_slope;
     bit  fire_pre;
-    int  pre_cross;
+    int  pre_allowed;
     int  pre_clock;
     int  pre_delivered;
     bit  late;
@@ -914,7 +915,7 @@ module tb_satdet_env
         fire_index: -1,
         fire_slope: 0,
         fire_pre: 0,
-        pre_cross: -1,
+        pre_allowed: -1,
         pre_clock: -1,
         pre_delivered: -1,
         late: 0,
@@ -1232,7 +1233,7 @@ module tb_satdet_env
           if (delivered < 0) delivered = 0;
           if (delivered > ph_ton[p]) delivered = ph_ton[p];
           stats[key].fire_pre = 1;
-          stats[key].pre_cross = m_pre_cross[p];
+          stats[key].pre_allowed = m_pre_allowed[p];
           stats[key].pre_clock = now - ph_s[p];
           stats[key].pre_delivered = delivered;
         end
@@ -1652,9 +1653,10 @@ module tb_satdet_env
       end
       "precheck_cut", "precheck_lead": begin
         // Mostly peak mode, with off-time samples below and above the limit so that
-        // the pre-check cancels, cuts at the crossing and leaves pulses alone
+        // the pre-check cancels, cuts before the crossing and leaves pulses alone
         period = 112;
         dt_lh = (scenario == "precheck_cut") ? 8 : 2;
+        void'($value$plusargs("DT_LH=%d", dt_lh));
         blank = 4;
         adc_lat = 31;
         ton_min = 3;
@@ -1738,13 +1740,13 @@ module tb_satdet_env
       if (c.fire_pre) begin
         int due;
         pre_requests++;
-        // Request at max(PRECHECK_LAT, DT_LH + K) after the start, leaving K clocks
-        // when the crossing is not earlier than that
-        due = dt_lh + c.pre_cross;
+        // Request at max(PRECHECK_LAT, DT_LH + J) after the start, leaving J clocks
+        // when that is not earlier than the pre-check can act
+        due = dt_lh + c.pre_allowed;
         if (due < PRECHECK_LAT) due = PRECHECK_LAT;
-        if (c.pre_clock != due || c.pre_delivered > c.ton) pre_wrong++;
+        if (c.pre_clock != due || c.pre_delivered >= c.ton) pre_wrong++;
         else if (c.pre_delivered == 0) pre_cancels++;
-        else if (c.pre_delivered == c.pre_cross) pre_cuts++;
+        else if (c.pre_delivered == c.pre_allowed) pre_cuts++;
         else pre_early++;
       end
       if (c.fire_index >= 0 && !c.fire_slope) peak_requests++;
@@ -1805,14 +1807,13 @@ module tb_satdet_env
       end
       "precheck_cut", "precheck_lead": begin
         $display(
-            "%s: pre-check %0d cancels, %0d cuts at the crossing, %0d cuts after it, %0d wrong",
+            "%s: pre-check %0d cancels, %0d cuts at the allowed on-time, %0d cuts past it, %0d wrong",
             test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
-        if (pre_wrong != 0)
-          reason = $sformatf("%0d pre-check requests off the crossing rule", pre_wrong);
-        else if (pre_cuts < 100) reason = "too few cuts at the crossing";
+        if (pre_wrong != 0) reason = $sformatf("%0d pre-check requests off the rule", pre_wrong);
+        else if (pre_cuts < 100) reason = "too few cuts at the allowed on-time";
         else if (scenario == "precheck_cut" && pre_cancels < 20) reason = "too few cancels";
         else if (scenario == "precheck_lead" && pre_early < 20)
-          reason = "too few crossings before the pre-check's earliest clock";
+          reason = "too few allowed on-times shorter than the earliest request leaves";
       end
       "vref_ramp": begin
         $display("%s: expected slope of phase 0 moved from %0d to %0d", test_name, first_e,
