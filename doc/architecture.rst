@@ -77,7 +77,7 @@ The baseline is the slope that a healthy inductor should show. It is computed fr
 
 Each slope confirmation also moves the phase's learned knee a step towards the confirming sample, which is what the peak limit and the pre-check use. Learning may only lower the knee to three quarters of the programmed KNEE_INIT, and a confirmation below that floor is taken for noise and ignored. An earlier design let every confirmation move the knee and stopped teaching once early samples reached it. One false confirmation then pulled the knee into the ripple, teaching was left to the cycles with low samples, and further false confirmations followed. Bounding the knee and taking it out of teaching breaks that loop.
 
-At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the current from the last off-time sample and the baseline rise. Each phase adds the baseline to a predicted rise once per clock of on-time and compares it with the gap between that sample and the limit, so no divide is needed. The request is raised in the clock that drops ``hs_on`` where the prediction reaches the limit. The pulse is cancelled only when the off-time sample is already at the limit. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
+At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the current from the last off-time sample and the baseline rise. Each phase adds the baseline to a predicted rise once per clock of on-time and compares it with the gap between that sample and the limit, so no divide is needed. The request is raised in the clock that drops ``hs_on`` after the last clock whose predicted current is still below the limit. The pulse is cancelled only when the off-time sample is already at the limit or a single clock would reach it. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
 
 PWM
 ---
