@@ -289,9 +289,6 @@ module fg_satdet_phase
     if (!rst_n) begin
       lead_q  <= '0;
       delay_q <= '0;
-      left_q  <= '0;
-      rise_q  <= '0;
-      gap_q   <= '0;
       run_q   <= 1'b0;
     end else begin
       if (start) begin
@@ -304,21 +301,37 @@ module fg_satdet_phase
           delay_q <= active.dt_lh - DT_W'(PRECHECK_LAT);
         end
       end else if (since[3]) begin
-        rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
-        left_q <= ton_now - TON_W'(lead_q) + 1'b1;
-        gap_q  <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
-        run_q  <= ton_now >= TON_W'(lead_q);
+        run_q <= ton_now >= TON_W'(lead_q);
       end else if (run_q) begin
         if (fire_pre) begin
           run_q <= 1'b0;
         end else if (delay_q != '0) begin
           delay_q <= delay_q - 1'b1;
         end else begin
-          rise_q <= rise_q + RISE_W'(newest_q.base);
-          left_q <= left_q - 1'b1;
-          run_q  <= left_q > TON_W'(1);
+          run_q <= left_q > TON_W'(1);
         end
       end
+    end
+  end
+
+  // The late start port stays off these enables, because a start clears run_q
+  // before the rise or the on-time count is used again.
+  logic [LEAD_W-1:0] ahead;
+
+  assign ahead = lead_q - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_q <= '0;
+      rise_q <= '0;
+      gap_q  <= '0;
+    end else if (since[3]) begin
+      rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
+      left_q <= ton_now - TON_W'(ahead);
+      gap_q  <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
+    end else if (run_q && delay_q == '0) begin
+      rise_q <= rise_q + RISE_W'(newest_q.base);
+      left_q <= left_q - 1'b1;
     end
   end
 
