@@ -729,6 +729,148 @@
     endtask
   endclass
 
+  // Pre-check placement at 4 MHz with forced off-time samples. The last
+  // off-time samples before a start of phase 0 are forced to the limit L, to
+  // L - 1 or to zero, and the pulse of that cycle must be cancelled, cut or
+  // left whole as the crossing rule places the request. With DT_LH 8 the rise
+  // comes after start + PRECHECK_LAT, and with DT_LH 4 before it. The
+  // commanded on-time of the cycle is taken from the PWM part of the model.
+  class fg_test_precheck_crossing extends fg_test_base;
+    int ton = 5;
+    int limit;
+
+    function new(string name = "precheck_crossing");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task read_count(int p, output int count);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_COUNT, raw);
+      count = int'(raw[15:0]);
+    endtask
+
+    // Expected on-time for an off-time sample x, from the text and not the model.
+    // We assume B >= 64, so one clock of rise covers a one-LSB gap.
+    function int expected_width(int x, int ton);
+      int rise, request, crossing;
+      if (ton <= 0) return 0;
+      rise = 1 + cfg.dt_lh;
+      if (x >= limit) crossing = 0;
+      else if (x == limit - 1) crossing = 1;
+      else return ton;
+      request = rise - 1 + crossing;
+      if (request < PRECHECK_LAT) request = PRECHECK_LAT;
+      if (request > rise + ton - 2) return ton;
+      return (request + 1 - rise > 0) ? request + 1 - rise : 0;
+    endfunction
+
+    task trial(int p, int x);
+      longint start;
+      int first, last, width = 0, pulses = 0, expected, commanded = -1;
+      real slope = 0.0;
+
+      read_count(p, first);
+      start = env.mon.track[p].starts[$];
+      while (start < env.clock + 40) start += cfg.period;
+      env.adc.force_value = isense_zero_code(sample_width) + x;
+      env.adc.force_from  = start - 12;
+      env.adc.force_until = start + 4;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start + 5);
+      env.adc.force_phase = -1;
+      wait_until_clock(start + cfg.period - 20);
+      read_count(p, last);
+      if (sb.model.cur[p] != null && sb.model.cur[p].start > start - 4 &&
+          sb.model.cur[p].start < start + 4)
+        commanded = sb.model.cur[p].ton;
+      check(commanded >= 0, $sformatf(
+            "phase %0d: no modelled cycle starts near %0d (newest at %0d)",
+            p,
+            start,
+            sb.model.cur[p] == null ? -1 : sb.model.cur[p].start
+            ));
+
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start &&
+            env.mon.pulses[k].rise < start + cfg.period) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+          slope = (env.mon.pulses[k].peak - env.mon.pulses[k].rise_current) /
+              real'(env.mon.pulses[k].width);
+        end
+
+      expected = expected_width(x, commanded);
+      note($sformatf(
+           "DT_LH %0d phase %0d x %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           cfg.dt_lh,
+           p,
+           x,
+           start,
+           commanded,
+           width,
+           expected,
+           first,
+           last
+           ));
+      if (expected == 0)
+        check(pulses == 0, $sformatf(
+              "DT_LH %0d x %0d: pulse of width %0d, expected a cancel", cfg.dt_lh, x, width));
+      else
+        check(pulses == 1 && width == expected, $sformatf(
+              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d",
+              cfg.dt_lh,
+              x,
+              pulses,
+              width,
+              expected
+              ));
+      check(last - first == (expected < commanded ? 1 : 0), $sformatf(
+            "DT_LH %0d x %0d: COUNT moved by %0d", cfg.dt_lh, x, last - first));
+
+      // The one-LSB case needs a rise of at least one LSB per clock
+      if (x == 0 && pulses == 1)
+        check(slope >= isense_lsb(sample_width), $sformatf(
+              "rise %.3f A per clock is below one LSB, so B may be under 64", slope));
+    endtask
+
+    task leg(int dt_lh);
+      cfg.dt_lh = dt_lh;
+      apply_settings();
+      wait_clocks(20 * cfg.period);
+      for (int round = 0; round < 3; round++) begin
+        trial(0, 0);
+        trial(0, limit);
+        trial(0, limit - 1);
+        trial(num_phases - 1, limit);
+        trial(num_phases - 1, limit - 1);
+      end
+    endtask
+
+    task body();
+      bit ok;
+      max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      limit = current_code(6.0, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = limit;
+        env.plant.isat_nominal[p] = 8.0;
+      end
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+
+      env.mon.keep_starts = 1;
+      env.mon.keep_pulses = 1;
+      leg(8);
+      leg(4);
+      env.mon.keep_pulses = 0;
+      env.mon.keep_starts = 0;
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "latency": begin
@@ -753,6 +895,10 @@
       end
       "peak_fallback": begin
         fg_test_peak_fallback t = new();
+        return t;
+      end
+      "precheck_crossing": begin
+        fg_test_precheck_crossing t = new();
         return t;
       end
       default: return null;
