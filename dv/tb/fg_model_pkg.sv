@@ -1934,35 +1934,36 @@ package fg_model_pkg;
     endfunction
 
     // Peak-mode pre-check on the newest off-time sample on the lane by the end
-    // of the cycle's ton_valid clock. The request is placed where the predicted
-    // current reaches the limit, and only when it shortens the pulse.
+    // of the cycle's ton_valid clock. The pulse keeps the clocks whose
+    // predicted current stays below the limit, and only a shortened pulse gets
+    // a request.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
-        longint x, gap, crossing, clock;
+        longint x, gap, run, clock;
         if (precheck_at[p] != now) continue;
         precheck_at[p] = -1;
         c = precheck_cycle[p];
         if (c == null || c.raised || c.ton <= 0) continue;
 
-        // Crossing of 64 x + B k >= 64 L
+        // Largest run with 64 x + B j < 64 L
         x   = last_off_x[p];
         gap = 64 * (longint'(c.knee_limit) - x);
-        if (gap <= 0) crossing = 0;
+        if (gap <= 0) run = 0;
         else if (c.baseline <= 0) continue;
-        else crossing = (gap + c.baseline - 1) / c.baseline;
+        else run = (gap - 1) / c.baseline;
 
-        clock = c.rise - 1 + crossing;
+        clock = c.rise - 1 + run;
         if (clock < c.start + precheck_lat) clock = c.start + precheck_lat;
         if (clock > c.rise + c.ton - 2) continue;
 
         note($sformatf(
-             "phase %0d pre-check request in %0d, off-time x %0d, limit %0d, crossing %0d",
+             "phase %0d pre-check request in %0d, off-time x %0d, limit %0d, run %0d",
              p,
              clock,
              x,
              c.knee_limit,
-             crossing
+             run
              ));
         c.trig_kind = "precheck";
         c.trig_x = x;
