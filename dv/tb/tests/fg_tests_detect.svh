@@ -730,18 +730,20 @@
   endclass
 
   // Pre-check placement at 4 MHz with forced off-time samples. The last
-  // off-time samples before a start of phase 0 are forced to the limit L, to
-  // L - 1 or to zero, and the pulse of that cycle must be cancelled, cut or
-  // left whole as the crossing rule places the request. With DT_LH 8 the rise
-  // comes after start + PRECHECK_LAT, and with DT_LH 4 before it. The
-  // commanded on-time of the cycle is taken from the PWM part of the model.
+  // off-time samples before a start are forced to chosen values, and the pulse
+  // of that cycle must be cancelled, cut or left whole as the rule places the
+  // request. With DT_LH 8 the rise comes after start + PRECHECK_LAT, and with
+  // DT_LH 4 before it. The baseline is computed here from the Vin code, the
+  // reference and INV_L, with BASE_BOUND zero so the correction stays at zero.
+  // The commanded on-time of the cycle is taken from the PWM part of the model.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
     int limit;
+    longint baseline;
 
     function new(string name = "precheck_crossing");
       super.new(name);
-      budget_clocks = 120000;
+      budget_clocks = 150000;
     endfunction
 
     task read_count(int p, output int count);
@@ -750,25 +752,45 @@
       count = int'(raw[15:0]);
     endtask
 
-    // Expected on-time for an off-time sample x, from the text and not the model.
-    // We assume B >= 64, so one clock of rise covers a one-LSB gap.
-    function int expected_width(int x, int ton);
-      int rise, request, crossing;
-      if (ton <= 0) return 0;
+    function void compute_baseline();
+      longint vin, vref, diff;
+      vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
+      vref = longint'(vif.vref_code);
+      diff = vin - ((vref * cfg.vref_scale) >>> 10);
+      if (diff < 0) diff = 0;
+      baseline = (diff * cfg.inv_l[0]) >>> 12;
+      if (baseline > 32767) baseline = 32767;
+    endfunction
+
+    // Clocks the pulse may run, -1 when it is unbounded
+    function int allowed_run(int x);
+      longint gap = 64 * longint'(limit - x);
+      if (gap <= 0) return 0;
+      if (baseline <= 0) return -1;
+      return int'((gap - 1) / baseline);
+    endfunction
+
+    // Largest sample that allows exactly this run, -1 when none does
+    function int sample_for(int run);
+      for (int x = limit; x >= 0; x--) if (allowed_run(x) == run) return x;
+      return -1;
+    endfunction
+
+    function int expected_width(int x, int commanded);
+      int rise, request, run;
+      if (commanded <= 0) return 0;
+      run = allowed_run(x);
+      if (run < 0) return commanded;
       rise = 1 + cfg.dt_lh;
-      if (x >= limit) crossing = 0;
-      else if (x == limit - 1) crossing = 1;
-      else return ton;
-      request = rise - 1 + crossing;
+      request = rise - 1 + run;
       if (request < PRECHECK_LAT) request = PRECHECK_LAT;
-      if (request > rise + ton - 2) return ton;
+      if (request > rise + commanded - 2) return commanded;
       return (request + 1 - rise > 0) ? request + 1 - rise : 0;
     endfunction
 
     task trial(int p, int x);
       longint start;
       int first, last, width = 0, pulses = 0, expected, commanded = -1;
-      real slope = 0.0;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -797,16 +819,15 @@
             env.mon.pulses[k].rise < start + cfg.period) begin
           pulses++;
           width = env.mon.pulses[k].width;
-          slope = (env.mon.pulses[k].peak - env.mon.pulses[k].rise_current) /
-              real'(env.mon.pulses[k].width);
         end
 
       expected = expected_width(x, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           "DT_LH %0d phase %0d x %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
            cfg.dt_lh,
            p,
            x,
+           allowed_run(x),
            start,
            commanded,
            width,
@@ -828,29 +849,30 @@
               ));
       check(last - first == (expected < commanded ? 1 : 0), $sformatf(
             "DT_LH %0d x %0d: COUNT moved by %0d", cfg.dt_lh, x, last - first));
-
-      // The one-LSB case needs a rise of at least one LSB per clock
-      if (x == 0 && pulses == 1)
-        check(slope >= isense_lsb(sample_width), $sformatf(
-              "rise %.3f A per clock is below one LSB, so B may be under 64", slope));
     endtask
 
     task leg(int dt_lh);
+      int samples[$];
       cfg.dt_lh = dt_lh;
       apply_settings();
       wait_clocks(20 * cfg.period);
-      for (int round = 0; round < 3; round++) begin
-        trial(0, 0);
-        trial(0, limit);
-        trial(0, limit - 1);
-        trial(num_phases - 1, limit);
-        trial(num_phases - 1, limit - 1);
-      end
+      compute_baseline();
+      note($sformatf("DT_LH %0d: baseline %0d, limit %0d", dt_lh, baseline, limit));
+      check(baseline > 0, "baseline zero, so no run is bounded");
+      samples = '{0, limit, limit - 1};
+      for (int run = 1; run <= ton; run++) if (sample_for(run) >= 0) samples.push_back(sample_for(run));
+      check(samples.size() >= 6, $sformatf("only %0d distinct runs reachable", samples.size() - 3));
+      for (int round = 0; round < 2; round++)
+        foreach (samples[k]) begin
+          trial(0, samples[k]);
+          trial(num_phases - 1, samples[k]);
+        end
     endtask
 
     task body();
       bit ok;
       max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      cfg.base_bound = 0;
       limit = current_code(6.0, sample_width);
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = limit;
