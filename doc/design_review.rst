@@ -274,8 +274,8 @@ Review of the later changes
    * - DR-49
      - In peak mode the pre-check cancels a whole pulse whose predicted peak reaches the limit by any amount. On the regulate rail with every knee at 7 A, the 18 A step (24 A in all) gives an off-time sample of 101 codes, and a 28-clock pulse at 6.7 codes per clock predicts 288 against a limit of 280, so a pulse that would overshoot by 3% delivers nothing. The shortfall then counts the whole pulse and lowers the command by 680 LSB (0.0104 duty), which the integrator restores only over hundreds of samples. Three such cancellations bring the command from 0x10f0 to 0x0d35 while the error climbs from 45 to 64, and UVP trips. The command is zero only after the fault stops the loop. Knees of 6 A with a 12 A step fail the same way (59 + 187 = 246 against 240). Bounding the shortfall by the rise of v[n] keeps the command up, but then the longer pulses are cancelled on all six phases in turn and UVP comes sooner. With the pre-check disabled nothing is cut and the rail holds 0.7432 V, so the load is within what the knee-limited phases carry (about 28 A).
      - high
-     - None yet. The pre-check should end the pulse at the predicted crossing, about 26 of the 28 clocks here, and cancel only when the off-time sample is already at the limit. That changes the request timing of the detector, its reference model and the PWM's truncation reports, so it is not a local fix. The shortfall rule stays as it is.
-     - Top-level test ``regulate_trunc``, listed as a known issue.
+     - The pre-check now lets the pulse run for the largest number of clocks whose predicted current stays below the limit and requests in the clock that ends it there, so the pulse here keeps 26 of its 28 clocks. It cancels only when the off-time sample is at the limit or a single clock would reach it. A first version stopped at the first clock that reached the limit, and then peak_fallback saw 1464 of 4145 pulses reach the 6 A knee uncut. UVP no longer trips on regulate_trunc, but the rail settles at 0.7132 V after the step (0.7302 V with the first version) against 0.750 ± 0.010 V, because each cut still lowers the command by its shortfall. The shortfall rule stays as it is, so the finding is open for the voltage loop.
+     - Detector tests ``precheck_cut``, ``precheck_lead``, ``precheck_dt0`` and ``precheck_dt6``, top-level tests ``precheck_crossing``, ``peak_fallback`` and ``peak_fallback_p8``. ``regulate_trunc`` still fails and stays a known issue.
 
 Review of the balance redesign
 ------------------------------
