@@ -702,37 +702,40 @@ Verilator checks neither ``or``, ``within`` nor ``[->N]`` in SVA, so any asserti
 Results
 -------
 
-The figures below were measured with ``make coverage`` in the full ``make check`` of a clean checkout. 145 of the 153 listed tests passed under Verilator and were merged, both targets were met and all 38 cover points of the table above were hit. The eight tests that fail under Verilator are the ones listed in ``dv/known_issues.txt``, so they are reported and not counted.
+The figures below were measured with ``make coverage`` in the full ``make check`` of a clean checkout on 8 cores (973 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (eight of them under Verilator), so they are reported and not counted. Both targets were met and all 39 planned cover points were hit.
 
-==================  ============  =====  ===========  =====  =====================
-file                lines         %      branch arms  %      excluded
-==================  ============  =====  ===========  =====  =====================
-fg_dpwm.sv          8/8           100.0  4/4          100.0
-fg_dpwm_phase.sv    154/154       100.0  42/42        100.0
-fg_phase.sv         153/153       100.0  44/44        100.0
-fg_phase_avg.sv     80/80         100.0  28/28        100.0
-fg_regs.sv          332/332       100.0  39/39        100.0  5 branch arms
-fg_regs_commit.sv   116/116       100.0  36/36        100.0
-fg_regs_log.sv      41/41         100.0  20/20        100.0
-fg_regs_recip.sv    17/17         100.0  4/4          100.0
-fg_satdet.sv        52/52         100.0  15/16        93.8
-fg_satdet_lane.sv   210/213       98.6   53/54        98.1
-fg_satdet_phase.sv  113/115       98.3   51/52        98.1
-fg_sense.sv         117/117       100.0  40/40        100.0
-fg_seq.sv           96/96         100.0  51/51        100.0  3 branch arms, 1 line
-fg_top.sv           no statement
-fg_vloop.sv         273/273       100.0  94/94        100.0
-fg_vloop_mul.sv     16/16         100.0  no branch
-total               1778/1783     99.7   521/524      99.4   9 points
-==================  ============  =====  ===========  =====  =====================
+=======================  =========  =====  ===========  =====
+file                     lines      %      branch arms  %
+=======================  =========  =====  ===========  =====
+fg_dpwm.sv               8/8        100.0  4/4          100.0
+fg_dpwm_phase.sv         163/163    100.0  44/44        100.0
+fg_phase.sv              261/261    100.0  82/82        100.0
+fg_phase_avg.sv          85/85      100.0  30/30        100.0
+fg_phase_mean.sv         12/12      100.0  2/2          100.0
+fg_regs.sv               356/356    100.0  41/45        91.1
+fg_regs_commit.sv        116/116    100.0  36/36        100.0
+fg_regs_log.sv           41/41      100.0  20/20        100.0
+fg_regs_recip.sv         17/17      100.0  4/4          100.0
+fg_satdet.sv             52/52      100.0  15/16        93.8
+fg_satdet_lane.sv        231/234    98.7   63/64        98.4
+fg_satdet_phase.sv       141/143    98.6   66/68        97.1
+fg_sense.sv              117/117    100.0  40/40        100.0
+fg_seq.sv                96/96      100.0  51/51        100.0
+fg_top.sv                no statement
+fg_vloop.sv              288/288    100.0  88/90        97.8
+fg_vloop_ff.sv           48/48      100.0  18/18        100.0
+fg_vloop_mul.sv          16/16      100.0  no branch
+fg_vloop_preload.sv      72/72      100.0  44/44        100.0
+total                    2120/2125  99.8   648/658      98.5
+=======================  =========  =====  ===========  =====
 
-The missed points are all in the saturation detector and need tests that do not exist yet:
+The waivers of ``dv/coverage_waivers.txt`` take out 11 points (fg_phase.sv 4, fg_regs.sv 3, fg_seq.sv 4), each with its reason there. The missed points need tests that do not exist yet:
 
-- ``fg_satdet.sv`` line 135, the clamp of the expected slope at EXP_MAX. It needs a headroom (Vin code minus the reference) times INV_L of at least 2^27, for example a Vin code near 4095, a low reference and INV_L of 0x8000 or more.
-- ``fg_satdet_lane.sv`` lines 572 to 575, the saturation of the ratio and curvature thresholds in ``saturate``. It needs a threshold outside the signed ``CUR_W + 4`` bit range, for example RATIO 0xFF against the largest expected slope.
-- ``fg_satdet_phase.sv`` lines 194 to 197, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start, for example a short PERIOD at ADC_LAT 31 with learning on.
-
-Two tests pass in the simulator but not under Verilator, whose random stream differs for the same seed: ``detection`` (0.214% false truncations against 0.1%) and ``detection_p1s10w5`` (14.6% false). The other five fail in both. ``sample_gaps`` also failed under Verilator in this run with 13 scoreboard mismatches; they came from the detector teaching the baseline from a cycle whose first post-blanking sample was dropped, which is now fixed.
+- ``fg_regs.sv`` lines 112 to 115, early returns of the address-map function, which Verilator counts as branch arms of their own although the address tests reach every range.
+- ``fg_satdet.sv`` line 135, the clamp of the expected slope at EXP_MAX. It needs a headroom (Vin code minus the reference) times INV_L of at least 2^27.
+- ``fg_satdet_lane.sv`` lines 626 to 629, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
+- ``fg_satdet_phase.sv`` lines 199 and 200, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start.
+- ``fg_vloop.sv`` lines 639 and 640, the bare returns of a function, which Verilator counts as branch arms.
 
 Voltage loop and sequencing results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -24,10 +24,10 @@ Forging-VRC is a digital controller for a buck converter of one to eight interle
 ## Features
 
 - One to eight phases (`NUM_PHASES`), 8- to 12-bit current samples (`SAMPLE_WIDTH`) and a slope window of 4 to 8 samples (`WINDOW`). The default build has six phases, 10-bit samples and a window of six.
-- Counter PWM for 300 kHz to 4 MHz with interleaving, 4-bit sigma-delta dither, programmable dead times, minimum on and off time and a maximum on-time.
-- Per-phase saturation detection: a sliding least-squares slope and curvature fit with integer weights, a baseline from Vin, the reference and 1/L with a learned correction, persistence, a learned knee current, and a peak limit with a pre-pulse check where the on-time is too short for a fit.
-- A three-pole, two-zero compensator in duty units with two coefficient sets, a nonlinear load-step path and anti-windup on the delivered duty.
-- Phase add and drop with load, current balance from whole-cycle averages, and shedding of a phase that keeps saturating.
+- Counter PWM for 300 kHz to 4 MHz with interleaving, 4-bit sigma-delta dither, programmable dead times, minimum on and off time and a maximum on-time. Commands below the minimum on-time give minimum pulses at the command's density.
+- Per-phase saturation detection: a sliding least-squares slope and curvature fit with integer weights, a baseline from Vin, the reference and 1/L, a correction taught only by cycles whose early slope lies near the baseline, a ratio margin for sense noise, persistence, and a learned knee current held above a floor. Where the on-time is too short for a fit, the knee becomes a peak limit with a pre-pulse check.
+- A three-pole, two-zero compensator in duty units with two coefficient sets, a nonlinear load-step path, anti-windup on the delivered duty (each loss converted with its own cycle's period), an optional mean of the error for the proportional path, a reference feed-forward for DVFS and a soft-start preload.
+- Phase add and drop with load, proportional-integral current balance on whole-cycle averages with gains scaled by Vin and the period, and shedding of a phase that keeps saturating.
 - Pre-bias start, soft start, DVFS slew, OVP, UVP, OCP and the saturation fault with hiccup or latch, and power good.
 - An APB4 register block with shadow registers that take effect at a switching-cycle boundary, an interrupt and an eight-entry fault log. The C header is `sw/fg_regs.h`.
 
@@ -36,10 +36,10 @@ Forging-VRC is a digital controller for a buck converter of one to eight interle
 | folder | contents |
 | --- | --- |
 | `rtl/` | the design, one module per file, with `fg_top.f`; bound assertion checkers in `rtl/checkers/` with `fg_checkers.f` |
-| `dv/` | unit testbenches (`dv/unit/<unit>/`), the top-level testbench, plant and reference model (`dv/tb/`), test inputs (`dv/cases/`), scripts and the planted-fault table (`dv/mutants/`) |
+| `dv/` | unit testbenches (`dv/unit/<unit>/`), the top-level testbench, plant and reference model (`dv/tb/`, tests in `dv/tb/tests/`), the gate-level harness (`dv/gls/`), test inputs (`dv/cases/`), scripts and the planted-fault table (`dv/mutants/`) |
 | `doc/` | the interface specification, the architecture, the design review and the test plan |
-| `formal/` | SymbiYosys proofs of the PWM invariants |
-| `syn/` | timing constraints |
+| `formal/` | SymbiYosys proofs of the PWM invariants and of the shadow registers over the register block and the PWM |
+| `syn/` | timing constraints, the layout configuration and its report check, with `syn/README.rst` |
 | `sw/` | the register header |
 | `tools/` | everything that names the simulator, synthesis, router and equivalence tools; `tools/README.rst` lists them and the step each runs |
 
@@ -51,54 +51,63 @@ The check command of a landing is
 make check
 ```
 
-which runs lint on nine build corners, the structural check of synthesis (`make elab`), the formal proofs (`make formal`), every unit and top-level test (`make test`), the planted faults (`make mutants`) and coverage (`make coverage`), and ends with one line `N passed, N failed`. `make test TESTS='satdet top.latency'` runs a selection. `make synth` synthesizes the default build at the ASAP7 slow corner. Tests listed in `dv/known_issues.txt` are run and reported but do not fail the check.
+which runs lint on the 18 tested builds (`make builds` lists them), the structural check of synthesis (`make elab`), the formal proofs (`make formal`), every unit and top-level test (`make test`), the planted faults (`make mutants`) and coverage (`make coverage`, which runs every test again under Verilator), and ends with one line `N passed, N failed`. `make test TESTS='satdet top.latency' JOBS=4` runs a selection. Tests listed in `dv/known_issues.txt` are run and reported but do not fail the check.
+
+Outside the check, `make synth` synthesizes the default build at the ASAP7 slow corner, `make pnr` places and routes each unit of that netlist at both corners, `make eq` proves the netlists equal to the RTL, and `make gls` runs top-level tests on the synthesized netlist from an unknown start state. The layout is done unit by unit because no reduced build that still interleaves stays under 40,000 cells (`syn/README.rst`).
 
 ## Measured results
 
-Figures come from the make target named with them, on the default build unless a build is named (p: phases, s: sample width, w: window). The requirement's targets are in the second column.
+Figures come from the make target named with them, on the default build unless a build is named (p: phases, s: sample width, w: window). The requirement's targets are in the second column. "Both simulators" means the simulator of `make test` and Verilator in `make coverage`.
 
 | what | target | measured | target that measured it |
 | --- | --- | --- | --- |
-| truncation latency, confirming sample's valid to `hs_on` low | at most 6 clocks | 5 clocks for every slope and peak request, every phase, at 300 kHz, 1 MHz and 4 MHz (also p8 s12 w8) | `make test` (`top.latency`, `top.latency_p8s12w8`) |
-| knee detected within 2 samples / false truncations, default build | 98% / 0.1% | 100% (1078 of 1078) / 0% (0 of 5600) | `make test` (`top.detection`) |
-| the same at p8 s12 w8 | 98% / 0.1% | 100% (5062 of 5062) / 0% (0 of 7469) | `make test` (`top.detection_p8s12w8`) |
-| the same at p1 s10 w5 | 98% / 0.1% | 100% (136 of 136) / 0% (0 of 1494); fails under Verilator, see known issues | `make test` (`top.detection_p1s10w5`) |
-| the same at p2 s8 w4 | 98% / 0.1% | 87.4% / 17.9%, not met | `make test` (`top.detection_p2s8w4`) |
-| detector alone, windows 4, 6 and 8 | 98% / 0.1% | 100% / 0%, 100% / 0%, 99.96% / 0% | `make test` (`satdet.detect_w4`, `_w6`, `_w8`) |
-| fixed-point slope against a NumPy least-squares fit | within 1 LSB | largest error 0.49 LSB over 257,826 readouts | `make test` (`satdet.detect_w*`) |
-| compensator against SciPy `lfilter` | stated bound of 1 command LSB | 1 LSB over 10,500 random samples; a constant one-LSB error moves the integrator | `make test` (`vloop.comp_random`, `vloop.comp_const`) |
-| duty averaged over 16 cycles | within 1/16 count | exact, across the switching range | `make test` (`dpwm.duty_res`) |
-| current balance, 30% load or more, 200 cycles after a step, inductors spread 20% | within 5% of the mean | 16.6%, not met | `make test` (`top.balance`) |
-| PWM invariants (no overlap, dead times, on-time bound, settings stable in a cycle) at two phases | proved | k-induction passes at depth 8 | `make formal` |
-| line and branch coverage of the RTL | 90% | 99.7% of lines, 99.4% of branches, all 38 planned cover points hit | `make coverage` |
-| planted faults | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent and waived | `make mutants` |
-| synthesis at 450 MHz, ASAP7 slow corner | no negative slack | met with 45 ps to spare by the layout estimate, 77,371 cells, 14,411 registers, 11,073 um2 | `make synth` |
-| the whole check on 8 cores | near 10 minutes | 396 s, 374 checks | `make check` |
+| truncation latency, confirming sample's valid to `hs_on` low | at most 6 clocks | 5 clocks on every phase at 300 kHz, 1 MHz and 4 MHz, at all 18 builds and three seeds of the default build | `make test`, `make coverage` (`top.latency*`) |
+| knee within 2 samples / false truncations, default build, seeds 1 to 3 | 98% / 0.1% | 99.76% to 100% / 0 false in about 6,150 clean cycles per run, both simulators | `make test`, `make coverage` (`top.detection`, `_seed2`, `_seed3`) |
+| the same at every other build but the 8-bit ones | 98% / 0.1% | 98.71% to 100% / at most 1 false cut (0.05%) | `make test` (`top.detection_*`) |
+| the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 85.43% / 1.229%, p2s8w4 93.58% / 0%, not met | `make test` (`top.detection_s8`, `_p2s8w4`) |
+| peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases | `make test` (`top.peak_fallback*`) |
+| current balance, 30% load or more, 200 cycles after a step, inductors spread 20%, 2 to 8 phases, 300 kHz to 4 MHz | within 5% of the mean | worst 3.38% (8 phases, 300 kHz), both simulators; 1 MHz at most 0.31%, 4 MHz at most 0.23% | `make test`, `make coverage` (`top.balance_step*`) |
+| duty averaged over 16 cycles, 1 to 8 phases, PERIOD 112 to 1500 | within 1/16 count | worst 0.0620 of a clock, both simulators | `make test`, `make coverage` (`top.duty_res*`) |
+| fixed-point slope against a NumPy least-squares fit | within 1 LSB | within 1 LSB on every readout | `make test` (`satdet.detect_w*`) |
+| compensator against SciPy `lfilter` | stated bound of 1 command LSB | within the bound | `make test` (`vloop.comp_random`, `vloop.comp_const`) |
+| load steps 3 A to 21 A and back with the nonlinear path | specification's bounds | step up 65.2 / 62.7 / 48.9 mV under at 300 kHz / 1 MHz / 4 MHz, inside the bounds; 300 kHz recovery misses under Verilator | `make test` (`top.nl_step_*`) |
+| DVFS ramps 0.55 V to 0.9 V with feed-forward | within 32 mV, `pgood` held | 28.6 mV (29.9 mV under Verilator) | `make test` (`top.dvfs_track`) |
+| precharged starts, 0 V to 0.82 V, 5 V and 12 V | 40 mV above the target, no discharge | highest 0.7459 V before RUN, no dip, no fault | `make test` (`top.precharge_levels`) |
+| invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded) | `make formal` |
+| line and branch coverage of the RTL | 90% with every cover point | 99.8% of lines, 98.5% of branch arms, all 39 planned cover points hit | `make coverage` |
+| planted faults | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent with eqy and waived | `make mutants` |
+| synthesis at 450 MHz, ASAP7 slow corner | no negative slack | met with 43 ps to spare by the layout estimate | `make synth` |
+| layout per unit, both corners | all nets routed, no DRC, no negative slack | met in every unit, table below | `make pnr` |
+| equivalence of the routed units with the RTL | proved | the synthesized top equal to the RTL, every routed unit equal to its synthesized module | `make eq` |
+| synthesized netlist from X | control outputs known after reset, one regulation test | every control output known after 21 reset clocks; `regulate` and `sat_min_on` pass, `regulate_trunc` fails as on the RTL | `make gls` |
+| the whole check on 8 cores | near half an hour | 973 s, 578 checks passed and 0 failed | `make check` |
 
-Cells and register-to-register margin per unit from `make synth` (margin against the 2,222 ps period by the layout estimate):
+Routed units from `make pnr` on the RTL before the last two changes, the pre-check's timed cut in fg_satdet and the split of fg_vloop and fg_phase into sub-modules, which were synthesized but not laid out again (slack in ps against the 2,222 ps clock; WC the slow corner, BC the fast one; cells without tap and filler cells):
 
-| unit | cells | margin |
-| --- | --- | --- |
-| fg_satdet | 25,921 | 96 ps |
-| fg_regs | 15,850 | 87 ps |
-| fg_phase | 15,406 | 45 ps |
-| fg_vloop | 9,484 | 132 ps |
-| fg_dpwm | 6,140 | 98 ps |
-| fg_sense | 3,735 | 135 ps |
-| fg_seq | 835 | 466 ps |
+| unit | cells | area (um2) | setup WC | hold WC | setup BC | hold BC |
+| --- | --- | --- | --- | --- | --- | --- |
+| fg_regs | 25,017 | 3,044.3 | 50.0 | 82.0 | 189.8 | 14.1 |
+| fg_sense | 6,380 | 760.8 | 97.4 | 92.0 | 231.9 | 17.1 |
+| fg_satdet | 42,547 | 5,303.1 | 16.0 | 88.8 | 184.8 | 16.9 |
+| fg_vloop | 25,578 | 3,281.3 | 62.9 | 76.9 | 196.7 | 17.2 |
+| fg_phase | 30,376 | 3,795.2 | 52.0 | 89.1 | 190.7 | 17.6 |
+| fg_dpwm | 9,131 | 1,092.8 | 45.4 | 90.3 | 155.0 | 18.4 |
+| fg_seq | 1,254 | 133.8 | 120.3 | 68.0 | 233.4 | 19.9 |
 
-Not run: the layout (`make pnr` is not written yet), equivalence of a netlist with the RTL, the gate-level simulation from X, and the targets at every tested build beyond the four detection builds and the lint corners.
+About 39,000 of the 47,000 cells that layout adds are hold buffers, because each unit is timed alone against an ideal port clock. The area figures are therefore high, and the clock skew between separately laid-out units is not measured.
 
 ## Known issues
 
 Each failing test below runs in `make check`, is listed in `dv/known_issues.txt` with its figures, and does not fail the check.
 
-- Current balance is 16.6% from the mean against 5% (`top.balance`). The phase averages are right, but the test plant's phase currents wander by more than 1 A from cycle to cycle with an L/R of about 42 us, faster than a per-frame balance step can follow.
-- Detection at 8-bit samples and a window of 4 misses both figures (87.4% within 2 samples, 17.9% false) (`top.detection_p2s8w4`).
-- A false slope confirmation pulls the learned knee down, and cycles whose first samples then reach it no longer teach the baseline, so false confirmations can lock in on a phase. It shows under Verilator's random stream at p1 s10 w5 (14.6% false) and at the default build (0.214% false).
-- A frequency change by commit from 300 kHz to 4 MHz under a 22.7 A load collapses the command and ends in UVP (`top.freq_change_pending`). The cause is not found. `top.freq_change` fails as written because its 64 A step is more than six knee-limited phases can carry.
-- A precharged start from 0.72 V overshoots to 0.805 V before RUN, 55 mV above the target (`top.precharge_start`).
-- From the design review (section "Review of the later changes", DR-28 to DR-31), not fixed: a truncation shortfall across a period commit is converted with the new period's reciprocal; the pending shortfall sums every report when error samples stop; the history can wind above the delivered duty when the on-time bound is below DUTY_MAX; and the cycle average divides by PERIOD/4 rather than by its sample count, 2.6% low at PERIOD 115.
-- A cycle that is saturated from its first post-blanking sample teaches the baseline correction; BASE_BOUND limits how far.
-- The rule that a sample with the nonlinear path engaged discards the shortfall is checked by the loop's own tests only; no top-level test tells it apart.
-- Synthesis meets 450 MHz by its layout estimate with 45 ps to spare; the worst path before repair is -125 ps. The layout flow has not been run.
+- Detection at 8-bit samples misses both figures at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise): 85.43% within 2 samples with 1.229% false at s8, and 93.58% with no false cut at p2s8w4 (96.83% under Verilator). Two design attempts (a noise margin on the ratio test, then the settings rule by window) did not close it. By an estimate the design review gives, even an ideal four-sample ratio test reaches about 93% there (`top.detection_s8`, `top.detection_p2s8w4`).
+- Regulation through pre-check cuts falls short. With every knee at 7 A, an 18 A load step makes the peak-mode pre-check cut pulses at the predicted crossing of the limit, and the rail settles at 0.713 V against 0.75 V ± 10 mV, where it holds 0.743 V with the pre-check off. Each cut still lowers the loop's history by its shortfall, and the prediction from the newest off-time sample cuts earlier than the real knee (`top.regulate_trunc`, design review DR-49). Before this session's change the pre-check cancelled whole pulses and the same step ended in UVP. So the gate-level run has no passing regulation test with truncation.
+- A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, collapses into UVP: the pre-check cancels the first 4 MHz pulses, and the integrator of the test's coefficient set cannot win their loss back (`top.freq_change_pending`, kept as written; `top.freq_change_commit` is the corrected test and passes). `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
+- The 300 kHz load step with the nonlinear path recovers in 14,007 clocks under Verilator against the specification's 12,000 (`top.nl_step_300k`). At 5 V in the nonlinear path leaves the rail about 40 mV low for more than 200,000 clocks after a 3 A to 21 A step (design review DR-37); the specified bounds are for 12 V only.
+- A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
+- `top.balance` was written for the first balance law and is kept as written; under the present law its settings leave 42.8% against 5%. `top.balance_step` measures the target with the specified setting.
+- Not fixed from the design review: a truncated pulse's shortfall also counts the balance trim's part of the cut (DR-48). A 56 A load release at eight phases and 300 kHz trips OVP; no bound is stated for it.
+
+## Release 1.0
+
+Release 1.0 is not stated yet. What stands between the block and it: detection at 8-bit samples, regulation through pre-check cuts during a load step (`top.regulate_trunc`), a layout of the final RTL, the frequency-change and start cases above, and a gate-level regulation test with truncation that passes. None of the known issues is a data corruption or a hang.
