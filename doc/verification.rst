@@ -731,7 +731,7 @@ total                    2120/2125  99.8   648/658      98.5
 
 The waivers of ``dv/coverage_waivers.txt`` take out 11 points (fg_phase.sv 4, fg_regs.sv 3, fg_seq.sv 4), each with its reason there. The missed points need tests that do not exist yet:
 
-- ``fg_regs.sv`` lines 112 to 115, early returns of the address-map function, which Verilator counts as branch arms of their own although the address tests reach every range.
+- ``fg_regs.sv`` lines 112 to 115, early returns of the address-map function for the counters, both coefficient sets and BAL_KI. The register tests access those addresses, so why Verilator records these arms as never taken was not found.
 - ``fg_satdet.sv`` line 135, the clamp of the expected slope at EXP_MAX. It needs a headroom (Vin code minus the reference) times INV_L of at least 2^27.
 - ``fg_satdet_lane.sv`` lines 626 to 629, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
 - ``fg_satdet_phase.sv`` lines 199 and 200, a knee-learning mark for the older cycle record. It needs a learning decision that arrives after the phase's next start.
