@@ -1,5 +1,6 @@
 fg_pkg.sv
 fg_satdet_pkg.sv
+fg_vloop_pkg.sv
 fg_cfg_if.sv
 fg_stat_if.sv
 fg_lane_if.sv

@@ -3,12 +3,13 @@
 // on one pipelined multiplier. The sample's own products (b0 e[n], then the nonlinear gain)
 // go first, so the command is out VLOOP_LAT clocks after the valid, and the rest of the
 // schedule scales the phases' pending losses into the shortfall, moves the whole history down
-// by it and sums both sets' history terms for the next sample. Soft start begins from a preload: a serial divider works
-// out the duty that holds the reference at the present Vin, and the loop takes its first sample
+// by it and sums both sets' history terms for the next sample. Soft start begins from a
+// preload: a serial divider works out the duty that holds the reference at the present Vin, and the loop takes its first sample
 // once the history sums of that duty are in place. The PWM starts no phase until that sample's
 // command is out.
 module fg_vloop
   import fg_pkg::*;
+  import fg_vloop_pkg::*;
 #(
     parameter int NUM_PHASES = 6
 ) (
@@ -35,7 +36,6 @@ module fg_vloop
   localparam int MUL_LAT = 4;
 
   localparam int SUM_W = 40;  // u[n] and history sums, 2^-32 duty
-  localparam int V_W = 34;  // every stored history value lies in [-2^32, 2^32)
   localparam logic signed [V_W-1:0] V_MIN = -(V_W'(64'h1_0000_0000));
   localparam int CLAMP_W = 32;
   localparam int SF_W = 33;
@@ -58,24 +58,13 @@ module fg_vloop
   localparam int RECIP_LOW_W = 13;
   localparam int BOUND_W = TON_W + RECIP_W;
   localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
-  localparam int FIRST_COEF_W = COEF_W + 2;
 
   // Reference feed-forward, 2^-32 duty per reference code
   localparam int FF_SUM_W = 32;
   localparam logic signed [V_W-1:0] V_MAX = V_W'(64'hFFFF_FFFF);
 
-  // Preload steps that the loop decodes, as counted in fg_vloop_preload
-  localparam int PRE_STEP_W = 5;
-  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_A = 5'd18;
-  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_B = 5'd19;
-  localparam logic [PRE_STEP_W-1:0] PRE_LOW_SUM = 5'd20;
 
   // Widths of the preloaded history
-  localparam int LOW_COEF_W = A_COEF_FRAC - (HIST_FRAC - DUTY_W);
-  localparam int HIGH_COEF_W = COEF_W - LOW_COEF_W;
-  localparam int HIGH_SUM_W = HIGH_COEF_W + 2;
-  localparam int LOW_TERM_W = DUTY_W;
-  localparam int LOW_SUM_W = LOW_TERM_W + 2;
 
   // Schedule steps, counted in clocks after the accepted valid. The last history product
   // must land by step 19, the clock before the next sample's b0 product at the earliest.

@@ -5,14 +5,8 @@
 // is raised in time for the first sample to read the sums.
 module fg_vloop_preload
   import fg_pkg::*;
-#(
-    localparam int V_W = 34,
-    localparam int FIRST_COEF_W = COEF_W + 2,
-    localparam int LOW_COEF_W = A_COEF_FRAC - (HIST_FRAC - DUTY_W),
-    localparam int HIGH_SUM_W = COEF_W - LOW_COEF_W + 2,
-    localparam int LOW_SUM_W = DUTY_W + 2,
-    localparam int PRE_STEP_W = 5
-) (
+  import fg_vloop_pkg::*;
+(
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             running,
@@ -43,9 +37,6 @@ module fg_vloop_preload
   localparam int BOUND_SHIFT = HIST_FRAC - DUTY_W;
   localparam int LEAD_W = DT_W + RECIP_W;
 
-  // Preload steps, counted in clocks after the first clock of soft start. The divider takes
-  // one quotient bit per clock in steps 1 to 16, and the history products of both sets land by
-  // the fourth clock of the first sample, when its u[n] reads them.
   localparam int PRELOAD_LAT = 20;
   localparam int QUOTIENT_W = DUTY_W;
   localparam int REM_W = VIN_W;
@@ -53,11 +44,6 @@ module fg_vloop_preload
   localparam int SCALE_FRAC = 10;
   localparam int REF_W = REF_PRODUCT_W - SCALE_FRAC;
   localparam int LOW_PRODUCT_W = LOW_COEF_W + DUTY_W;
-  localparam logic [PRE_STEP_W-1:0] PRE_DIVIDE_LAST = 5'd16;
-  localparam logic [PRE_STEP_W-1:0] PRE_CLAMP = 5'd17;
-  localparam logic [PRE_STEP_W-1:0] PRE_ISSUE_A = 5'd18;
-  localparam logic [PRE_STEP_W-1:0] PRE_LOW_PAIR = 5'd19;
-  localparam logic [PRE_STEP_W-1:0] PRE_LOW_SUM = 5'd20;
 
   // Preload control
   logic soft_start_q;

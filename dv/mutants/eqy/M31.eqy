@@ -4,13 +4,13 @@
 # five-bit step counter. The divider's input wires are unmatched too, because they show the
 # step counter while the loop is idle, where induction would compare two unsynchronized copies.
 [gold]
-read_slang @RTL@/fg_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop_ff.sv @RTL@/fg_vloop_preload.sv @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
+read_slang @RTL@/fg_pkg.sv @RTL@/fg_vloop_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop_ff.sv @RTL@/fg_vloop_preload.sv @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
 prep -flatten -top fg_vloop_flat
 memory_map
 opt_clean
 
 [gate]
-read_slang @RTL@/fg_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop_ff.sv @MUTANT@ @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
+read_slang @RTL@/fg_pkg.sv @RTL@/fg_vloop_pkg.sv @RTL@/fg_cfg_if.sv @RTL@/fg_stat_if.sv @RTL@/fg_pwm_if.sv @RTL@/fg_loop_if.sv @RTL@/fg_phase_if.sv @RTL@/fg_seq_if.sv @RTL@/fg_vloop_mul.sv @RTL@/fg_vloop_ff.sv @MUTANT@ @RTL@/fg_vloop.sv @EQY@/fg_vloop_flat.sv --top fg_vloop_flat
 prep -flatten -top fg_vloop_flat
 memory_map
 opt_clean

@@ -1,4 +1,5 @@
 ../../../rtl/fg_pkg.sv
+../../../rtl/fg_vloop_pkg.sv
 ../../../rtl/fg_cfg_if.sv
 ../../../rtl/fg_pwm_if.sv
 ../../../rtl/fg_phase_if.sv
