@@ -60,8 +60,10 @@ elab: | $(BUILD)
 	@echo "elab: clean"
 
 # Synthesis and timing of the default build at the slow corner
+SYNTH_TOP = $(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
+
 synth: | $(BUILD)
-	$(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
+	$(SYNTH_TOP)
 
 # Formal proofs at two phases: the PWM with free settings, then the register
 # block driving the PWM
@@ -91,7 +93,7 @@ PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) 
 .PHONY: pnr eq eq-synth gls
 
 $(SYNTH_NETLIST): $(RTL_FILES) syn/fg_top.sdc $(SYNTH_SCRIPT) | $(BUILD)
-	$(SYNTH_RUN) fg_top syn/fg_top.sdc $(BUILD)/synth $(RTL_FILES)
+	$(SYNTH_TOP)
 
 # Each unit of the default build is placed and routed alone, one after another
 pnr: $(addprefix pnr-,$(UNITS))
