@@ -618,6 +618,26 @@ package fg_model_pkg;
     longint value;
   } fg_bal_step_t;
 
+  // Inputs and outcome of one balance frame, written out for the independent check
+  typedef struct {
+    longint wrap;
+    bit run;
+    bit clear;
+    int mask;
+    int next_mask;
+    int ready;
+    int trunc;
+    longint vin;
+    int period;
+    int gain;
+    int ki;
+    int shift;
+    int trim_max;
+    longint y[8];
+    longint integ_before[8];
+    int trim_before[8];
+  } fg_bal_dump_t;
+
   // ---------------------------------------------------------------------------
   // Clock-by-clock model of the whole block
   class fg_model;
@@ -817,6 +837,9 @@ package fg_model_pkg;
     int yset_phase[$];
     longint yset_val[$];
     fg_bal_step_t bal_steps[$];
+    int bal_dump;
+    longint dump_vin;
+    fg_bal_dump_t dump_frames[$];
     int add_run;
     int drop_run;
     int shed_run[8];
@@ -941,6 +964,8 @@ package fg_model_pkg;
       lane_q.delete();
       vin_first = -1;
       vin_at.delete();
+      dump_vin = 0;
+      dump_frames.delete();
       vin_val.delete();
       vref_hist.delete();
       req_clock_q.delete();
@@ -2542,6 +2567,86 @@ package fg_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Balance frame dump
+
+    // The frame's own view of its inputs. Vin is the newest code whose valid
+    // came before W, kept apart from the model's Vin history on purpose.
+    function void dump_frame_open();
+      fg_bal_dump_t frame;
+      frame.wrap = now;
+      frame.run = frame_running;
+      frame.clear = 0;
+      frame.mask = frame_mask;
+      frame.next_mask = frame_mask;
+      frame.ready = 0;
+      frame.trunc = 0;
+      frame.vin = dump_vin;
+      for (int p = 0; p < 8; p++) begin
+        frame.ready[p] = frame_ready[p];
+        frame.trunc[p] = frame_trunc[p];
+        frame.y[p] = frame_y[p];
+        frame.integ_before[p] = 0;
+        frame.trim_before[p] = 0;
+      end
+      dump_frames.push_back(frame);
+    endfunction
+
+    // Settings and mask of clock W + 1, and the clear conditions of W + 1 to W + 20
+    function void dump_frame_clock();
+      foreach (dump_frames[k]) begin
+        longint offset = now - dump_frames[k].wrap;
+        if (offset == 1) begin
+          dump_frames[k].period = act.period;
+          dump_frames[k].gain = act.bal_gain;
+          dump_frames[k].ki = act.bal_ki;
+          dump_frames[k].shift = act.bal_shift;
+          dump_frames[k].trim_max = act.trim_max;
+          dump_frames[k].next_mask = mask;
+        end
+        if (offset >= 1 && (!(seq == SEQ_SOFT_START || seq == SEQ_RUN) || !act.bal_en))
+          dump_frames[k].clear = 1;
+      end
+    endfunction
+
+    // Integrator and trim of phase p as they stand in clock W + 6 + p
+    function void dump_frame_before_edge();
+      foreach (dump_frames[k]) begin
+        longint p = now - dump_frames[k].wrap - 6;
+        if (p >= 0 && p < num_phases) begin
+          dump_frames[k].integ_before[p] = integ[p];
+          dump_frames[k].trim_before[p] = trim[p];
+        end
+      end
+    endfunction
+
+    // The model's integrators and trims after the edge that ends W + 20
+    function void dump_frame_close();
+      string line;
+      string lists[5];
+      fg_bal_dump_t frame;
+      if (dump_frames.size() == 0 || now - dump_frames[0].wrap < 20) return;
+      frame = dump_frames.pop_front();
+      for (int p = 0; p < num_phases; p++) begin
+        string sep = p == 0 ? "" : ",";
+        lists[0] = {lists[0], sep, $sformatf("%0d", frame.y[p])};
+        lists[1] = {lists[1], sep, $sformatf("%0d", frame.integ_before[p])};
+        lists[2] = {lists[2], sep, $sformatf("%0d", frame.trim_before[p])};
+        lists[3] = {lists[3], sep, $sformatf("%0d", integ[p])};
+        lists[4] = {lists[4], sep, $sformatf("%0d", trim[p])};
+      end
+      line = $sformatf("W=%0d run=%0d clear=%0d phases=%0d mask=%0d next_mask=%0d ready=%0d trunc=%0d",
+                       frame.wrap, frame.run, frame.clear, num_phases, frame.mask, frame.next_mask,
+                       frame.ready, frame.trunc);
+      line = {line, $sformatf(" vin=%0d period=%0d gain=%0d ki=%0d shift=%0d trim_max=%0d",
+                              frame.vin, frame.period, frame.gain, frame.ki, frame.shift,
+                              frame.trim_max)};
+      line = {line, " y=", lists[0], " i_prev=", lists[1], " t_prev=", lists[2], " i_new=",
+              lists[3], " t_new=", lists[4]};
+      $fdisplay(bal_dump, "%s", line);
+      $fflush(bal_dump);
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Frame evaluation: inputs of the wrap clock W, settings after its edge
     function void frame_snapshot();
       for (int p = 0; p < 8; p++) begin
@@ -2572,6 +2677,7 @@ package fg_model_pkg;
         bal_trunc[p] = 0;
       end
       if (frame_running) balance_frame();
+      if (bal_dump != 0) dump_frame_open();
 
       // Sheds of this frame. A mark was made with the SHED_COUNT of its report
       // clock, so a new count activated at this edge does not void it.
@@ -2721,6 +2827,7 @@ package fg_model_pkg;
       wrap = master == act.period - 1;
       en_before = ctrl_en;
       run_clock = running();
+      if (bal_dump != 0) dump_frame_clock();
       if (wrap) frame_snapshot();
       if (master == act.period - 1 - mask_load_lead) begin
         idle_load = !running();
@@ -2772,7 +2879,9 @@ package fg_model_pkg;
         end
       end
       if (preload_pending && preload_at <= now + 1) preload_apply();
+      if (bal_dump != 0) dump_frame_before_edge();
       balance_edge();
+      if (bal_dump != 0) dump_frame_close();
       if (wrap) begin
         wrap_edge();
         frame_eval();
@@ -2780,6 +2889,7 @@ package fg_model_pkg;
       end else begin
         master++;
       end
+      if (s.vin_valid) dump_vin = s.vin_code;
     endfunction
 
     function void step(ref fg_port_snap_t s);
@@ -2842,6 +2952,7 @@ package fg_model_pkg;
 
     function new(int num_phases, int sample_width, int window);
       int value;
+      string dump_path;
       this.num_phases = num_phases;
       model = new(num_phases, sample_width, window);
       if ($value$plusargs("FG_VLOOP_LAT=%d", value)) model.vloop_lat = value;
@@ -2859,6 +2970,10 @@ package fg_model_pkg;
       model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
       model.probe_duty_max_bound = $test$plusargs("FG_BOUND_DUTY_MAX");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
+      if ($value$plusargs("BAL_DUMP=%s", dump_path)) begin
+        model.bal_dump = $fopen(dump_path, "w");
+        if (model.bal_dump == 0) $display("FAIL balance dump: cannot open %s", dump_path);
+      end
     endfunction
 
     function void mismatch(string kind, string text);
