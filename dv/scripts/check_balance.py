@@ -4,7 +4,7 @@
 import sys
 
 FIELDS = (
-    "W", "run", "clear", "phases", "mask", "next_mask", "ready", "trunc", "vin",
+    "W", "run", "soft", "clear", "phases", "mask", "next_mask", "ready", "trunc", "vin",
     "period", "gain", "ki", "shift", "trim_max", "y", "i_prev", "t_prev", "i_new", "t_new",
 )
 LISTS = ("y", "i_prev", "t_prev", "i_new", "t_new")
@@ -99,6 +99,7 @@ def main():
 
     frames = 0
     balanced = 0
+    soft_start = 0
     failures = 0
     for number, line in enumerate(lines, 1):
         if not line.strip():
@@ -113,6 +114,7 @@ def main():
         frames += 1
         if frame["run"] and frame["mask"] & frame["ready"]:
             balanced += 1
+            soft_start += frame["soft"]
         if integ != frame["i_new"] or trim != frame["t_new"]:
             failures += 1
             if failures <= 10:
@@ -128,7 +130,8 @@ def main():
     if failures:
         print(f"FAIL check_balance: {failures} of {frames} frames differ")
         return 1
-    print(f"PASS check_balance: {frames} frames, {balanced} with a balancing set")
+    print(f"PASS check_balance: {frames} frames, {balanced} with a balancing set "
+          f"({soft_start} of them in soft start)")
     return 0
 
 

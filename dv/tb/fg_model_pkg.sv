@@ -622,6 +622,7 @@ package fg_model_pkg;
   typedef struct {
     longint wrap;
     bit run;
+    bit in_soft_start;
     bit clear;
     int mask;
     int next_mask;
@@ -839,6 +840,7 @@ package fg_model_pkg;
     fg_bal_step_t bal_steps[$];
     int bal_dump;
     longint dump_vin;
+    bit dump_soft;
     fg_bal_dump_t dump_frames[$];
     int add_run;
     int drop_run;
@@ -2575,6 +2577,7 @@ package fg_model_pkg;
       fg_bal_dump_t frame;
       frame.wrap = now;
       frame.run = frame_running;
+      frame.in_soft_start = dump_soft;
       frame.clear = 0;
       frame.mask = frame_mask;
       frame.next_mask = frame_mask;
@@ -2593,6 +2596,7 @@ package fg_model_pkg;
 
     // Settings and mask of clock W + 1, and the clear conditions of W + 1 to W + 20
     function void dump_frame_clock();
+      dump_soft = seq == SEQ_SOFT_START;
       foreach (dump_frames[k]) begin
         longint offset = now - dump_frames[k].wrap;
         if (offset == 1) begin
@@ -2634,9 +2638,10 @@ package fg_model_pkg;
         lists[3] = {lists[3], sep, $sformatf("%0d", integ[p])};
         lists[4] = {lists[4], sep, $sformatf("%0d", trim[p])};
       end
-      line = $sformatf("W=%0d run=%0d clear=%0d phases=%0d mask=%0d next_mask=%0d ready=%0d trunc=%0d",
-                       frame.wrap, frame.run, frame.clear, num_phases, frame.mask, frame.next_mask,
-                       frame.ready, frame.trunc);
+      line = $sformatf("W=%0d run=%0d soft=%0d clear=%0d phases=%0d", frame.wrap, frame.run,
+                       frame.in_soft_start, frame.clear, num_phases);
+      line = {line, $sformatf(" mask=%0d next_mask=%0d ready=%0d trunc=%0d", frame.mask,
+                              frame.next_mask, frame.ready, frame.trunc)};
       line = {line, $sformatf(" vin=%0d period=%0d gain=%0d ki=%0d shift=%0d trim_max=%0d",
                               frame.vin, frame.period, frame.gain, frame.ki, frame.shift,
                               frame.trim_max)};
