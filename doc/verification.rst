@@ -387,7 +387,7 @@ balance_step_p8  8       6     simulator  3.38        0.34        0.18      0.12
 
 Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.38 % at eight phases in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.31 % and at 4 MHz 0.23 %.
 
-The balance law is also checked apart from the reference model. With ``+BAL_DUMP`` the model writes one line per frame with the inputs that the specification names (the Y_p, R_p and mask of the wrap clock, the truncated flags of the frame, the Vin code, the settings active after the wrap edge and the integrators and trims of clock W + 6 + p) and the integrators and trims that it holds after the edge that ends W + 20. ``check_balance.py`` works the frame update out again from the interface specification ("Current balance"), with its own count reciprocal, and a frame that differs in any integrator or trim fails the test. With ``make test`` each ``balance_step`` test compared 2,691 frames (2,677 to 2,683 of them with a balancing set), ``balance_mask`` 413 and each ``shed_hold`` test 567, and no frame differed. The check takes a sequencer in soft start as running, as the model does, because the specification does not say which states "the sequencer runs" covers. That reading decides the 35 to 147 frames of each test whose wrap clock falls in soft start. No frame of these tests stops the sequencer or clears BAL_EN between W and W + 20, so the rule that drops the later writes of such a frame is checked by the scoreboard alone. The Y_p, R_p and truncated flags come from the model's own averaging and reports, so this check does not cover them.
+The balance law is also checked apart from the reference model. With ``+BAL_DUMP`` the model writes one line per frame with the inputs that the specification names (the Y_p, R_p and mask of the wrap clock, the truncated flags of the frame, the Vin code, the settings active after the wrap edge and the integrators and trims of clock W + 6 + p) and the integrators and trims that it holds after the edge that ends W + 20. ``check_balance.py`` works the frame update out again from the interface specification ("Current balance"), with its own count reciprocal, and a frame that differs in any integrator or trim fails the test. With ``make test`` each ``balance_step`` test compared 2,691 frames (2,677 to 2,683 of them with a balancing set), ``balance_mask`` 413 and each ``shed_hold`` test 567, and no frame differed. ``make coverage`` runs the same check under Verilator, with the same frame counts and no difference. The check takes a sequencer in soft start as running, as the model does, because the specification does not say which states "the sequencer runs" covers. That reading decides the 35 to 147 frames of each test whose wrap clock falls in soft start. No frame of these tests stops the sequencer or clears BAL_EN between W and W + 20, so the rule that drops the later writes of such a frame is checked by the scoreboard alone. The Y_p, R_p and truncated flags come from the model's own averaging and reports, so this check does not cover them.
 
 Each ``balance_step`` test simulates about 1.9 million clocks and takes 15 to 35 s in the simulator and 35 to 95 s under Verilator on a shared machine, and each ``duty_res`` test 15 to 75 s.
 
