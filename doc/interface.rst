@@ -573,6 +573,8 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
+The sequencer runs in SOFT_START and RUN, the two states in which the phases switch, and every rule below that asks whether the sequencer runs means either of them.
+
 A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
 
 On the reference board of the load-step section, with no load until RUN, LEAD_EN set, PERIOD 450, SS_INTERVAL 48, the compensator set of that section at 12 V in or B0 2609911, B1 -5188772, B2 2578948 with the same A1 to A3 at 5 V in, and the reset values otherwise, a start from any precharge between 0 V and VREF_TARGET + 70 mV keeps Vout below max(precharge, VREF_TARGET) + 40 mV and above min(precharge, VREF_TARGET) - 15 mV up to RUN, at 5 V and at 12 V in, and trips no protection. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
