@@ -573,7 +573,7 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-The sequencer runs in SOFT_START and RUN, the two states in which the phases switch, and every rule below that asks whether the sequencer runs means either of them.
+The sequencer runs in SOFT_START and RUN, the two states in which the phases switch, and wherever this document asks whether the sequencer runs, either of them is meant.
 
 A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
 
