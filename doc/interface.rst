@@ -164,6 +164,7 @@ offset   name          fields                                                   
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
 0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
+0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes                  0
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0D8    BAL_KI        [7:0] BAL_KI, integral balance gain                         0
 0x0E0    COEF_B        six words, as COEF_A                                        0
@@ -345,17 +346,61 @@ Mode
 
 With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in clock t is useful when ``t + ADC_LAT + 5 < r + TON``, that is, its truncation would shorten the pulse. The cycle is in slope mode when it has at least ``3 + PERSIST`` useful strobes and in peak mode otherwise.
 
-In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. Let x be the newest off-time sample of the phase on its lane by the clock of the cycle's ``ton_valid``, B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``. A sample arrives every four clocks, so the current is predicted to rise by B / 64 LSB per clock of on-time, and after j clocks of ``hs_on`` it is ``x + floor(B * j / 64)``. The pulse may run for J clocks, the largest j with ``64 x + B j < 64 L``, or zero when x is already at or above L. J is unbounded when B is zero and x is below L.
+In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. The prediction starts from the current at the rise of ``hs_on``, which is worked out from the newest off-time sample and the slope at which the current falls until the high side turns on.
+
+Alongside E_p, each phase has an off-time slope F_p and a dead-time term D_p:
+
+``F_p = min(32767, floor(REF * INV_L_p / 4096))`` with ``REF = floor(VREF * VREF_SCALE / 1024)``
+
+``D_p = floor(DIODE * DT_LH * INV_L_p / 4096)``
+
+F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the F_p and D_p of its start clock as F and D.
+
+Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
+
+- x is an off-time sample;
+- the tag of x carries the previous cycle's id, which is the new id minus one, modulo 16;
+- a is s - 60 or later;
+- no commit activated between the phase's previous start s' and this start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and makes no pre-check.
+
+A cycle that fails one of these gets no pre-check request, and its peak test during the pulse still acts. The last rule keeps a sample taken under an old period, ADC_LAT, knee or KNEE_MARGIN from acting on a pulse of the new setting. It also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee.
+
+The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the end of that clock. Up to the rise ``r = s + 1 + DT_LH`` the current falls for
+
+``k = (s + 2 - a) + 1 + DT_LH + ADC_LAT``
+
+clocks, with the cycle's DT_LH and ADC_LAT. With B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/64 LSB, is
+
+``G = 64 (L - x) + F k + D``
+
+and the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + B j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``B j < G``, or zero when G is zero or negative. J is unbounded when B is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
 
 The pre-check request carries the new cycle's id and is raised in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``64 x + B * TON >= 64 L``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when x is at or above L or when a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``B * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most B, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
-For example, with x = 101, B = 429, L = 280, TON = 28 and DT_LH = 8, the pulse may run J = 26 clocks (64 * 101 + 429 * 26 = 17618 is below 64 * 280 = 17920, while 27 clocks give 18047). The request comes in clock r + 25 = start + 34, and the pulse delivers 26 of its 28 clocks. With x = 280 instead, J = 0 and the request in clock start + 8 cancels the pulse.
+For example, take the regulation board at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102, INV_L 777, so REF = 149, F = 28 and B = 429), DT_LH 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 64 * 179 + 28 * 14 = 11848. The pulse may run J = 27 clocks (429 * 27 = 11583 is below G, while 429 * 28 = 12012 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 4096) = 212, G = 12060 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
+
+The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock B / 64. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (B / 64))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
+
+==========================================  =====================  ======  ===============  ===============
+term                                        size in LSB            effect  12 V, clocks     5 V, clocks
+==========================================  =====================  ======  ===============  ===============
+floor in F_p                                below k / 64           early   below 0.04       below 0.09
+floor in D_p                                below 1 / 64           early   0                0
+floor in E_p, so in B                       below J / 64           late    below 0.07       below 0.4
+trim rounding of x                          0.5                    either  0.08             0.19
+sense noise of n LSB                        n                      either  0.15 n           0.37 n
+body diode with DIODE zero                  DT_LH * Vd / L         early   0.5              1.25
+resistive drop at 7 A, off-time fall        3 % of F k             early   0.03             0.08
+inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
+==========================================  =====================  ======  ===============  ===============
+
+The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. With DIODE zero, as in the peak-fallback tests, the diode's bias of 3.3 LSB covers noise of ±2 LSB.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
