@@ -132,6 +132,7 @@ package fg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_HICCUP = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_PGOOD = 12'h098;
   localparam logic [APB_ADDR_W-1:0] ADDR_SAT_MARGIN = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PRECHECK = 12'h0BC;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SAMPLE_ERR = 12'h0A0;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_STALE = 12'h0A4;
@@ -253,6 +254,7 @@ package fg_pkg;
     logic [BASE_W-1:0]          base_bound;
     logic [VREF_SCALE_W-1:0]    vref_scale;
     logic [MARGIN_W-1:0]        slope_margin;
+    logic [VIN_W-1:0]           diode;
     // Voltage loop
     logic                  coef_sel;
     logic                  nl_en;

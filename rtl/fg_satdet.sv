@@ -1,7 +1,8 @@
-// Saturation detector: Vin intake, expected slope per phase, one pipeline per lane.
-// The expected slope is recomputed every clock from the newest Vin code, the
-// reference code and the active settings four clocks earlier. Each lane decides
-// its samples and sends the truncation requests, knees and corrections out.
+// Saturation detector: Vin intake, expected slopes per phase, one pipeline per lane.
+// The expected on-time slope, the off-time slope and the dead-time fall are
+// recomputed every clock from the newest Vin code, the reference code and the
+// active settings four clocks earlier. Each lane decides its samples and sends
+// the truncation requests, knees and corrections out.
 module fg_satdet
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -29,6 +30,9 @@ module fg_satdet
   localparam int REF_W = VREF_W + VREF_SCALE_W - VREF_SCALE_FRAC;
   localparam int HEAD_W = VIN_W;
   localparam int EXP_PROD_W = HEAD_W + INV_L_W;
+  localparam int OFF_PROD_W = REF_W + INV_L_W;
+  localparam int DL_W = VIN_W + DT_W;
+  localparam int DEAD_PROD_W = DL_W + INV_L_W;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
   // Slot counter, in step with the sense unit's
@@ -47,6 +51,7 @@ module fg_satdet
   logic [VIN_W-1:0] vin_q;
   logic seen_q;
   logic [REF_W-1:0] ref_q;
+  logic [DL_W-1:0] dl_q;
   logic [INV_L_W-1:0] inv_l_q[NUM_PHASES];
 
   always_ff @(posedge clk) begin
@@ -54,6 +59,7 @@ module fg_satdet
       vin_q  <= '0;
       seen_q <= 1'b0;
       ref_q  <= '0;
+      dl_q   <= '0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         inv_l_q[p] <= '0;
       end
@@ -63,6 +69,7 @@ module fg_satdet
         seen_q <= 1'b1;
       end
       ref_q <= REF_W'((VREF_W + VREF_SCALE_W)'(seq.vref) * cfg.active.vref_scale >> VREF_SCALE_FRAC);
+      dl_q <= DL_W'(cfg.active.diode) * DL_W'(cfg.active.dt_lh);
       for (int p = 0; p < NUM_PHASES; p++) begin
         inv_l_q[p] <= cfg.phase[p].inv_l;
       end
@@ -71,18 +78,24 @@ module fg_satdet
 
   // Stage 2: headroom
   logic [HEAD_W-1:0] head_2;
+  logic [REF_W-1:0] ref_2;
+  logic [DL_W-1:0] dl_2;
   logic seen_2;
   logic [INV_L_W-1:0] inv_l_2[NUM_PHASES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_2 <= '0;
+      ref_2  <= '0;
+      dl_2   <= '0;
       seen_2 <= 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         inv_l_2[p] <= '0;
       end
     end else begin
       head_2  <= (REF_W'(vin_q) > ref_q) ? HEAD_W'(REF_W'(vin_q) - ref_q) : '0;
+      ref_2   <= ref_q;
+      dl_2    <= dl_q;
       seen_2  <= seen_q;
       inv_l_2 <= inv_l_q;
     end
@@ -92,8 +105,13 @@ module fg_satdet
   localparam int HALF_W = INV_L_W / 2;
   localparam int PART_W = HEAD_W + HALF_W;
 
+  localparam int OFF_PART_W = REF_W + HALF_W;
+
   logic [PART_W-1:0] scaled_hi_3[NUM_PHASES];
   logic [PART_W-1:0] scaled_lo_3[NUM_PHASES];
+  logic [OFF_PART_W-1:0] off_hi_3[NUM_PHASES];
+  logic [OFF_PART_W-1:0] off_lo_3[NUM_PHASES];
+  logic [DEAD_PROD_W-1:0] dead_3[NUM_PHASES];
   logic seen_3;
 
   always_ff @(posedge clk) begin
@@ -102,24 +120,34 @@ module fg_satdet
       for (int p = 0; p < NUM_PHASES; p++) begin
         scaled_hi_3[p] <= '0;
         scaled_lo_3[p] <= '0;
+        off_hi_3[p] <= '0;
+        off_lo_3[p] <= '0;
+        dead_3[p] <= '0;
       end
     end else begin
       seen_3 <= seen_2;
       for (int p = 0; p < NUM_PHASES; p++) begin
         scaled_hi_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
         scaled_lo_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
+        off_hi_3[p] <= OFF_PART_W'(ref_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        off_lo_3[p] <= OFF_PART_W'(ref_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
+        dead_3[p] <= DEAD_PROD_W'(dl_2) * DEAD_PROD_W'(inv_l_2[p]);
       end
     end
   end
 
-  // Stage 4: expected slope per phase, Q.4 per sample
+  // Stage 4: slopes per phase, Q.4 per sample, and the dead-time fall in 1/64 LSB
   logic [EXP_W-1:0] expected[SLOTS];
+  logic [EXP_W-1:0] off_slope[SLOTS];
+  logic [DEAD_W-1:0] dead_fall[SLOTS];
   logic armed;
   logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
+  logic [OFF_PROD_W-1:0] off_prod[NUM_PHASES];
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       exp_prod[p] = (EXP_PROD_W'(scaled_hi_3[p]) << HALF_W) + EXP_PROD_W'(scaled_lo_3[p]);
+      off_prod[p] = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
     end
   end
 
@@ -128,11 +156,16 @@ module fg_satdet
       armed <= 1'b0;
       for (int p = 0; p < SLOTS; p++) begin
         expected[p] <= '0;
+        off_slope[p] <= '0;
+        dead_fall[p] <= '0;
       end
     end else begin
       armed <= seen_3;
       for (int p = 0; p < NUM_PHASES; p++) begin
         expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
+        off_slope[p] <= |off_prod[p][OFF_PROD_W-1:INV_L_SHIFT+EXP_W] ? EXP_MAX
+            : EXP_W'(off_prod[p] >> INV_L_SHIFT);
+        dead_fall[p] <= DEAD_W'(dead_3[p] >> INV_L_SHIFT);
       end
     end
   end
@@ -194,6 +227,9 @@ module fg_satdet
         .ton_valid     (ton_valid[l*LANE_PHASES+:LANE_PHASES]),
         .ton           (ton[l*LANE_PHASES+:LANE_PHASES]),
         .expected      (expected[l*LANE_PHASES+:LANE_PHASES]),
+        .off_slope     (off_slope[l*LANE_PHASES+:LANE_PHASES]),
+        .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
+        .activate      (cfg.activate),
         .armed         (armed),
         .knee_init     (knee_init[l*LANE_PHASES+:LANE_PHASES]),
         .knee_load     (knee_load[l*LANE_PHASES+:LANE_PHASES]),

@@ -2,7 +2,8 @@
 // At each start we push a new cycle record and keep the previous one, because
 // samples of the old on-time still arrive for up to 34 clocks after the start.
 // Three to five clocks after the start the baseline correction is updated and
-// the mode is chosen from the on-time. In peak mode the pre-check then steps a
+// the mode is chosen from the on-time. In peak mode the pre-check moves the
+// newest off-time sample down to the current at the rise, then steps the
 // predicted current by the baseline once per clock of on-time and requests in
 // the clock that ends the pulse before the prediction reaches the limit.
 module fg_satdet_phase
@@ -28,6 +29,9 @@ module fg_satdet_phase
 
     // Expected slope and knee seed
     input logic        [    EXP_W-1:0] expected,
+    input logic        [    EXP_W-1:0] off_slope,
+    input logic        [   DEAD_W-1:0] dead_fall,
+    input logic                        activate,
     input logic                        armed,
     input logic signed [CUR_MAX_W-1:0] knee_init,
     input logic                        knee_load,
@@ -36,6 +40,8 @@ module fg_satdet_phase
     input logic                      hit,
     input logic                      hit_newest,
     input logic                      off_valid,
+    input logic                      on_valid,
+    input logic        [  CYC_W-1:0] off_cyc,
     input logic signed [  CUR_W-1:0] off_current,
     input logic                      learn,
     input logic signed [  CUR_W-1:0] learn_current,
@@ -56,6 +62,11 @@ module fg_satdet_phase
   localparam int LEAD_W = $clog2(PRECHECK_LAT + 2);
   localparam int RISE_W = BASE_W + TON_W;
   localparam int PRE_W = RISE_W + 2;
+  localparam int AGE_W = 6;
+  localparam int FALL_K_W = FALL_CLK_W + 1;
+  localparam int FALL_W = EXP_W + FALL_K_W;
+  localparam int NEAR_W = GAP_W + 6 + 2;
+  localparam logic [AGE_W-1:0] AGE_OLD = '1;
 
   cycle_t newest_q;
   cycle_t previous_q;
@@ -71,9 +82,17 @@ module fg_satdet_phase
   logic signed [CUR_MAX_W-1:0] floor_q;
   logic [TON_W-1:0] ton_q;
   logic signed [CUR_W-1:0] off_q;
-  logic signed [CUR_W-1:0] snap_q;
+  logic [CYC_W-1:0] off_cyc_q;
+  logic off_ok_q;
+  logic [AGE_W-1:0] off_age_q;
+  logic moved_q;
+  logic use_q;
+  logic [FALL_K_W-1:0] fall_k_q;
+  logic signed [GAP_W-1:0] lx_q;
+  logic [FALL_W-1:0] fall_q;
+  logic signed [NEAR_W-1:0] near_q;
+  logic signed [PRE_W-1:0] gap_q;
   logic [MODE_W-1:0] slope_min_q;
-  logic signed [GAP_W-1:0] gap_q;
   logic [LEAD_W-1:0] lead_q;
   logic [DT_W-1:0] delay_q;
   logic [TON_W-1:0] left_q;
@@ -102,6 +121,10 @@ module fg_satdet_phase
     fresh.armed = armed;
     fresh.limit = limit_now;
     fresh.expected = expected;
+    fresh.off_slope = off_slope;
+    fresh.dead_fall = dead_fall;
+    fresh.fall_clocks = FALL_CLK_W'(1) + FALL_CLK_W'(active.dt_lh) + FALL_CLK_W'(active.adc_lat);
+    fresh.settled = !moved_q;
     fresh.ratio = active.ratio;
     fresh.margin = active.slope_margin;
     fresh.curv_min = active.curv_min;
@@ -162,23 +185,20 @@ module fg_satdet_phase
 
   assign base_next = base_sum[STEP_W] ? '0 : BASE_W'(base_sum);
 
-  // On-time, off-time sample and mode, four clocks after the start
+  // On-time and mode, four clocks after the start
   logic [TON_W-1:0] ton_now;
-  logic signed [CUR_W-1:0] snap_now;
-  logic signed [CUR_W-1:0] snap_use;
   logic slope_now;
 
   assign ton_now   = ton_valid ? ton : ton_q;
-  assign snap_now  = off_valid ? off_current : off_q;
-  assign snap_use  = ton_valid ? snap_now : snap_q;
   assign slope_now = ton_now >= TON_W'(slope_min_q);
 
-  // Pre-check compare, from five clocks after the start: 64 x + B (j + 1) >= 64 L,
-  // where j is the on-time that a request raised from this clock would leave.
+  // Pre-check compare, from five clocks after the start: B (j + 1) >= G, where j
+  // is the on-time that a request raised from this clock would leave and G the
+  // gap to the limit at the rise in 1/64 LSB.
   logic signed [PRE_W-1:0] pre_diff;
   logic fire_pre;
 
-  assign pre_diff = PRE_W'(rise_q) - (PRE_W'(gap_q) <<< 6);
+  assign pre_diff = PRE_W'(rise_q) - gap_q;
   assign fire_pre = run_q && delay_q == '0 && !newest_q.slope && !newest_q.req && !pre_diff[PRE_W-1];
 
   // Cycle records
@@ -244,23 +264,88 @@ module fg_satdet_phase
     end
   end
 
-  // Pre-check operands
+  // On-time of the cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ton_q  <= '0;
-      off_q  <= '0;
-      snap_q <= '0;
+      ton_q <= '0;
+    end else if (start) begin
+      ton_q <= '0;
+    end else if (ton_valid) begin
+      ton_q <= ton;
+    end
+  end
+
+  // Newest off-time sample, its age on the lane and its cycle. An on-time sample
+  // after it means it was taken before the last pulse, so it is no longer used.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      off_q     <= '0;
+      off_cyc_q <= '0;
+      off_ok_q  <= 1'b0;
+      off_age_q <= AGE_OLD;
+    end else if (off_valid) begin
+      off_q     <= off_current;
+      off_cyc_q <= off_cyc;
+      off_ok_q  <= 1'b1;
+      off_age_q <= AGE_W'(1);
     end else begin
-      if (start) begin
-        ton_q <= '0;
-      end else if (ton_valid) begin
-        ton_q <= ton;
+      if (on_valid) begin
+        off_ok_q <= 1'b0;
       end
-      if (off_valid) begin
-        off_q <= off_current;
+      if (off_age_q != AGE_OLD) begin
+        off_age_q <= off_age_q + 1'b1;
       end
-      if (ton_valid) begin
-        snap_q <= snap_now;
+    end
+  end
+
+  // A commit activation between two starts makes the second cycle's sample stale
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moved_q <= 1'b1;
+    end else if (start) begin
+      moved_q <= activate;
+    end else if (activate) begin
+      moved_q <= 1'b1;
+    end
+  end
+
+  // Gap to the limit at the rise, G = 64 (L - x) + F k + D. Two clocks after the
+  // start the sample is taken with its clock count k, then F k and the scaled
+  // gap plus D are formed side by side, and their sum is ready four clocks after
+  // the start.
+  logic signed [CUR_W-1:0] x_now;
+  logic [AGE_W-1:0] age_now;
+  logic [CYC_W-1:0] x_cyc_now;
+  logic x_ok_now;
+  logic usable;
+
+  assign x_now = off_valid ? off_current : off_q;
+  assign age_now = off_valid ? '0 : off_age_q;
+  assign x_cyc_now = off_valid ? off_cyc : off_cyc_q;
+  assign x_ok_now = off_valid || (off_ok_q && !on_valid);
+  assign usable = x_ok_now && age_now != AGE_OLD && x_cyc_now + 1'b1 == newest_q.cyc
+      && newest_q.settled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      use_q    <= 1'b0;
+      fall_k_q <= '0;
+      lx_q     <= '0;
+      fall_q   <= '0;
+      near_q   <= '0;
+      gap_q    <= '0;
+    end else begin
+      if (since[1]) begin
+        use_q    <= usable;
+        fall_k_q <= FALL_K_W'(age_now) + FALL_K_W'(newest_q.fall_clocks);
+        lx_q     <= GAP_W'(newest_q.limit) - GAP_W'(x_now);
+      end
+      if (since[2]) begin
+        fall_q <= FALL_W'(newest_q.off_slope) * FALL_W'(fall_k_q);
+        near_q <= (NEAR_W'(lx_q) <<< 6) + NEAR_W'(newest_q.dead_fall);
+      end
+      if (since[3]) begin
+        gap_q <= PRE_W'(near_q) + PRE_W'(fall_q);
       end
     end
   end
@@ -301,7 +386,7 @@ module fg_satdet_phase
           delay_q <= active.dt_lh - DT_W'(PRECHECK_LAT);
         end
       end else if (since[3]) begin
-        run_q <= ton_now >= TON_W'(lead_q);
+        run_q <= use_q && ton_now >= TON_W'(lead_q);
       end else if (run_q) begin
         if (fire_pre) begin
           run_q <= 1'b0;
@@ -324,11 +409,9 @@ module fg_satdet_phase
     if (!rst_n) begin
       left_q <= '0;
       rise_q <= '0;
-      gap_q  <= '0;
     end else if (since[3]) begin
       rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
       left_q <= ton_now - TON_W'(ahead);
-      gap_q  <= GAP_W'(newest_q.limit) - GAP_W'(snap_use);
     end else if (run_q && delay_q == '0) begin
       rise_q <= rise_q + RISE_W'(newest_q.base);
       left_q <= left_q - 1'b1;

@@ -41,6 +41,7 @@
 #define FG_HICCUP               0x094u
 #define FG_PGOOD                0x098u
 #define FG_SAT_MARGIN           0x09Cu
+#define FG_PRECHECK             0x0BCu
 
 /* Event counters; any write clears */
 #define FG_CNT_SAMPLE_ERR       0x0A0u
@@ -203,6 +204,10 @@
 #define FG_SLOPE_MARGIN_SHIFT   0
 #define FG_SLOPE_MARGIN_MASK    0xFFu
 
+/* PRECHECK: body-diode drop through DT_LH, Vin codes */
+#define FG_DIODE_SHIFT          0
+#define FG_DIODE_MASK           0xFFFu
+
 /* Currents are 14-bit fields, sign-extended from the trimmed-current width */
 #define FG_CURRENT_MASK         0x3FFFu
 
@@ -319,6 +324,7 @@
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
 #define FG_SAT_MARGIN_RESET     0x00000018u
+#define FG_PRECHECK_RESET       0x00000000u
 #define FG_GAIN_RESET           0x00000800u
 #define FG_OFFSET_RESET         0x00000000u
 #define FG_INV_L_RESET          0x00000000u

@@ -174,6 +174,7 @@ package regs_model_pkg;
       add('h098, 'hFFFF, 'h1010);
       add('h0D8, 'hFF, 0);
       add('h09C, 'hFF, 'h18);
+      add('h0BC, 'hFFF, 0);
       for (int k = 0; k < 6; k++) begin
         add(addr_t'('h0C0 + 4 * k), 'hFF_FFFF, 0);
         add(addr_t'('h0E0 + 4 * k), 'hFF_FFFF, 0);
@@ -593,6 +594,7 @@ package regs_model_pkg;
       c.pg_win = act['h098][7:0];
       c.pg_deb = act['h098][15:8];
       c.slope_margin = act['h09C][7:0];
+      c.diode = act['h0BC][11:0];
       c.coef_a.b0 = act['h0C0][23:0];
       c.coef_a.b1 = act['h0C4][23:0];
       c.coef_a.b2 = act['h0C8][23:0];

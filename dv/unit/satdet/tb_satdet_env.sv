@@ -84,6 +84,9 @@ module tb_satdet_env
   int vref_start;
   int vref_end;
   int vref_step_clocks;
+  int diode;
+  int stale_every;
+  int gap_percent;
   int ton_min;
   int ton_max;
   int tv_min;
@@ -136,6 +139,9 @@ module tb_satdet_env
     vref_start = 500;
     vref_end = 500;
     vref_step_clocks = 64;
+    diode = 0;
+    stale_every = 0;
+    gap_percent = 0;
     ton_min = 40;
     ton_max = 300;
     tv_min = 3;
@@ -182,6 +188,10 @@ module tb_satdet_env
     bit teach;
     int limit;
     int expected;
+    int off_slope;
+    int dead_fall;
+    int fall_clocks;
+    bit settled;
     int base;
     int ratio;
     int margin;
@@ -209,6 +219,8 @@ module tb_satdet_env
     bit seen;
     int vref;
     int scale;
+    int diode;
+    int dt_lh;
     int inv_l[NUM_PHASES];
   } intake_t;
 
@@ -226,7 +238,18 @@ module tb_satdet_env
   int m_floor[NUM_PHASES];
   int m_corr[NUM_PHASES];
   int m_off[NUM_PHASES];
+  int m_off_clock[NUM_PHASES];
+  int m_off_cyc[NUM_PHASES];
+  bit m_off_ok[NUM_PHASES];
+  bit m_moved[NUM_PHASES];
   int m_snap[NUM_PHASES];
+  int m_snap_clock[NUM_PHASES];
+  int m_snap_cyc[NUM_PHASES];
+  bit m_snap_ok[NUM_PHASES];
+  int m_off_slope[NUM_PHASES];
+  int m_dead_fall[NUM_PHASES];
+  int pre_withheld_stale;
+  int pre_withheld_sample;
   int m_ton[NUM_PHASES];
   int m_pre_fire_at[NUM_PHASES];
   int m_pre_allowed[NUM_PHASES];
@@ -332,6 +355,18 @@ module tb_satdet_env
     return int'(value);
   endfunction
 
+  // Off-time slope and dead-time fall, from the same intake as the expected slope
+  function automatic int off_slope_of(intake_t entry, int p);
+    longint value;
+    value = (((longint'(entry.vref) * entry.scale) >>> 10) * entry.inv_l[p]) >>> 12;
+    if (value > 32767) value = 32767;
+    return int'(value);
+  endfunction
+
+  function automatic int dead_fall_of(intake_t entry, int p);
+    return int'((longint'(entry.diode) * entry.dt_lh * entry.inv_l[p]) >>> 12);
+  endfunction
+
   function automatic int sext(int value, int width);
     int shift;
     shift = 32 - width;
@@ -369,7 +404,16 @@ module tb_satdet_env
       m_floor[p] = knee_floor(m_knee[p]);
       m_corr[p] = 0;
       m_off[p] = 0;
+      m_off_clock[p] = -1000;
+      m_off_cyc[p] = 0;
+      m_off_ok[p] = 0;
+      m_moved[p] = 1;
       m_snap[p] = 0;
+      m_snap_clock[p] = -1000;
+      m_snap_cyc[p] = 0;
+      m_snap_ok[p] = 0;
+      m_off_slope[p] = 0;
+      m_dead_fall[p] = 0;
       m_ton[p] = 0;
       m_start_clock[p] = -100;
       m_pre_fire_at[p] = NEVER;
@@ -430,11 +474,15 @@ module tb_satdet_env
     x = ev.current;
     if (!ev.tag.on) begin
       m_off[p]   = x;
+      m_off_clock[p] = now_clock;
+      m_off_cyc[p] = ev.tag.cyc;
+      m_off_ok[p] = 1;
       w_open[p]  = 0;
       w_first[p] = 0;
       w_seen[p]  = 0;
       return;
     end
+    m_off_ok[p] = 0;
     if (ev.tag.blanked) begin
       w_open[p]  = 0;
       w_first[p] = 0;
@@ -559,27 +607,37 @@ module tb_satdet_env
     end
 
     // Pre-check on the state before this clock's samples. Five clocks after the start
-    // everything is known: the on-time J the prediction allows, the request clock c and
-    // whether c shortens the pulse. The phase raises it in clock c unless the cycle
-    // already requested.
+    // everything is known: the gap G at the rise from the sample of clock s + 2, the
+    // on-time J the prediction allows, the request clock c and whether c shortens the
+    // pulse. The phase raises it in clock c unless the cycle already requested.
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
-        longint need;
+        longint gap;
+        int fall_clocks;
         int allowed;
         int r;
         int c;
+        bit usable;
         m_pre_fire_at[p] = NEVER;
-        need = 64 * (longint'(rec[p][0].limit) - m_snap[p]);
-        if (need <= 0) allowed = 0;
+        fall_clocks = m_start_clock[p] + 2 - m_snap_clock[p] + rec[p][0].fall_clocks;
+        gap = 64 * (longint'(rec[p][0].limit) - m_snap[p])
+            + longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
+        usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
+            && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc;
+        if (gap <= 0) allowed = 0;
         else if (rec[p][0].base == 0) allowed = NEVER;
-        else allowed = int'((need - 1) / rec[p][0].base);
+        else allowed = int'((gap - 1) / rec[p][0].base);
         r = m_start_clock[p] + 1 + m_dt_lh[p];
         if (allowed != NEVER) begin
           c = r - 1 + allowed;
           if (c < m_start_clock[p] + PRECHECK_LAT) c = m_start_clock[p] + PRECHECK_LAT;
-          if (c <= r + m_ton[p] - 2) begin
-            m_pre_fire_at[p] = c - 1;
-            m_pre_allowed[p] = allowed;
+          if (c <= r + m_ton[p] - 2 && !rec[p][0].slope) begin
+            if (!usable) pre_withheld_sample++;
+            else if (!rec[p][0].settled) pre_withheld_stale++;
+            else begin
+              m_pre_fire_at[p] = c - 1;
+              m_pre_allowed[p] = allowed;
+            end
           end
         end
       end
@@ -612,11 +670,16 @@ module tb_satdet_env
       end
     end
 
-    // On-time capture and off-time snapshot
+    // On-time capture, and the off-time sample two clocks after the start
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (pwm_bus.ton_valid[p]) begin
-        m_ton[p]  = pwm_bus.ton[p];
+        m_ton[p] = pwm_bus.ton[p];
+      end
+      if (now_clock == m_start_clock[p] + 2) begin
         m_snap[p] = m_off[p];
+        m_snap_clock[p] = m_off_clock[p];
+        m_snap_cyc[p] = m_off_cyc[p];
+        m_snap_ok[p] = m_off_ok[p];
       end
     end
 
@@ -689,6 +752,11 @@ module tb_satdet_env
         fresh.cyc = (int'(pwm_bus.cyc[p]) + 1) % 16;
         fresh.armed = m_armed;
         fresh.expected = m_expected[p];
+        fresh.off_slope = m_off_slope[p];
+        fresh.dead_fall = m_dead_fall[p];
+        fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
+        fresh.settled = !m_moved[p];
+        m_moved[p] = cfg_bus.activate;
         fresh.limit = knee_at_start[p] - sext(int'(cfg_bus.active.knee_margin), CUR_MAX_W);
         fresh.ratio = cfg_bus.active.ratio;
         fresh.margin = cfg_bus.active.slope_margin;
@@ -718,11 +786,16 @@ module tb_satdet_env
     end
     m_intake.vref  = seq_bus.vref;
     m_intake.scale = cfg_bus.active.vref_scale;
+    m_intake.diode = cfg_bus.active.diode;
+    m_intake.dt_lh = cfg_bus.active.dt_lh;
     for (int p = 0; p < NUM_PHASES; p++) begin
       m_intake.inv_l[p] = cfg_bus.phase[p].inv_l;
     end
     for (int p = 0; p < NUM_PHASES; p++) begin
       m_expected[p] = expected_of(m_line[2], p);
+      m_off_slope[p] = off_slope_of(m_line[2], p);
+      m_dead_fall[p] = dead_fall_of(m_line[2], p);
+      if (!pwm_bus.start[p] && cfg_bus.activate) m_moved[p] = 1;
     end
     m_armed   = m_line[2].seen;
     m_line[3] = m_line[2];
@@ -772,6 +845,7 @@ module tb_satdet_env
   int ph_sweep[NUM_PHASES];
   bit ph_exact_placed[NUM_PHASES];
   bit ph_first_drop[NUM_PHASES];
+  bit ph_gap[NUM_PHASES];
   int first_drops;
   lane_event_t lane_q[NUM_LANES][int];
   lane_event_t lane_now[NUM_LANES];
@@ -873,6 +947,7 @@ module tb_satdet_env
     ph_exact_placed[p] = 0;
     ph_s2[p] = ph_s1[p];
     ph_first_drop[p] = first_drop_percent != 0 && $urandom_range(0, 99) < first_drop_percent;
+    ph_gap[p] = gap_percent != 0 && $urandom_range(0, 99) < gap_percent;
     if (ph_first_drop[p]) begin
       // Steep from the start and missing its first post-blanking sample. Taught from the
       // samples after the gap, it would pull the correction far up.
@@ -974,6 +1049,8 @@ module tb_satdet_env
             sample.drop = 1;
             first_drops++;
           end
+          // No sample reaches the lane in the last 70 clocks before the next start
+          if (ph_gap[p] && t + adc_lat + 3 >= ph_next_start[p] - 70) sample.drop = 1;
           sample.valid = !sample.drop;
 
           // The first post-blanking sample that reaches the lane after the next start is
@@ -1025,11 +1102,25 @@ module tb_satdet_env
       else vref_now = (vref_start - steps < vref_end) ? vref_end : vref_start - steps;
     end
     seq_bus.vref <= VREF_W'(vref_now);
+
+    // Commit activations that move KNEE_MARGIN and DIODE, active from the next clock
+    cfg_bus.activate <= 1'b0;
+    if (stale_every != 0 && !reset_now) begin
+      if (t % stale_every == stale_every / 2) cfg_bus.activate <= 1'b1;
+      if (t % stale_every == stale_every / 2 + 1) begin
+        cfg_now.knee_margin = CUR_MAX_W'((cfg_now.knee_margin == CUR_MAX_W'(knee_margin)) ?
+                                         knee_margin + 12 : knee_margin);
+        cfg_now.diode = VIN_W'($urandom_range(0, 200));
+        cfg_bus.active <= cfg_now;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
+  cfg_t cfg_now;
+
   task automatic apply_settings();
     cfg_t c;
     c = cfg_reset(NUM_PHASES);
@@ -1047,6 +1138,8 @@ module tb_satdet_env
     c.base_bound = BASE_W'(base_bound);
     c.knee_margin = CUR_MAX_W'(knee_margin);
     c.vref_scale = VREF_SCALE_W'(vref_scale);
+    c.diode = VIN_W'(diode);
+    cfg_now = c;
     cfg_bus.active <= c;
     for (int p = 0; p < NUM_PHASES; p++) begin
       phase_cfg_t pc;
@@ -1283,6 +1376,8 @@ module tb_satdet_env
       knee_low[p] = NEVER;
     end
     checked_clocks = 0;
+    pre_withheld_stale = 0;
+    pre_withheld_sample = 0;
     exp_valid = 0;
     dump_fd = 0;
     if (!$value$plusargs("BUILD=%s", build_name)) begin
@@ -1651,12 +1746,16 @@ module tb_satdet_env
         run_clocks = 24_000;
         budget = 26_000;
       end
-      "precheck_cut", "precheck_lead": begin
+      "precheck_cut", "precheck_lead", "precheck_stale", "precheck_sample": begin
         // Mostly peak mode, with off-time samples below and above the limit so that
-        // the pre-check cancels, cuts before the crossing and leaves pulses alone
+        // the pre-check cancels, cuts before the crossing and leaves pulses alone.
+        // The stale variant activates a commit every 1000 clocks, and the sample
+        // variant runs long pulses and gaps in the samples before some starts.
         period = 112;
-        dt_lh = (scenario == "precheck_cut") ? 8 : 2;
+        dt_lh = (scenario == "precheck_lead") ? 2 : 8;
         void'($value$plusargs("DT_LH=%d", dt_lh));
+        if (scenario == "precheck_stale") stale_every = 1000;
+        if (scenario == "precheck_sample") gap_percent = 10;
         blank = 4;
         adc_lat = 31;
         ton_min = 3;
@@ -1673,6 +1772,14 @@ module tb_satdet_env
         valley_max = 260;
         run_clocks = 60_000;
         budget = 70_000;
+        void'($value$plusargs("ADC_LAT=%d", adc_lat));
+        void'($value$plusargs("PERIOD=%d", period));
+        void'($value$plusargs("VREF=%d", vref_start));
+        void'($value$plusargs("DIODE=%d", diode));
+        vref_end = vref_start;
+        run_clocks = run_clocks / 112 * period;
+        budget = run_clocks + 10_000;
+        if (scenario == "precheck_sample") ton_max = 90;
       end
       "random_init": begin
         period = 200;
@@ -1805,13 +1912,21 @@ module tb_satdet_env
         if (slope_cycles != 0) reason = "slope mode with ADC latency 31 at 4 MHz";
         else if (pre_requests < 5) reason = "too few pre-check requests";
       end
-      "precheck_cut", "precheck_lead": begin
+      "precheck_cut", "precheck_lead", "precheck_stale": begin
         $display(
             "%s: pre-check %0d cancels, %0d cuts at the allowed on-time, %0d cuts past it, %0d wrong",
             test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
+        $display("%s: off slope %0d, dead-time fall %0d; withheld %0d for a commit, %0d for the sample",
+                 test_name, m_off_slope[0], m_dead_fall[0], pre_withheld_stale, pre_withheld_sample);
         if (pre_wrong != 0) reason = $sformatf("%0d pre-check requests off the rule", pre_wrong);
         else if (pre_cuts < 100) reason = "too few cuts at the allowed on-time";
         else if (scenario == "precheck_cut" && pre_cancels < 20) reason = "too few cancels";
+        else if (scenario == "precheck_stale" && pre_withheld_stale < 20)
+          reason = "too few pre-checks withheld after an activation";
+        else if (scenario == "precheck_sample" && pre_withheld_sample < 20)
+          reason = "too few pre-checks withheld for an old or on-time sample";
+        else if (m_off_slope[0] == 0) reason = "no off-time slope";
+        else if (diode != 0 && m_dead_fall[0] == 0) reason = "no dead-time fall";
         else if (scenario == "precheck_lead" && pre_early < 20)
           reason = "too few allowed on-times shorter than the earliest request leaves";
       end
