@@ -85,6 +85,7 @@ module tb_satdet_env
   int vref_end;
   int vref_step_clocks;
   int diode;
+  cfg_t cfg_now;
   int stale_every;
   int gap_percent;
   int ton_min;
@@ -1119,8 +1120,6 @@ module tb_satdet_env
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  cfg_t cfg_now;
-
   task automatic apply_settings();
     cfg_t c;
     c = cfg_reset(NUM_PHASES);
@@ -1912,7 +1911,7 @@ module tb_satdet_env
         if (slope_cycles != 0) reason = "slope mode with ADC latency 31 at 4 MHz";
         else if (pre_requests < 5) reason = "too few pre-check requests";
       end
-      "precheck_cut", "precheck_lead", "precheck_stale": begin
+      "precheck_cut", "precheck_lead", "precheck_stale", "precheck_sample": begin
         $display(
             "%s: pre-check %0d cancels, %0d cuts at the allowed on-time, %0d cuts past it, %0d wrong",
             test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
