@@ -354,7 +354,9 @@ Alongside E_p, each phase has an off-time slope F_p and a dead-time term D_p:
 
 ``D_p = floor(DIODE * DT_LH * INV_L_p / 4096)``
 
-F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the F_p and D_p of its start clock as F and D.
+F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the D_p of its start clock as D, and the F_p of its start clock as F when ``pgood`` is high in that clock. With ``pgood`` low, F is zero.
+
+The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says, so a fall counted from the reference would put the prediction low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference the fall over 14 clocks is over-counted by 2 LSB. Without ``pgood`` the cycle counts only the diode's share, which holds at any Vout.
 
 Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
 
@@ -397,6 +399,7 @@ trim rounding of x                          0.5                    either  0.08 
 sense noise of n LSB                        n                      either  0.15 n           0.37 n
 body diode with DIODE zero                  DT_LH * Vd / L         early   0.5              1.25
 resistive drop at 7 A, off-time fall        3 % of F k             early   0.03             0.08
+Vout 32 mV under the reference (pgood)      4 % of F k             late    0.04             0.1
 inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
 ==========================================  =====================  ======  ===============  ===============
 

@@ -15,6 +15,7 @@ module fg_satdet
     input logic             rst_n,
     input logic             vin_valid,
     input logic [VIN_W-1:0] vin_code,
+    input logic             pgood,
 
     fg_cfg_if.sink     cfg,
     fg_lane_if.sink    lane,
@@ -230,6 +231,7 @@ module fg_satdet
         .off_slope     (off_slope[l*LANE_PHASES+:LANE_PHASES]),
         .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
         .activate      (cfg.activate),
+        .pgood         (pgood),
         .armed         (armed),
         .knee_init     (knee_init[l*LANE_PHASES+:LANE_PHASES]),
         .knee_load     (knee_load[l*LANE_PHASES+:LANE_PHASES]),

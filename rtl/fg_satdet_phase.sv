@@ -32,6 +32,7 @@ module fg_satdet_phase
     input logic        [    EXP_W-1:0] off_slope,
     input logic        [   DEAD_W-1:0] dead_fall,
     input logic                        activate,
+    input logic                        pgood,
     input logic                        armed,
     input logic signed [CUR_MAX_W-1:0] knee_init,
     input logic                        knee_load,
@@ -121,7 +122,8 @@ module fg_satdet_phase
     fresh.armed = armed;
     fresh.limit = limit_now;
     fresh.expected = expected;
-    fresh.off_slope = off_slope;
+    // The reference stands for Vout only while the rail is in its window
+    fresh.off_slope = pgood ? off_slope : '0;
     fresh.dead_fall = dead_fall;
     fresh.fall_clocks = FALL_CLK_W'(1) + FALL_CLK_W'(active.dt_lh) + FALL_CLK_W'(active.adc_lat);
     fresh.settled = !moved_q;

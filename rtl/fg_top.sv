@@ -113,6 +113,7 @@ module fg_top
       .rst_n(rst_n),
       .vin_valid(vin_valid),
       .vin_code(vin_code),
+      .pgood(pgood),
       .cfg(cfg_bus.sink),
       .lane(lane_bus.sink),
       .pwm(pwm_bus.sink),

@@ -26,6 +26,7 @@ module tb_satdet_env
 
   // Device under test
   logic rst_n;
+  logic pgood;
   logic vin_valid;
   logic [VIN_W-1:0] vin_code;
 
@@ -48,6 +49,7 @@ module tb_satdet_env
       .rst_n(rst_n),
       .vin_valid(vin_valid),
       .vin_code(vin_code),
+      .pgood(pgood),
       .cfg(cfg_bus.sink),
       .lane(lane_bus.sink),
       .pwm(pwm_bus.sink),
@@ -85,6 +87,7 @@ module tb_satdet_env
   int vref_end;
   int vref_step_clocks;
   int diode;
+  int pgood_low_percent;
   cfg_t cfg_now;
   int stale_every;
   int gap_percent;
@@ -141,6 +144,7 @@ module tb_satdet_env
     vref_end = 500;
     vref_step_clocks = 64;
     diode = 0;
+    pgood_low_percent = 0;
     stale_every = 0;
     gap_percent = 0;
     ton_min = 40;
@@ -753,7 +757,7 @@ module tb_satdet_env
         fresh.cyc = (int'(pwm_bus.cyc[p]) + 1) % 16;
         fresh.armed = m_armed;
         fresh.expected = m_expected[p];
-        fresh.off_slope = m_off_slope[p];
+        fresh.off_slope = pgood ? m_off_slope[p] : 0;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
         fresh.settled = !m_moved[p];
@@ -1103,6 +1107,9 @@ module tb_satdet_env
       else vref_now = (vref_start - steps < vref_end) ? vref_end : vref_start - steps;
     end
     seq_bus.vref <= VREF_W'(vref_now);
+
+    // Power good low for whole stretches of 200 clocks
+    if (t % 200 == 0) pgood <= $urandom_range(0, 99) >= pgood_low_percent;
 
     // Commit activations that move KNEE_MARGIN and DIODE, active from the next clock
     cfg_bus.activate <= 1'b0;
@@ -1755,6 +1762,7 @@ module tb_satdet_env
         void'($value$plusargs("DT_LH=%d", dt_lh));
         if (scenario == "precheck_stale") stale_every = 1000;
         if (scenario == "precheck_sample") gap_percent = 10;
+        void'($value$plusargs("PGOOD_LOW=%d", pgood_low_percent));
         blank = 4;
         adc_lat = 31;
         ton_min = 3;
