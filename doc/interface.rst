@@ -354,9 +354,9 @@ Alongside E_p, each phase has an off-time slope F_p and a dead-time term D_p:
 
 ``D_p = floor(DIODE * DT_LH * INV_L_p / 4096)``
 
-F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the D_p of its start clock as D, and the F_p of its start clock as F when ``pgood`` is high in that clock. With ``pgood`` low, F is zero.
+F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the F_p and D_p of its start clock as F and D, and whether ``pgood`` is high in its start clock. A cycle that starts with ``pgood`` high is in the window.
 
-The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says, so a fall counted from the reference would put the prediction low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference the fall over 14 clocks is over-counted by 2 LSB. Without ``pgood`` the cycle counts only the diode's share, which holds at any Vout.
+The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore counts no off-time fall, only the diode's share, and lets the current rise by ``(B + F) / 64`` per clock, which is the rise with Vout taken as zero. Its prediction can then only be high, whatever the rail does.
 
 Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
 
@@ -373,21 +373,21 @@ The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the e
 
 clocks, with the cycle's DT_LH and ADC_LAT. With B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/64 LSB, is
 
-``G = 64 (L - x) + F k + D``
+``G = 64 (L - x) + F k + D`` in the window, and ``G = 64 (L - x) + D`` out of it,
 
-and the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + B j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``B j < G``, or zero when G is zero or negative. J is unbounded when B is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
+and with the rise ``R = B`` in the window and ``R = B + F`` out of it, the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + R j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``R j < G``, or zero when G is zero or negative. J is unbounded when R is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
 
 The pre-check request carries the new cycle's id and is raised in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``B * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most B, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``R * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most R, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
 For example, take the regulation board at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102, INV_L 777, so REF = 149, F = 28 and B = 429), DT_LH 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 64 * 179 + 28 * 14 = 11848. The pulse may run J = 27 clocks (429 * 27 = 11583 is below G, while 429 * 28 = 12012 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 4096) = 212, G = 12060 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
 
-The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock B / 64. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (B / 64))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
+The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock B / 64. The table is for cycles in the window. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (B / 64))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
 
 ==========================================  =====================  ======  ===============  ===============
 term                                        size in LSB            effect  12 V, clocks     5 V, clocks
@@ -403,7 +403,7 @@ Vout 32 mV under the reference (pgood)      4 % of F k             late    0.04 
 inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. With DIODE zero, as in the peak-fallback tests, the diode's bias of 3.3 LSB covers noise of ±2 LSB.
+The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall and by ``F / 64`` per clock of rise less the share of the real Vout, so cuts come early by about a clock at 12 V in and more at 5 V, which is where a rail in overload wants to be.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 

@@ -197,6 +197,7 @@ module tb_satdet_env
     int dead_fall;
     int fall_clocks;
     bit settled;
+    bit in_window;
     int base;
     int ratio;
     int margin;
@@ -618,20 +619,25 @@ module tb_satdet_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
         longint gap;
+        longint rise;
         int fall_clocks;
         int allowed;
         int r;
         int c;
         bit usable;
         m_pre_fire_at[p] = NEVER;
+        // Out of the power-good window no fall is counted and the rise takes the
+        // off-time slope on top, as if Vout were zero
         fall_clocks = m_start_clock[p] + 2 - m_snap_clock[p] + rec[p][0].fall_clocks;
+        if (!rec[p][0].in_window) fall_clocks = 0;
+        rise = rec[p][0].base + (rec[p][0].in_window ? 0 : rec[p][0].off_slope);
         gap = 64 * (longint'(rec[p][0].limit) - m_snap[p])
             + longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
         usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
             && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc;
         if (gap <= 0) allowed = 0;
-        else if (rec[p][0].base == 0) allowed = NEVER;
-        else allowed = int'((gap - 1) / rec[p][0].base);
+        else if (rise == 0) allowed = NEVER;
+        else allowed = int'((gap - 1) / rise);
         r = m_start_clock[p] + 1 + m_dt_lh[p];
         if (allowed != NEVER) begin
           c = r - 1 + allowed;
@@ -757,7 +763,8 @@ module tb_satdet_env
         fresh.cyc = (int'(pwm_bus.cyc[p]) + 1) % 16;
         fresh.armed = m_armed;
         fresh.expected = m_expected[p];
-        fresh.off_slope = pgood ? m_off_slope[p] : 0;
+        fresh.off_slope = m_off_slope[p];
+        fresh.in_window = pgood;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
         fresh.settled = !m_moved[p];
