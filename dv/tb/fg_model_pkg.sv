@@ -7,6 +7,9 @@ package fg_model_pkg;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LANE_LAT = 3;
 
+  // Pre-check setting, DIODE
+  localparam int REG_PRECHECK = 'h0BC;
+
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -97,6 +100,7 @@ package fg_model_pkg;
     int knee_margin = 0;
     int base_bound = 'h100;
     int slope_margin = 'h18;
+    int diode = 0;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -169,6 +173,7 @@ package fg_model_pkg;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
       c.slope_margin = slope_margin;
+      c.diode = diode;
       c.vref_scale = vref_scale;
       c.coef_sel = coef_sel;
       c.nl_en = nl_en;
@@ -248,6 +253,7 @@ package fg_model_pkg;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
       word[ADDR_SAT_MARGIN] = 'h18;
+      word[REG_PRECHECK] = 0;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -303,6 +309,7 @@ package fg_model_pkg;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
         ADDR_SAT_MARGIN: return 32'h00FF;
+        REG_PRECHECK: return 32'h0FFF;
         default: return 0;
       endcase
     endfunction
@@ -464,6 +471,7 @@ package fg_model_pkg;
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
       s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
+      s.diode = get(REG_PRECHECK) & 'hFFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -542,6 +550,13 @@ package fg_model_pkg;
     int base_shift;
     int base_bound;
     int slope_margin;
+
+    // Pre-check context: off-time slope F, dead-time term D, the phase's
+    // previous start and whether a commit activated since it
+    longint off_slope;
+    longint diode_term;
+    longint prev_start = -1;
+    bit after_activation;
 
     // First request of the cycle
     bit raised;
@@ -634,7 +649,6 @@ package fg_model_pkg;
     bit bal_live;
     int phase_avg_lat = 7;
     int precheck_lat = PRECHECK_LAT;
-    int ton_valid_lat = 3;
     int prot_lat = 2;
     int sat_fault_lat = 10;
     int mask_load_lead = 4;
@@ -692,6 +706,14 @@ package fg_model_pkg;
     int on_strobes[8];
     longint precheck_at[8];
     fg_cycle precheck_cycle[8];
+    int precheck_sample_lat = 2;
+    longint last_start[8];
+    bit activated[8];
+    bit lane_seen[8];
+    longint lane_x[8];
+    bit lane_on[8];
+    int lane_cyc[8];
+    longint lane_at[8];
     bit hs_now[8];
     bit ls_now[8];
     int cyc_now[8];
@@ -914,6 +936,13 @@ package fg_model_pkg;
         on_strobes[p] = 0;
         precheck_at[p] = -1;
         precheck_cycle[p] = null;
+        last_start[p] = -1;
+        activated[p] = 0;
+        lane_seen[p] = 0;
+        lane_x[p] = 0;
+        lane_on[p] = 0;
+        lane_cyc[p] = 0;
+        lane_at[p] = -1;
         due_q[p].delete();
         win_x[p].delete();
         win_open[p] = 0;
@@ -1126,6 +1155,7 @@ package fg_model_pkg;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
       if (a == ADDR_SAT_MARGIN) return 1;
+      if (a == REG_PRECHECK) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
@@ -1403,6 +1433,13 @@ package fg_model_pkg;
 
       average_item(it);
       if (!it.drop && !it.on) last_off_x[p] = it.x;
+      if (!it.drop) begin
+        lane_seen[p] = 1;
+        lane_x[p] = it.x;
+        lane_on[p] = it.on;
+        lane_cyc[p] = it.cyc;
+        lane_at[p] = it.lane_clock;
+      end
 
       // Overcurrent
       if (!running()) ocp_count[p] = 0;
@@ -1904,9 +1941,15 @@ package fg_model_pkg;
       c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
+      c.off_slope = off_slope(p, now);
+      c.diode_term = diode_term(p, now);
+      c.prev_start = last_start[p];
+      c.after_activation = activated[p];
+      last_start[p] = now;
+      activated[p] = 0;
 
       if (!c.slope_mode && !c.skipped) begin
-        precheck_at[p] = now + (ton_valid_lat < 0 ? 0 : ton_valid_lat);
+        precheck_at[p] = now + precheck_sample_lat;
         precheck_cycle[p] = c;
       end
 
@@ -1933,22 +1976,50 @@ package fg_model_pkg;
       if (keep_cycles) done_cycles.push_back(c);
     endfunction
 
-    // Peak-mode pre-check on the newest off-time sample on the lane by the end
-    // of the cycle's ton_valid clock. The pulse keeps the clocks whose
-    // predicted current stays below the limit, and only a shortened pulse gets
-    // a request.
+    // Off-time slope F_p and dead-time term D_p of phase p as seen in clock c,
+    // from the reference and settings of clock c - EXP_SLOPE_LAT
+    function longint off_slope(int p, longint c);
+      fg_model_set s;
+      longint vr, ref_codes, f;
+      int idx;
+      s   = active_at(c - EXP_SLOPE_LAT);
+      idx = vref_hist.size() - 1 - EXP_SLOPE_LAT;
+      vr  = (idx >= 0) ? vref_hist[idx] : 0;
+      ref_codes = (vr * s.vref_scale) >>> 10;
+      f = (ref_codes * s.inv_l[p]) >>> 12;
+      return (f > 32767) ? 32767 : f;
+    endfunction
+
+    function longint diode_term(int p, longint c);
+      fg_model_set s;
+      s = active_at(c - EXP_SLOPE_LAT);
+      return (longint'(s.diode) * s.dt_lh * s.inv_l[p]) >>> 12;
+    endfunction
+
+    // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
+    // its lane. The sample must be an off-time sample of the previous cycle,
+    // at most 60 clocks old, with no activation since the previous start. It is
+    // moved down to the rise by the off-time slope, and the pulse keeps the
+    // clocks whose predicted current stays below the limit.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
-        longint x, gap, run, clock;
+        longint x, k, gap, run, clock;
         if (precheck_at[p] != now) continue;
         precheck_at[p] = -1;
         c = precheck_cycle[p];
         if (c == null || c.raised || c.ton <= 0) continue;
 
-        // Largest run with 64 x + B j < 64 L
-        x   = last_off_x[p];
-        gap = 64 * (longint'(c.knee_limit) - x);
+        // Stale samples and settings
+        if (!lane_seen[p] || lane_on[p]) continue;
+        if (lane_cyc[p] != (c.cyc + 15) % 16) continue;
+        if (lane_at[p] < c.start - 60) continue;
+        if (c.prev_start < 0 || c.after_activation) continue;
+
+        // Gap at the rise in 1/64 LSB, and the largest run with B j < G
+        x   = lane_x[p];
+        k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
+        gap = 64 * (longint'(c.knee_limit) - x) + c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
         else if (c.baseline <= 0) continue;
         else run = (gap - 1) / c.baseline;
@@ -1958,10 +2029,14 @@ package fg_model_pkg;
         if (clock > c.rise + c.ton - 2) continue;
 
         note($sformatf(
-             "phase %0d pre-check request in %0d, off-time x %0d, limit %0d, run %0d",
+             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, F %0d, D %0d, limit %0d, run %0d",
              p,
              clock,
              x,
+             lane_at[p],
+             k,
+             c.off_slope,
+             c.diode_term,
              c.knee_limit,
              run
              ));
@@ -2650,6 +2725,7 @@ package fg_model_pkg;
           void'(act_from.pop_front());
         end
         commit_busy = 0;
+        foreach (activated[p]) activated[p] = 1;
         for (int p = 0; p < num_phases; p++) begin
           knee_load[p] = knee_mark_pend[p];
           knee_mark_pend[p] = 0;
@@ -2850,7 +2926,7 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PRECHECK_LAT=%d", value)) model.precheck_lat = value;
       if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
       if ($value$plusargs("FG_SHED_AT_REPORT=%d", value)) model.shed_at_report = value;
-      if ($value$plusargs("FG_TON_VALID_LAT=%d", value)) model.ton_valid_lat = value;
+      if ($value$plusargs("FG_PRECHECK_SAMPLE_LAT=%d", value)) model.precheck_sample_lat = value;
       if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
@@ -3119,7 +3195,7 @@ package fg_model_pkg;
       $display(
           "  not modelled: the fault log, and the timing of STATUS bits other than the counters' events");
       $display("  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
-               model.phase_avg_lat, model.ton_valid_lat);
+               model.phase_avg_lat, model.precheck_sample_lat);
       $display(
           "  OCP fault state 1 clock after the sample is on the lane, mask reload %0d clocks before the wrap",
           model.mask_load_lead + 1);

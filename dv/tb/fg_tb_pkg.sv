@@ -42,6 +42,7 @@ package fg_tb_pkg;
   localparam int VERR_MAX = 255;
   localparam int VERR_MIN = -256;
   localparam int LATENCY_LIMIT = 6;
+  localparam int HISTORY = 8192;
 
   // The scoreboard numbers clocks from the first snapshot, one behind the
   // environment's count
@@ -819,6 +820,13 @@ package fg_tb_pkg;
     int cycles_closed[8];
     bit hs_before[8];
 
+    // Plant history for measurements, indexed by clock modulo its length: the
+    // current of every phase and Vout after each clock's step, and that step's Vin
+    bit keep_history;
+    real hist_il[8][HISTORY];
+    real hist_vout[HISTORY];
+    real hist_vin[HISTORY];
+
     function new(virtual fg_tb_if vif, int num_phases, int sample_width, int window);
       this.vif = vif;
       this.num_phases = num_phases;
@@ -879,6 +887,12 @@ package fg_tb_pkg;
       mon.observe(clock, hs, ls, plant);
       plant.step(hs, ls);
       mon.observe_current(plant);
+      if (keep_history) begin
+        int slot = int'(clock % HISTORY);
+        for (int p = 0; p < num_phases; p++) hist_il[p][slot] = plant.il[p];
+        hist_vout[slot] = plant.vout;
+        hist_vin[slot]  = plant.vin;
+      end
       for (int p = 0; p < num_phases; p++) begin
         if (hs[p] === 1'b1 && !hs_before[p]) begin
           if (cycle_clocks[p] > 0) begin

@@ -59,6 +59,7 @@
   // so the peak limit cuts pulses until the currents settle below the knee. Short
   // enough for the gate-level netlist.
   class fg_test_regulate_trunc extends fg_test_base;
+    int period = 450;
     real vref = 0.75;
     real isat = 7.0;
     real step_amps = 18.0;
@@ -68,13 +69,19 @@
       budget_clocks = 200000;
     endfunction
 
+    function real highest_current();
+      real highest = -100.0;
+      for (int p = 0; p < num_phases; p++) if (env.il_max[p] > highest) highest = env.il_max[p];
+      return highest;
+    endfunction
+
     task body();
       bit ok;
       bit [31:0] status;
       int knee_code;
       real mean, vmin, vmax;
 
-      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      rail_defaults(12.0, vref, period, 150e-9, "vin12");
       cfg.peak_backstop = 1;
       knee_code = current_code(isat, sample_width);
       for (int p = 0; p < num_phases; p++) begin
@@ -93,11 +100,13 @@
       check(!status[ST_TRUNC], "a pulse was cut before the step");
       env.plant.iload += step_amps;
       measure_vout(20000, mean, vmin, vmax);
-      note($sformatf("step up: Vout min %.4f max %.4f", vmin, vmax));
+      note($sformatf("step up: Vout min %.4f max %.4f, highest phase current %.3f A", vmin, vmax,
+                     highest_current()));
       read_status(status);
       check(status[ST_TRUNC], "the step cut no pulse");
       check(vmin > vref - 0.12 && vmax < vref + 0.12, "step up left the protection band");
       check_regulation(vref, 0.010, 10000, "after the step");
+      note($sformatf("highest phase current once settled %.3f A", highest_current()));
       check(vif.pgood === 1'b1, "pgood low after the step");
       check_no_faults("end of run");
     endtask
@@ -1359,6 +1368,107 @@
     endtask
   endclass
 
+  // Frequency change from 4 MHz to 300 kHz with a detection pending at the
+  // activation, under 22.7 A, which the phases carry at both periods. The 5 A
+  // knee of the 4 MHz set lets the pre-check cut the currents that overshoot
+  // after a step from 12 A, and COMMIT is written at the first cut, so pulses
+  // are still being cut when the 300 kHz set (13.5 A knee, the plant's
+  // inductors saturating at 12 A) activates.
+  class fg_test_freq_change_pending_down extends fg_test_base;
+    real vref = 0.75;
+    real load = 22.7;
+
+    function new(string name = "freq_change_pending_down");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task watch(int clocks, string label);
+      real mean, vmin, vmax;
+      measure_vout(clocks, mean, vmin, vmax);
+      note($sformatf("%s: Vout %.4f to %.4f, mean %.4f", label, vmin, vmax, mean));
+      check(vmin > vref - real'(cfg.uvp_th) * VERR_LSB && vmax < vref + real'(cfg.ovp_th) * VERR_LSB,
+            $sformatf("%s: Vout %.4f to %.4f left the OVP/UVP thresholds", label, vmin, vmax));
+    endtask
+
+    function int truncated_between(longint first, longint last);
+      int count = 0;
+      foreach (sb.cycles[k])
+      if (sb.cycles[k].truncated && sb.cycles[k].report_clock >= first &&
+          sb.cycles[k].report_clock <= last)
+        count++;
+      return count;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] value;
+      int records, waited = 0, pending, earlier;
+      longint write_clock, activation;
+
+      rail_defaults(12.0, vref, 112, 150e-9, "vin12");
+      cfg.dt_lh   = 4;
+      cfg.dt_hl   = 4;
+      cfg.blank   = 4;
+      cfg.adc_lat = 1;
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = current_code(5.0, sample_width);
+        env.plant.isat_nominal[p] = 12.0;
+      end
+      env.plant.iload = 12.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 80000, ok);
+      if (!ok) return;
+      watch(20000, "4 MHz");
+      check_regulation(vref, 0.010, 5000, "4 MHz before the step");
+      check(sb.truncs.size() == 0, $sformatf("%0d pulses cut before the step", sb.truncs.size()));
+
+      // The 300 kHz set waits in the programmed registers
+      cfg.period  = 1500;
+      cfg.max_on  = 1500;
+      cfg.blank   = 12;
+      cfg.adc_lat = 4;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(13.5, sample_width);
+      program_settings();
+
+      // Load step, and the commit at the first cut
+      records = sb.truncs.size();
+      env.plant.iload = load;
+      env.clear_window();
+      while (sb.truncs.size() == records && waited < 8000) begin
+        wait_clocks(2);
+        waited += 2;
+      end
+      check(sb.truncs.size() > records, "no pulse cut within 8000 clocks of the step");
+      write_clock = sb.model.now;
+      regs.write("COMMIT", 1);
+      waited = 0;
+      do begin
+        regs.read("COMMIT", value);
+        waited += 3;
+      end while (value[0] && waited < 4000);
+      check(!value[0], "commit still in flight at its timeout");
+      sync_models();
+      activation = sb.model.act_from[$] - 1;
+      earlier = truncated_between(write_clock - 112, write_clock);
+      pending = truncated_between(write_clock, activation);
+      note($sformatf(
+           "commit written at %0d, %0d clocks after the step, active from %0d: %0d pulses cut in the 4 MHz period before the write, %0d from the write to the activation",
+           write_clock, waited, activation + 1, earlier, pending));
+      note($sformatf("Vout %.4f to %.4f from the step to the activation", env.win_min, env.win_max));
+      check(pending > 0, "no pulse cut between the COMMIT write and the activation");
+      check(env.win_min > vref - real'(cfg.uvp_th) * VERR_LSB &&
+                env.win_max < vref + real'(cfg.ovp_th) * VERR_LSB,
+            $sformatf("Vout %.4f to %.4f around the activation", env.win_min, env.win_max));
+
+      watch(30000, "300 kHz after the activation");
+      check_regulation(vref, 0.010, 10000, "300 kHz");
+      check(vif.pgood === 1'b1, "pgood low at 300 kHz");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
   function automatic fg_test_base create_core_test(string name);
     case (name)
       "regulate": begin
@@ -1367,6 +1477,27 @@
       end
       "regulate_trunc": begin
         fg_test_regulate_trunc t = new();
+        return t;
+      end
+      // The knees of the other periods sit as far above the phase current
+      // after the step (4 A plus half the nominal ripple) as 7 A does at 1 MHz,
+      // where that is 4 A plus 2.34 A. At 300 kHz the ripple alone is 15.6 A,
+      // so a 7 A knee would cut every pulse at any load.
+      "regulate_trunc_4m": begin
+        fg_test_regulate_trunc t = new("regulate_trunc_4m");
+        t.period = 112;
+        t.vref = 0.55;
+        t.isat = 5.1;
+        return t;
+      end
+      "regulate_trunc_300k": begin
+        fg_test_regulate_trunc t = new("regulate_trunc_300k");
+        t.period = 1500;
+        t.isat = 12.5;
+        return t;
+      end
+      "freq_change_pending_down": begin
+        fg_test_freq_change_pending_down t = new();
         return t;
       end
       "random_init": begin

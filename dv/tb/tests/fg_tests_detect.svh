@@ -893,6 +893,294 @@
     endtask
   endclass
 
+  // Where the pre-check cuts land against the plant's own crossing of the
+  // limit, in peak mode at one PERIOD and at 5 V and 12 V in. The loop is held
+  // at DUTY_MAX so MAX_ON sets every on-time, and BLANK 127 leaves no
+  // post-blanking sample in the pulse, so only the pre-check can cut. A
+  // resistive load sweeps each phase's peak current from 1.5 A below the limit
+  // to 0.3 A above it and back. Every cut or cancelled pulse is replayed
+  // uncut from the plant's current before its rise, with the plant's own L(i),
+  // resistance, Vin and Vout, and its position is the clock in which the
+  // replay first reaches the limit minus the first clock with hs_on low (the
+  // rise for a cancelled pulse). Zero ends the pulse in the clock in which it
+  // would have crossed, one is a clock early and a negative position is late.
+  class fg_test_precheck_position extends fg_test_base;
+    localparam int SPAN = 64;
+    localparam int NO_CROSSING = 1000;
+    int period = 450;
+    int noise = 0;
+    int next_cycle;
+    longint lost;
+    int replay_errors;
+    int slope_cycles;
+    int short_commands;
+    int other_cuts;
+    int cuts;
+    int cancels;
+    int uncut;
+    int uncut_at_limit;
+    int near;
+    int histogram[int];
+    longint fall_at[8][longint];
+    string table_rows[$];
+
+    function new(string name = "precheck_position");
+      super.new(name);
+      void'($value$plusargs("PERIOD=%d", period));
+      void'($value$plusargs("SENSE_NOISE=%d", noise));
+      budget_clocks = 160000 + 2 * (120000 + ((240 * period > 150000) ? 240 * period : 150000));
+    endfunction
+
+    // Replay of the uncut pulse of phase p from its rise: the first clock in
+    // which it reaches the limit (-1 when it does not within its on-time and
+    // SPAN more) and its current at the end of the on-time. Over the clocks in
+    // which the real pulse was high the replay must equal the plant.
+    function longint crossing(int p, longint rise, int ton, longint fall, real limit,
+                              output real at_end);
+      real current = env.hist_il[p][(rise-1)%HISTORY];
+      real resistance = env.plant.dcr[p] + env.plant.rds_on * env.plant.rds_scale[p];
+      longint found = -1;
+      at_end = current;
+      for (longint k = rise; k < rise + ton + SPAN; k++) begin
+        real vin = env.hist_vin[k%HISTORY];
+        real vout = env.hist_vout[(k-1)%HISTORY];
+        current = current + (vin - vout - current * resistance) * TCLK /
+            env.plant.inductance(p, current);
+        if (k < fall) begin
+          real diff = current - env.hist_il[p][k%HISTORY];
+          if (diff > 1.0e-9 || diff < -1.0e-9) begin
+            replay_errors++;
+            if (replay_errors <= 3)
+              fail($sformatf("phase %0d clock %0d: replay %.6f A, plant %.6f A", p, k, current,
+                             env.hist_il[p][k%HISTORY]));
+          end
+        end
+        if (k == rise + ton - 1) at_end = current;
+        if (found < 0 && current >= limit) found = k;
+        if (found >= 0 && k >= rise + ton - 1) break;
+      end
+      return found;
+    endfunction
+
+    // Cycles whose replay span has passed. The rise and the commanded on-time
+    // come from the model, the fall from the ports: a cycle with no pulse at
+    // its rise was cancelled, and one shorter than its on-time was cut.
+    function void harvest(real limit, real rise_per_clock, bit flush);
+      foreach (env.mon.pulses[k]) fall_at[env.mon.pulses[k].phase][env.mon.pulses[k].rise] =
+          env.mon.pulses[k].fall;
+      env.mon.pulses.delete();
+      while (next_cycle < sb.cycles.size()) begin
+        fg_cycle c = sb.cycles[next_cycle];
+        longint rise = c.rise + MODEL_CLOCK_OFFSET;
+        longint fall;
+        longint crossed;
+        real at_end;
+        if (!flush && rise + c.ton + SPAN >= env.clock) break;
+        next_cycle++;
+        if (c.phase >= num_phases || c.skipped || c.ton <= 0) continue;
+        if (rise + c.ton + SPAN >= env.clock) continue;
+        if (rise - 1 <= env.clock - HISTORY) begin
+          lost++;
+          continue;
+        end
+        if (c.slope_mode) slope_cycles++;
+        if (c.ton != cfg.max_on) short_commands++;
+        if (c.killed) continue;
+        fall = rise;
+        if (fall_at[c.phase].exists(rise)) begin
+          fall = fall_at[c.phase][rise];
+          fall_at[c.phase].delete(rise);
+        end
+        crossed = crossing(c.phase, rise, c.ton, fall, limit, at_end);
+        if (fall < rise + c.ton) begin
+          int position = (crossed < 0) ? NO_CROSSING : int'(crossed - fall);
+          cuts++;
+          if (fall == rise) cancels++;
+          if (!(c.truncated && c.trig_kind == "precheck")) other_cuts++;
+          if (histogram.exists(position)) histogram[position]++;
+          else histogram[position] = 1;
+        end else begin
+          uncut++;
+          if (crossed >= 0 && crossed < rise + c.ton) begin
+            uncut_at_limit++;
+            if (uncut_at_limit <= 3)
+              fail($sformatf("phase %0d pulse %0d to %0d uncut, reached the limit in clock %0d",
+                             c.phase, rise, rise + c.ton, crossed));
+          end else if (at_end >= limit - rise_per_clock) near++;
+        end
+      end
+      for (int p = 0; p < num_phases; p++)
+        foreach (fall_at[p][r]) if (r < env.clock - HISTORY) fall_at[p].delete(r);
+    endfunction
+
+    // Mean Vout, mean phase current and mean pulse peak over a window
+    task settle(int clocks, output real vout, output real current, output real peak);
+      int count = 0;
+      peak = 0.0;
+      current = 0.0;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      env.clear_window();
+      wait_clocks(clocks);
+      vout = env.win_mean();
+      for (int p = 0; p < num_phases; p++) current += env.phase_mean(p) / real'(num_phases);
+      foreach (env.mon.pulses[k]) begin
+        peak += env.mon.pulses[k].peak;
+        count++;
+      end
+      if (count > 0) peak /= real'(count);
+      env.mon.keep_pulses = 0;
+      env.mon.pulses.delete();
+    endtask
+
+    task leg(real vin, int ton);
+      bit ok;
+      real vout = vin * real'(ton) / real'(period);
+      real ripple = (vin - vout) * real'(ton) * TCLK / 150e-9;
+      real rise_per_clock;
+      real knee_amps = (ripple + 0.5 > 10.0) ? $ceil(ripple + 0.5) : 10.0;
+      real lsb = isense_lsb(sample_width);
+      real limit, mean, low, high, current, peak, half_ripple;
+      int knee_code = current_code(knee_amps, sample_width);
+      int clocks = (240 * period > 150000) ? 240 * period : 150000;
+      int earliest = -1000, latest = 1000, no_crossing = 0;
+      string label = $sformatf("PERIOD %0d, %0.0f V in", period, vin);
+      string spread = "";
+
+      max_hold_rail(vin, vout, period, ton, 150e-9);
+      cfg.blank = 127;
+      limit = real'(knee_code) * lsb;
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = limit;
+      end
+      env.adc.noise_lsb = noise;
+      env.plant.iload = 0.0;
+      env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
+      reset_dut();
+      apply_settings();
+      start_up(vout, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+
+      // The dead times and the resistance lower Vout below Vin TON / PERIOD.
+      // The reference is moved to 10 mV above the rail's own Vout, the edge of
+      // the pgood window, so the loop stays at DUTY_MAX, and the ripple is
+      // taken from the pulses' own peaks.
+      for (int round = 0; round < 3; round++) begin
+        settle(8000, vout, current, peak);
+        env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
+      end
+      settle(8000, vout, current, peak);
+      cfg.vref_target = dac_code(vout + 0.010);
+      program_settings();
+      regs.commit();
+      wait_clocks(6000);
+      settle(8000, vout, current, peak);
+      half_ripple = peak - current;
+      rise_per_clock = (vin - vout) * TCLK / 150e-9;
+      note($sformatf(
+           "%s: reference %.4f V, Vout %.4f V, phase current %.3f A, pulse peak %.3f A",
+           label, real'(cfg.vref_target) * DAC_LSB, vout, current, peak));
+
+      lost = 0;
+      slope_cycles = 0;
+      short_commands = 0;
+      other_cuts = 0;
+      cuts = 0;
+      cancels = 0;
+      uncut = 0;
+      uncut_at_limit = 0;
+      near = 0;
+      histogram.delete();
+      env.keep_history = 1;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      for (int p = 0; p < 8; p++) fall_at[p].delete();
+      wait_clocks(2);
+      next_cycle = sb.cycles.size();
+      env.clear_window();
+
+      // Triangle sweep of the peak current, up and back
+      for (int t = 0; t < clocks; t += 64) begin
+        real phase = real'(t) / real'(clocks);
+        real excess = (phase < 0.5) ? -1.5 + 3.6 * phase : 0.3 - 3.6 * (phase - 0.5);
+        env.plant.gload = real'(num_phases) * (limit - half_ripple + excess) / vout;
+        wait_clocks(64);
+        if (t % 256 == 0) harvest(limit, rise_per_clock, 0);
+      end
+      mean = env.win_mean();
+      low  = env.win_min;
+      high = env.win_max;
+      env.plant.gload = real'(num_phases) * (limit - half_ripple - 1.5) / vout;
+      wait_clocks(ton + SPAN + period + 8);
+      harvest(limit, rise_per_clock, 1);
+      env.keep_history = 0;
+      env.mon.keep_pulses = 0;
+
+      foreach (histogram[position]) begin
+        spread = {spread, (position == NO_CROSSING) ? "none" : $sformatf("%0d", position),
+                  $sformatf(":%0d ", histogram[position])};
+        if (position == NO_CROSSING) no_crossing += histogram[position];
+        else begin
+          if (position > earliest) earliest = position;
+          if (position < latest) latest = position;
+        end
+      end
+      note($sformatf(
+           "%s: TON %0d, limit %0d (%.3f A), ripple %.2f A, Vout %.4f to %.4f (mean %.4f, reference %.4f)",
+           label, ton, knee_code, limit, 2.0 * half_ripple, low, high, mean,
+           real'(cfg.vref_target) * DAC_LSB));
+      note($sformatf(
+           "%s: %0d pre-check cuts (%0d cancelled), positions %s, %0d uncut pulses (%0d within one clock of the limit), %0d uncut at the limit, %0d other cuts, %0d commands below MAX_ON",
+           label, cuts, cancels, spread, uncut, near, uncut_at_limit, other_cuts, short_commands));
+      table_rows.push_back($sformatf(
+                           "position PERIOD %0d Vin %0.0f: cuts %0d, earliest %0d, latest %0d, no crossing %0d, uncut at the limit %0d",
+                           period, vin, cuts, (cuts > no_crossing) ? earliest : 0,
+                           (cuts > no_crossing) ? latest : 0, no_crossing, uncut_at_limit));
+
+      check(lost == 0, $sformatf("%s: %0d cycles fell out of the plant history", label, lost));
+      check(slope_cycles == 0, $sformatf("%s: %0d cycles in slope mode", label, slope_cycles));
+
+      check(other_cuts == 0, $sformatf(
+            "%s: %0d cuts that the model does not give to the pre-check", label, other_cuts));
+      check(cuts >= 20 * num_phases, $sformatf("%s: only %0d pre-check cuts", label, cuts));
+      check(no_crossing == 0, $sformatf(
+            "%s: %0d cut pulses would not have reached the limit within %0d clocks after their on-time",
+            label, no_crossing, SPAN));
+      check(cuts == no_crossing || earliest <= 1, $sformatf(
+            "%s: a cut landed %0d clocks before the crossing", label, earliest));
+      check(cuts == no_crossing || latest >= 0, $sformatf(
+            "%s: a cut landed %0d clocks after the crossing", label, -latest));
+      check(uncut_at_limit == 0, $sformatf(
+            "%s: %0d uncut pulses reached the limit", label, uncut_at_limit));
+      check_no_faults(label);
+    endtask
+
+    task body();
+      int ton5, ton12;
+      // On-times for about 0.55 V out; at 300 kHz and 5 V that would leave
+      // post-blanking samples after BLANK 127, so that leg runs at 0.45 V
+      case (period)
+        1500: begin
+          ton12 = 69;
+          ton5  = 135;
+        end
+        450: begin
+          ton12 = 21;
+          ton5  = 50;
+        end
+        default: begin
+          ton12 = 5;
+          ton5  = 12;
+        end
+      endcase
+      leg(12.0, ton12);
+      leg(5.0, ton5);
+      foreach (table_rows[k]) note(table_rows[k]);
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "latency": begin
@@ -921,6 +1209,10 @@
       end
       "precheck_crossing": begin
         fg_test_precheck_crossing t = new();
+        return t;
+      end
+      "precheck_position": begin
+        fg_test_precheck_position t = new();
         return t;
       end
       default: return null;
