@@ -91,7 +91,7 @@ Voltage loop
 
 fg_vloop accepts one error sample every 16 clocks and runs a fixed-point IIR in units of duty, so a commit that changes the switching frequency does not disturb the output voltage. One pipelined multiplier works on a fixed schedule. The history terms are summed during the 16 clocks before a sample arrives, so only the newest error's product and the nonlinear term follow the valid. The history holds the delivered duty, the clamped output minus the mean shortfall of truncated pulses, and each shortfall is used once. We lower all three history values by it rather than only the newest, because with a type III set the two faster poles would otherwise multiply the drop by about five. Truncation therefore never winds up the integrator, and one cut pulse moves the command by its own shortfall only.
 
-Each phase remembers the period reciprocal of the cycle it is running, so a pulse that ends after a period commit is converted into duty with the period it was timed with. Its loss is multiplied at once on a small multiplier of its own and waits in a register per phase, where a newer report of the phase replaces it. At the next sample an adder tree sums the waiting losses in three clocks, and the shared multiplier scales the sum by the active-count reciprocal. We replace rather than add because the history stands for the duty delivered now, and a stalled error ADC would otherwise pile up every cycle of the stall into one step. AW_SHIFT divides each loss before the sum. A set with a slow integrator needs it, because the whole loss moves the command at once while the integrator takes hundreds of samples to win it back. We learned this from a commit from 300 kHz to 4 MHz, where three cuts right after the activation took 0.018 duty and the rail fell into UVP. The b terms can also run on the mean of the last 2^ERR_AVG errors. The output ripple moves the error by about an LSB within a switching period, and since every phase latches the command at its own start, an unfiltered b0 term hands each phase a different command and works against the current balance. A sample whose sum is above the on-time bound in duty holds the whole history, so the integrator cannot wind above what the PWM can deliver when MIN_OFF is large. The bound is worked out from the sample's settings on two small multipliers in the first steps of the schedule. We hold instead of clamping because a direct-form type III does not take a clamp well. Clamping the newest value alone excites the fast poles, and clamping all three turns every kick of the lead network into a permanent step down.
+Each phase remembers the period reciprocal and the balance trim of the cycle it is running, so a pulse that ends after a period commit is converted into duty with the period it was timed with, and the part of the pulse that its own positive trim asked for is taken off. Its loss is multiplied at once on a small multiplier of its own and kept as the phase's newest loss. A three-level compare tree finds the least newest loss over the active phases, and each report takes that least value into a pending register per phase, where a newer report of the phase replaces it. We take the least value because a higher command still helps while any phase delivers it in full. Counting the cuts of a few phases made the history lose what the integral gain wins back only through a standing error, and one cut pulse in 30 left the rail 37 mV low. At the next sample an adder tree sums the pending losses in three clocks, and the shared multiplier scales the sum by the active-count reciprocal. We replace rather than add because the history stands for the duty delivered now, and a stalled error ADC would otherwise pile up every cycle of the stall into one step. AW_SHIFT divides each loss before the sum, and its reset value is 3. A set with a slow integrator needs it, because a round of cuts on every phase moves the command at once while the integrator takes hundreds of samples to win it back. The b terms can also run on the mean of the last 2^ERR_AVG errors. The output ripple moves the error by about an LSB within a switching period, and since every phase latches the command at its own start, an unfiltered b0 term hands each phase a different command and works against the current balance. A sample whose sum is above the on-time bound in duty holds the whole history, so the integrator cannot wind above what the PWM can deliver when MIN_OFF is large. The bound is worked out from the sample's settings on two small multipliers in the first steps of the schedule. We hold instead of clamping because a direct-form type III does not take a clamp well. Clamping the newest value alone excites the fast poles, and clamping all three turns every kick of the lead network into a permanent step down.
 
 Phase management and sequencing
 -------------------------------

@@ -148,7 +148,7 @@ offset   name          fields                                                   
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
 0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 0,
-                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 0
+                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 3
                        [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
@@ -446,7 +446,19 @@ We hold rather than clamp, because clamping only v[n] lets the fast poles turn t
 Shortfall
 ~~~~~~~~~
 
-Every phase keeps one pending loss L_p, in units of 2^-24 duty. A report of a phase that is in the active mask in the report clock F sets ``L_p = max(0, TON_cmd - TON_dlv) * floor(RECIP_c / 256)``, where ``RECIP_c = floor(2^32 / PERIOD)`` with the PERIOD active in the clock of that cycle's start. A cycle that started before a period commit is therefore converted with its own period. A newer report of the same phase replaces L_p instead of adding to it, so when the error samples stop for longer than a period, the history is lowered by at most the newest cycle of each phase. The report counts only if the loop runs in clocks F to F + 2, and it counts towards the first accepted sample whose valid comes in clock F + 2 or later.
+The loop counts only the duty that no active phase delivered. While one phase still delivers the whole command, a higher command still raises the output, so the integrator has to keep its action. If the loop took the losses of a few phases out of its history anyway, a steady loss would leave a steady error, because the history only comes back through the integral gain ``b0 + b1 + b2``. For example, on the rail of the top-level testbench at PERIOD 450 with every knee at 7 A, one pulse in 30 is cut by about a clock under 24 A. When the loop counted each cut, the rail settled 37 mV low, and with the rule below the cuts leave the command alone.
+
+Every phase keeps the loss of its newest pulse N_p and one pending loss L_p, both in units of 2^-24 duty and zero after reset. A report of a phase that is in the active mask in the report clock F gives
+
+``N_p = max(0, max(0, TON_cmd - TON_dlv) * floor(RECIP_c / 256) - 256 * max(0, T_c))``,
+
+where ``RECIP_c = floor(2^32 / PERIOD)`` with the PERIOD active in the clock of that cycle's start, and T_c is the phase's trim in that clock, the one the PWM added to the command. A cycle that started before a period commit is therefore converted with its own period. The part of the on-time that a positive trim asked for was never in the loop's command, so its loss is not the loop's. A negative trim adds nothing. For example, at PERIOD 450 a pulse of a phase with trim +200 that is cut by 2 clocks loses ``2 * 37282 - 51200 = 23364``, about 0.0014 duty, instead of 0.0044.
+
+N_p is written on the edge that ends clock F + 2 and cleared on the edge that ends every other clock in which the loop does not run or the phase is out of the active mask. The report then counts
+
+``C = min(N_q)`` over the phases q in the active mask of clock F + 3, with the N values of that clock,
+
+which include its own. C replaces L_p instead of adding to it, so when the error samples stop for longer than a period, the history is lowered by at most the newest cycle of each phase. The report counts only if the loop runs in clocks F to F + 6, and it counts towards the first accepted sample whose valid comes in clock F + 6 or later. A loss therefore counts only when the newest pulse of every active phase was cut as well, and then only as far as the least of those cuts. A phase that has just been added has no loss yet, so no report counts until it has been cut too.
 
 Every accepted sample that reaches the compensator takes all pending losses and clears them, and
 
@@ -454,7 +466,7 @@ Every accepted sample that reaches the compensator takes all pending losses and 
 
 where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
 
-AW_SHIFT sets how fast the history follows the delivered duty. With zero, one truncation lowers the next command by the whole mean loss of that pulse. A command that a phase cannot deliver for many cycles then follows the delivered duty within a sample or two. A slow integrator needs a larger AW_SHIFT, because every loss moves the command at once while the integrator needs many samples to restore it. For example, with the vin12 set of the top-level testbench the integrator adds about 0.05 command LSB per sample and error LSB. Three cuts of one phase right after a commit from 300 kHz to 4 MHz then lower the command by 0.018 at AW_SHIFT 0, and the rail falls into UVP under a 22.7 A load. At AW_SHIFT 3 the same run stays above 0.68 V and regulates. The history then follows a persistent loss over about 2^AW_SHIFT samples.
+While every phase is cut in every cycle, one round of reports lowers the history by about the least loss of a pulse. AW_SHIFT spreads that over about 2^AW_SHIFT rounds. The reset value is 3, because the cuts that a change of period or knee brings can catch every phase once, and the integrator of a type III set takes hundreds of samples to win back what one round takes. For example, with the vin12 set the integrator adds about 0.05 command LSB per sample and error LSB, and a commit from 300 kHz to 4 MHz under 22.7 A whose first 4 MHz pulses are all cancelled lowers the command by about 0.01 duty at AW_SHIFT 0. At AW_SHIFT 3 it loses about 0.0013 and the rail regulates.
 
 Reference feed-forward
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -487,12 +499,12 @@ where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero other
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The nonlinear path lets the command jump on a large error and brings every enabled phase back at the next frame, while the compensator keeps its own history. The bounds below hold on the reference board of the top-level testbench, with the settings given here. They are what the top-level load-step tests check.
+The nonlinear path lets the command jump on a large error and brings every enabled phase back at the next frame, while the compensator keeps its own history. The bounds below hold on the reference board of the top-level testbench with the recommended settings of its input range (see Recommended settings), at 5 V, 7.2 V and 12 V in. They are what the top-level load-step tests check.
 
 =====================  ================================================================
 board                  value
 =====================  ================================================================
-input                  12 V
+input                  5 V, 7.2 V or 12 V
 phases                 6, each 150 nH (no saturation at these currents), 0.6 mOhm DCR
 power stages           3 mOhm on-resistance per switch, 0.7 V body diodes
 output capacitor       600 uF with 0.5 mOhm ESR
@@ -500,22 +512,22 @@ load                   1 S plus a constant current stepped from 3 A to 21 A and 
 current sense          0.025 A per code of the trimmed current (10-bit samples)
 =====================  ================================================================
 
-The settings are the reset values except: VREF_TARGET for 0.75 V, the compensator set B0 1087463, B1 -2161988, B2 1074562, A1 8262779, A2 -4667556, A3 599081 in both sets, NL_EN 1, NL_THRESH 20, NL_GAIN 300, AUTO_PHASE 1, MIN_PHASES 2, DROP_TH 80 (2 A), ADD_TH 240 (6 A), DT_LH and DT_HL 4, MAX_ON equal to PERIOD, and at PERIOD 112 BLANK 4 and ADC_LAT 1. AW_SHIFT is 0. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
+VREF_TARGET is set for 0.75 V. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
 
-Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active.
+Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active. The bounds are the same at the three inputs.
 
 ==========  ==========  ==========  =========  ===============
 PERIOD      step        undershoot  overshoot  recovery
 ==========  ==========  ==========  =========  ===============
 1500        3 to 21 A   80 mV       80 mV      12,000 clocks
-1500        21 to 3 A   30 mV       60 mV      not bounded
+1500        21 to 3 A   30 mV       60 mV      25,000 clocks
 450         3 to 21 A   80 mV       20 mV      25,000 clocks
 450         21 to 3 A   30 mV       60 mV      25,000 clocks
 112         3 to 21 A   65 mV       20 mV      10,000 clocks
 112         21 to 3 A   30 mV       60 mV      25,000 clocks
 ==========  ==========  ==========  =========  ===============
 
-The recovery after the step down at PERIOD 1500 has no bound, because the integrator of this set brings the rail back into the band only after about 58,000 clocks and it can leave the band again later. The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time until the next phase starts, which is longest at PERIOD 1500.
+The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time until the next phase starts, which is longest at PERIOD 1500.
 
 Phase management
 ----------------
@@ -589,6 +601,59 @@ Protections act in soft start and run:
 A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
 
 ``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+
+Recommended settings
+--------------------
+
+One setting of every loop, phase and protection field serves a rail like the reference board of the load-step section over each of two input ranges, 5 V to 8.5 V and 8.5 V to 12 V. The two compensator sets cover the two ranges. COEF_A holds the set for the high range and COEF_B the set for the low range, both are written in either range, and COEF_SEL picks the one in use, so a board whose input crosses 8.5 V changes only COEF_SEL. Every top-level test uses these settings unless it tests a setting.
+
+==============  ======================================  ======================================
+field           5 V to 8.5 V                            8.5 V to 12 V
+==============  ======================================  ======================================
+COEF_A          B0 1087463, B1 -2161988, B2 1074562,    as in the low range
+                A1 8262779, A2 -4667556, A3 599081
+COEF_B          B0 2609911, B1 -5188772, B2 2578948,    as in the low range
+                A1 8262779, A2 -4667556, A3 599081
+COEF_SEL        1                                       0
+NL_EN           1                                       1
+NL_USE_B        0                                       0
+NL_THRESH       20 (40 mV)                              20
+NL_GAIN         300                                     300
+FF_EN           1                                       1
+ERR_AVG         4                                       4
+AW_SHIFT        3                                       3
+DUTY_MAX        0xE000                                  0xE000
+LEAD_EN         1 when the load waits for ``pgood``,    as in the low range
+                0 when the rail starts under load
+PHASE_EN        every built phase                       every built phase
+MIN_PHASES      2                                       2
+AUTO_PHASE      1                                       1
+ADD_TH          6 A (240 codes)                         6 A
+DROP_TH         2 A (80 codes)                          2 A
+DWELL           8                                       8
+SHED_COUNT      0                                       0
+BAL_EN          1                                       1
+BAL_GAIN        128                                     128
+BAL_KI          100                                     100
+BAL_SHIFT       0                                       0
+AVG_SHIFT       4                                       4
+TRIM_MAX        1023                                    1023
+SS_INTERVAL     48                                      48
+DVFS_INTERVAL   48                                      48
+OVP_TH, UVP_TH  64, 64 (128 mV)                         64, 64
+VDEB            4                                       4
+OCP_LIMIT       the board's limit                       the board's limit
+OCP_DEB         4                                       4
+HICCUP_TIME     1024                                    1024
+RETRY_MAX       3                                       3
+PG_WIN, PG_DEB  16, 16                                  16, 16
+==============  ======================================  ======================================
+
+The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
+
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 and ADC_LAT 4 at PERIOD 225 and above, and BLANK 4 and ADC_LAT 1 below it, where a 12-clock blanking would cover most of the on-time. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+
+Every field not named here keeps its reset value. The reset values are safe to leave alone. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall.
 
 Fixed latencies
 ---------------

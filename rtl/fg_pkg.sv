@@ -322,6 +322,7 @@ package fg_pkg;
     c.vref_scale = VREF_SCALE_W'('h400);
     c.slope_margin = MARGIN_W'('h18);
     c.nl_thresh = 8'd64;
+    c.aw_shift = AW_SHIFT_W'(3);
     c.duty_max = DUTY_W'('hE000);
     c.add_th = CUR_MAX_W'('h1FFF);
     c.avg_shift = SHIFT_W'(4);

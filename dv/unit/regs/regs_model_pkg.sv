@@ -159,7 +159,7 @@ package regs_model_pkg;
       add('h05C, 'h3FFF, 0, 1);
       add('h060, 'hFFFF, 'h100);
       add('h064, 'hFFF, 'h400);
-      add('h068, 'h7FFFF, 'h4000);
+      add('h068, 'h7FFFF, 'h34000);
       add('h06C, 'hFFFF, 0);
       add('h070, 'hFFFF, 'hE000);
       add('h074, 'h3FFF, 'h1FFF, 1);

@@ -387,7 +387,7 @@ module tb_regs;
     expected[ADDR_SAT_CFG] = 'h0322_0418;
     expected[ADDR_BASE_BOUND] = 'h100;
     expected[ADDR_VREF_SCALE] = 'h400;
-    expected[ADDR_VLOOP_CFG] = 'h4000;
+    expected[ADDR_VLOOP_CFG] = 'h34000;
     expected[ADDR_DUTY_MAX] = 'hE000;
     expected[ADDR_ADD_TH] = 'h1FFF;
     expected[ADDR_BALANCE] = 'h0100_0400;

@@ -71,6 +71,7 @@ module tb_vloop;
   bit ramp_down;
   bit bound_low;
   bit period_hop;
+  bit trim_random;
   int period_gap;
   string dump_name;
   int dump_file;
@@ -390,15 +391,26 @@ module tb_vloop;
     else vin_valid = $urandom_range(99) < vin_pct;
     if (entering_soft_start && vin_quiet == 0 && $urandom_range(99) < edge_pct) edge_case();
 
+    // Balance trims move now and then, as at frames
+    if (trim_random) begin
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        if (chance(20)) phase_bus.trim[p] = TRIM_W'($signed(pick(-600, 600)));
+      end
+    end
+
     // Starts and pulse reports
     for (int p = 0; p < 8; p++) begin
       in.start[p]  = 1'b0;
       in.report[p] = 1'b0;
       in.lost[p]   = 0;
+      in.mask[p]   = 1'b0;
+      in.trim[p]   = 0;
     end
     for (int p = 0; p < NUM_PHASES; p++) begin
       pwm_bus.start[p] = cycles < 4 || chance(start_per_10k);
       in.start[p] = pwm_bus.start[p];
+      in.mask[p] = phase_bus.mask[p];
+      in.trim[p] = int'(phase_bus.trim[p]);
       pwm_bus.report_valid[p] = $urandom_range(99) < report_pct;
       pwm_bus.report[p].cyc = CYC_W'($urandom);
       pwm_bus.report[p].trunc = 1'($urandom);
@@ -416,16 +428,18 @@ module tb_vloop;
       end
     end
 
-    // One truncated pulse of phase 0 between two samples
+    // One truncated pulse of every phase between two samples, so the least loss is the cut
     if (err_mode == ERR_KICK && !truncated && !verr_valid && model.samples == TRUNC_SAMPLE) begin
       truncated = 1'b1;
-      pwm_bus.report_valid[0] = 1'b1;
-      pwm_bus.report[0].trunc = 1'b1;
-      pwm_bus.report[0].ton_cmd = TON_W'(200);
-      pwm_bus.report[0].ton_dlv = TON_W'(200 - TRUNC_CLOCKS);
-      in.report[0] = 1'b1;
-      in.lost[0] = TRUNC_CLOCKS;
-      trunc_sf = (longint'(TRUNC_CLOCKS) * (((64'd1 << 32) / TYPE3_PERIOD) / 256) *
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        pwm_bus.report_valid[p] = 1'b1;
+        pwm_bus.report[p].trunc = 1'b1;
+        pwm_bus.report[p].ton_cmd = TON_W'(200);
+        pwm_bus.report[p].ton_dlv = TON_W'(200 - TRUNC_CLOCKS);
+        in.report[p] = 1'b1;
+        in.lost[p] = TRUNC_CLOCKS;
+      end
+      trunc_sf = (longint'(NUM_PHASES) * TRUNC_CLOCKS * (((64'd1 << 32) / TYPE3_PERIOD) / 256) *
                   active_recip(TYPE3_COUNT)) / 256;
     end
 
@@ -627,6 +641,7 @@ module tb_vloop;
     avg_random = 0;
     bound_low = 0;
     period_hop = 0;
+    trim_random = 0;
     case (test_name)
       "smoke": begin
         budget = 50_000;
@@ -648,6 +663,7 @@ module tb_vloop;
         vin_pct = 2;
         aw_random = 1;
         bound_low = 1;
+        trim_random = 1;
       end
       "period_report": begin
         // Periods hop between 112 and 1500 while reports of older cycles are in flight
@@ -658,6 +674,7 @@ module tb_vloop;
         cfg_change_per_10k = 60;
         period_hop = 1;
         lost_max = 40;
+        trim_random = 1;
       end
       "sample_gap": begin
         // Error samples stop for longer than a period while every phase keeps reporting
@@ -848,12 +865,15 @@ module tb_vloop;
         if (model.sf_limited == 0) return "shortfall never limited";
         if (model.history_limited == 0) return "lowered history never limited";
         if (model.shortfall_same_clock == 0) return "no loss landing in a sample clock";
+        if (model.loss_counted == 0) return "no loss counted";
+        if (model.loss_uncounted == 0) return "no loss left out for an uncut phase";
       end
       "period_report": begin
         if (model.sf_old_period < 20) begin
           return
               $sformatf("only %0d shortfalls from cycles of an older period", model.sf_old_period);
         end
+        if (model.loss_trimmed == 0) return "no loss lowered by its trim";
       end
       "sample_gap": begin
         if (model.loss_replaced < 100) begin
@@ -1014,7 +1034,10 @@ module tb_vloop;
     seq_bus.restart = 1'b0;
     seq_bus.vref = VREF_W'($urandom);
     pwm_bus.report_valid = '0;
-    for (int p = 0; p < NUM_PHASES; p++) pwm_bus.report[p] = '0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      pwm_bus.report[p] = '0;
+      phase_bus.trim[p] = '0;
+    end
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

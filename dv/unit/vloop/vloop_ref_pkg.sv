@@ -5,7 +5,8 @@ package vloop_ref_pkg;
   localparam int REF_GAP = 16;
   localparam int REF_LAT = 6;
   localparam int REF_PRELOAD_LAT = 20;
-  localparam int REF_LOSS_LAT = 2;
+  localparam int REF_LOSS_LAT = 2;  // report to the newest loss
+  localparam int REF_LEAST_LAT = 3;  // newest loss to the least over the phases
   localparam int REF_PHASES = 8;
   localparam longint FF_QUOT_MAX = (1 << 20) - 1;
   localparam longint FF_SUM_MAX = 64'h7FFF_FFFF;
@@ -46,6 +47,8 @@ package vloop_ref_pkg;
     bit         start[REF_PHASES];
     bit         report[REF_PHASES];
     longint     lost[REF_PHASES];
+    bit         mask[REF_PHASES];
+    int         trim[REF_PHASES];
   } ref_in_t;
 
   // A report on its way to the pending losses
@@ -135,6 +138,10 @@ package vloop_ref_pkg;
     longint    now;
     int        quiet;
     longint    cycle_recip            [REF_PHASES];
+    longint    cycle_trim             [REF_PHASES];
+    longint    newest                 [REF_PHASES];
+    loss_t     waiting                [         $];
+    loss_t     counting               [         $];
     longint    pending_loss           [REF_PHASES];
     bit        pending_old            [REF_PHASES];
     loss_t     flight                 [         $];
@@ -173,6 +180,10 @@ package vloop_ref_pkg;
     int        sf_limited;
     int        sf_old_period;
     int        loss_replaced;
+    int        loss_trimmed;
+    int        loss_uncounted;
+    int        loss_counted;
+    int        loss_masked;
     int        bound_clamps;
     int        aw_shifted;
     int        ff_used;
@@ -213,7 +224,10 @@ package vloop_ref_pkg;
       soft_start_last = 0;
       vin_seen = 0;
       vin_newest = 0;
-      for (int p = 0; p < REF_PHASES; p++) cycle_recip[p] = 0;
+      for (int p = 0; p < REF_PHASES; p++) begin
+        cycle_recip[p] = 0;
+        cycle_trim[p]  = 0;
+      end
       ff_count  = 0;
       ff_step   = 0;
       ff_den_ok = 0;
@@ -229,9 +243,12 @@ package vloop_ref_pkg;
       preload_due = -1;
       ff_pending = 0;
       flight.delete();
+      waiting.delete();
+      counting.delete();
       for (int p = 0; p < REF_PHASES; p++) begin
         pending_loss[p] = 0;
         pending_old[p]  = 0;
+        newest[p]       = 0;
       end
       err_last = 0;
       window.delete();
@@ -287,6 +304,7 @@ package vloop_ref_pkg;
           void'(pending.pop_front());
         end
         ff_taken = ff_pending;
+        least_losses(in);
         if (accept && loaded) begin
           sample (in);
           ff_pending = 0;
@@ -302,18 +320,28 @@ package vloop_ref_pkg;
           ff_pending = clamp(ff_pending, FF_SUM_MIN, FF_SUM_MAX);
         end
 
-        // Reports of this clock, with the period of the cycle that each one ends
+        write_newest(in);
+
+        // Reports of this clock, with the period and trim of the cycle that each one ends
         for (int p = 0; p < REF_PHASES; p++) begin
           loss_t l;
+          longint raw;
           if (!in.report[p]) continue;
           l.due = now + REF_LOSS_LAT;
           l.phase = p;
-          l.loss = in.lost[p] * cycle_recip[p];
+          raw = in.lost[p] * cycle_recip[p];
+          l.loss = raw - 256 * cycle_trim[p];
+          if (l.loss < 0) l.loss = 0;
+          if (raw != 0 && cycle_trim[p] != 0) loss_trimmed++;
           l.old_period = cycle_recip[p] != in.recip / 256;
           flight.push_back(l);
         end
       end
-      for (int p = 0; p < REF_PHASES; p++) if (in.start[p]) cycle_recip[p] = in.recip / 256;
+      for (int p = 0; p < REF_PHASES; p++) begin
+        if (!in.start[p]) continue;
+        cycle_recip[p] = in.recip / 256;
+        cycle_trim[p]  = (in.trim[p] > 0) ? in.trim[p] : 0;
+      end
 
       if (accept) quiet = 1;
       else if (quiet < REF_GAP) quiet++;
@@ -389,13 +417,48 @@ package vloop_ref_pkg;
       ff_count = (ff_count + 1) % 32;
     endfunction
 
-    // Losses whose report came REF_LOSS_LAT clocks ago replace their phase's pending one
-    function void land_losses();
+    // A report counts the least newest loss over the phases in the mask, one clock after its
+    // own newest loss is written
+    function void least_losses(ref_in_t in);
+      while (waiting.size() != 0 && waiting[0].due == now) begin
+        loss_t l = waiting.pop_front();
+        longint least = -1;
+        for (int q = 0; q < REF_PHASES; q++) begin
+          if (!in.mask[q]) continue;
+          if (least < 0 || newest[q] < least) least = newest[q];
+        end
+        if (least < 0) least = 0;
+        if (!in.mask[l.phase]) loss_masked++;
+        if (l.loss != 0 && least == 0) loss_uncounted++;
+        if (least != 0) loss_counted++;
+        l.loss = least;
+        l.due = now + REF_LEAST_LAT;
+        counting.push_back(l);
+      end
+    endfunction
+
+    // The edge that ends this clock writes the newest losses of the reports of clock now - 2
+    // and clears those of the phases out of the mask
+    function void write_newest(ref_in_t in);
+      bit written[REF_PHASES];
+      for (int p = 0; p < REF_PHASES; p++) written[p] = 0;
       while (flight.size() != 0 && flight[0].due == now) begin
-        if (pending_loss[flight[0].phase] != 0) loss_replaced++;
-        pending_loss[flight[0].phase] = flight[0].loss;
-        pending_old[flight[0].phase]  = flight[0].old_period;
-        void'(flight.pop_front());
+        loss_t l = flight.pop_front();
+        newest[l.phase] = l.loss;
+        written[l.phase] = 1;
+        l.due = now + 1;
+        waiting.push_back(l);
+      end
+      for (int p = 0; p < REF_PHASES; p++) if (!written[p] && !in.mask[p]) newest[p] = 0;
+    endfunction
+
+    // Counted losses replace their phase's pending one
+    function void land_losses();
+      while (counting.size() != 0 && counting[0].due == now) begin
+        if (pending_loss[counting[0].phase] != 0) loss_replaced++;
+        pending_loss[counting[0].phase] = counting[0].loss;
+        pending_old[counting[0].phase]  = counting[0].old_period;
+        void'(counting.pop_front());
       end
     endfunction
 
@@ -471,7 +534,7 @@ package vloop_ref_pkg;
       u_clamped = clamp(u, 0, 65536 * history_max);
 
       // The losses that land in this clock count, and every pending one is taken
-      if (flight.size() != 0 && flight[0].due == now) shortfall_same_clock++;
+      if (counting.size() != 0 && counting[0].due == now) shortfall_same_clock++;
       land_losses();
       total = 0;
       old_period = 0;
