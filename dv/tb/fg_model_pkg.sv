@@ -108,7 +108,7 @@ package fg_model_pkg;
     int nl_thresh = 64;
     int nl_gain = 0;
     int duty_max = 'hE000;
-    int aw_shift = 0;
+    int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
     int err_avg = 0;
@@ -238,7 +238,7 @@ package fg_model_pkg;
       word[ADDR_KNEE_MARGIN] = 0;
       word[ADDR_BASE_BOUND] = 'h100;
       word[ADDR_VREF_SCALE] = 'h400;
-      word[ADDR_VLOOP_CFG] = 64 << 8;
+      word[ADDR_VLOOP_CFG] = (3 << 16) | (64 << 8);
       word[ADDR_NL_GAIN] = 0;
       word[ADDR_DUTY_MAX] = 'hE000;
       word[ADDR_ADD_TH] = 'h1FFF;
@@ -606,6 +606,17 @@ package fg_model_pkg;
     int idx;
   } fg_due_t;
 
+  // Loss of one report on its way to the pending loss: the report clock, the
+  // phase, the loss in 2^-24 duty and, for the new-period probe, the clocks
+  // lost and the trim
+  typedef struct {
+    longint report;
+    int phase;
+    longint value;
+    longint clocks;
+    longint trim;
+  } fg_loss_t;
+
   // Shed event
   typedef struct {
     int phase;
@@ -757,10 +768,12 @@ package fg_model_pkg;
     longint duty_at_q[$];
     int duty_val_q[$];
     longint loss[8];
-    longint loss_at_q[$];
-    longint loss_report_q[$];
-    int loss_phase_q[$];
-    longint loss_value_q[$];
+    longint newest_loss[8];
+    longint newest_clocks[8];
+    longint newest_trim[8];
+    fg_loss_t loss_write_q[$];
+    fg_loss_t loss_least_q[$];
+    fg_loss_t loss_take_q[$];
     longint nl_req_q[$];
     longint ff_sum;
     longint ff_step;
@@ -791,7 +804,7 @@ package fg_model_pkg;
     bit probe_sum_losses;
     bit probe_duty_max_bound;
     longint loss_clocks[8];
-    longint loss_clocks_q[$];
+    longint loss_trim[8];
 
     // Soft-start preload
     int seq_last;
@@ -982,11 +995,14 @@ package fg_model_pkg;
       preload_at = -1;
       preload_duty = 0;
       clear_loop();
-      loss_at_q.delete();
-      loss_report_q.delete();
-      loss_phase_q.delete();
-      loss_value_q.delete();
-      loss_clocks_q.delete();
+      loss_write_q.delete();
+      loss_least_q.delete();
+      loss_take_q.delete();
+      foreach (newest_loss[p]) begin
+        newest_loss[p] = 0;
+        newest_clocks[p] = 0;
+        newest_trim[p] = 0;
+      end
       last_stop = -1;
       nl_req_q.delete();
       ff_step = 0;
@@ -1028,6 +1044,7 @@ package fg_model_pkg;
       duty_val_q.delete();
       foreach (loss[p]) loss[p] = 0;
       foreach (loss_clocks[p]) loss_clocks[p] = 0;
+      foreach (loss_trim[p]) loss_trim[p] = 0;
       ff_sum = 0;
       preload_pending = 0;
       first_after_preload = 0;
@@ -1768,13 +1785,18 @@ package fg_model_pkg;
         c.reported = 1;
         c.report_clock = now;
         c.delivered = (c.fall <= c.rise) ? 0 : int'(c.fall - c.rise);
+        // The part of the on-time that a positive trim asked for is not the
+        // loop's loss
         if (mask[p]) begin
-          loss_at_q.push_back(now + 2);
-          loss_report_q.push_back(now);
-          loss_phase_q.push_back(p);
-          loss_value_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0) *
-                                 (((longint'(1) << 32) / c.period) >>> 8));
-          loss_clocks_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0));
+          fg_loss_t r;
+          r.report = now;
+          r.phase = p;
+          r.clocks = longint'(c.ton > c.delivered ? c.ton - c.delivered : 0);
+          r.trim = c.trim > 0 ? c.trim : 0;
+          r.value = r.clocks * (((longint'(1) << 32) / c.period) >>> 8) - 256 * r.trim;
+          if (r.value < 0) r.value = 0;
+          loss_write_q.push_back(r);
+          loss_least_q.push_back(r);
         end
         if (c.ton != c.delivered)
           note($sformatf("phase %0d report, shortfall %0d", p, c.ton - c.delivered));
@@ -2145,12 +2167,15 @@ package fg_model_pkg;
         // Pending losses of every phase, taken and cleared
         losses = 0;
         for (int p = 0; p < 8; p++) begin
-          if (probe_new_period)
-            losses += (loss_clocks[p] * (((longint'(1) << 32) / act.period) >>> 8)) >>> act.aw_shift;
-          else losses += loss[p] >>> act.aw_shift;
+          if (probe_new_period && loss[p] > 0) begin
+            longint value;
+            value = loss_clocks[p] * (((longint'(1) << 32) / act.period) >>> 8) - 256 * loss_trim[p];
+            if (value > 0) losses += value >>> act.aw_shift;
+          end else losses += loss[p] >>> act.aw_shift;
           if (loss[p] > 0) lossy = 1;
           loss[p] = 0;
           loss_clocks[p] = 0;
+          loss_trim[p] = 0;
         end
         cr = count_recip_int(popcount8(mask));
         sf = (losses * cr) >>> 8;
@@ -2219,25 +2244,63 @@ package fg_model_pkg;
       coef_prev = act.coef;
     endfunction
 
-    // A report in clock F sets its phase's pending loss for the samples from
-    // F + 2 on, if the loop ran in all of F to F + 2
+    // A report in clock F writes its phase's newest loss N_p on the edge that
+    // ends F + 2, takes the least N over the phases active in F + 3, and sets
+    // its pending loss to it for the samples from F + 6 on, if the loop ran
+    // in all of F to F + 6
     function void loss_step();
+      bit written[8];
       if (!run_clock) last_stop = now;
-      while (loss_at_q.size() > 0 && loss_at_q[0] <= now) begin
-        longint report = loss_report_q.pop_front();
-        int p = loss_phase_q.pop_front();
-        longint value = loss_value_q.pop_front();
-        longint clocks = loss_clocks_q.pop_front();
-        void'(loss_at_q.pop_front());
-        if (last_stop < report) begin
-          if (probe_sum_losses) begin
-            loss[p] += value;
-            loss_clocks[p] += clocks;
-          end else begin
-            loss[p] = value;
-            loss_clocks[p] = clocks;
+
+      // Least newest loss over the active phases, as held in this clock
+      while (loss_least_q.size() > 0 && loss_least_q[0].report + 3 <= now) begin
+        fg_loss_t r;
+        bit any;
+        r = loss_least_q.pop_front();
+        any = 0;
+        for (int q = 0; q < num_phases; q++) begin
+          if (!mask[q]) continue;
+          if (!any || newest_loss[q] < r.value) begin
+            r.value  = newest_loss[q];
+            r.clocks = newest_clocks[q];
+            r.trim   = newest_trim[q];
           end
+          any = 1;
         end
+        if (!any) r.value = 0;
+        loss_take_q.push_back(r);
+      end
+
+      while (loss_take_q.size() > 0 && loss_take_q[0].report + 6 <= now) begin
+        fg_loss_t r;
+        r = loss_take_q.pop_front();
+        if (last_stop >= r.report) continue;
+        if (probe_sum_losses) begin
+          loss[r.phase] += r.value;
+          loss_clocks[r.phase] += r.clocks;
+        end else begin
+          loss[r.phase] = r.value;
+          loss_clocks[r.phase] = r.clocks;
+          loss_trim[r.phase] = r.trim;
+        end
+      end
+
+      // Edge of this clock: new losses, and clears while the loop stops or
+      // the phase is out of the mask
+      foreach (written[p]) written[p] = 0;
+      while (loss_write_q.size() > 0 && loss_write_q[0].report + 2 <= now) begin
+        fg_loss_t r;
+        r = loss_write_q.pop_front();
+        newest_loss[r.phase] = r.value;
+        newest_clocks[r.phase] = r.clocks;
+        newest_trim[r.phase] = r.trim;
+        written[r.phase] = 1;
+      end
+      for (int p = 0; p < 8; p++) begin
+        if (written[p] || (run_clock && mask[p])) continue;
+        newest_loss[p] = 0;
+        newest_clocks[p] = 0;
+        newest_trim[p] = 0;
       end
     endfunction
 

@@ -732,14 +732,19 @@
   // Pre-check placement at 4 MHz with forced off-time samples. The last
   // off-time samples before a start are forced to chosen values, and the pulse
   // of that cycle must be cancelled, cut or left whole as the rule places the
-  // request. With DT_LH 8 the rise comes after start + PRECHECK_LAT, and with
-  // DT_LH 4 before it. The baseline is computed here from the Vin code, the
-  // reference and INV_L, with BASE_BOUND zero so the correction stays at zero.
-  // The commanded on-time of the cycle is taken from the PWM part of the model.
+  // request. The sample is moved down to the rise by the off-time slope over
+  // the clocks from its strobe, taken from the newest valid at least one clock
+  // before the start. With DT_LH 8 the rise comes after start + PRECHECK_LAT,
+  // and with DT_LH 4 before it. The baseline and the off-time slope are
+  // computed here from the Vin code, the reference and INV_L, with BASE_BOUND
+  // zero so the correction stays at zero and DIODE at zero. The commanded
+  // on-time of the cycle is taken from the PWM part of the model.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
     int limit;
     longint baseline;
+    longint off_slope;
+    int fall_of[8];
 
     function new(string name = "precheck_crossing");
       super.new(name);
@@ -752,7 +757,7 @@
       count = int'(raw[15:0]);
     endtask
 
-    function void compute_baseline();
+    function void compute_slopes();
       longint vin, vref, diff;
       vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
       vref = longint'(vif.vref_code);
@@ -760,26 +765,40 @@
       if (diff < 0) diff = 0;
       baseline = (diff * cfg.inv_l[0]) >>> 12;
       if (baseline > 32767) baseline = 32767;
+      off_slope = (((vref * cfg.vref_scale) >>> 10) * cfg.inv_l[0]) >>> 12;
+      if (off_slope > 32767) off_slope = 32767;
+    endfunction
+
+    // Clocks from the strobe of the newest sample by start + 2 to the rise:
+    // the valid of that sample came at least one clock before the start
+    function int fall_clocks(int p, longint start);
+      longint newest = -1;
+      foreach (env.mon.track[p].valids[i])
+        if (env.mon.track[p].valids[i].clock <= start - 1 &&
+            env.mon.track[p].valids[i].clock > newest)
+          newest = env.mon.track[p].valids[i].clock;
+      if (newest < 0) return -1;
+      return int'(start - newest) + cfg.dt_lh + cfg.adc_lat;
     endfunction
 
     // Clocks the pulse may run, -1 when it is unbounded
-    function int allowed_run(int x);
-      longint gap = 64 * longint'(limit - x);
+    function int allowed_run(int x, int clocks);
+      longint gap = 64 * longint'(limit - x) + off_slope * clocks;
       if (gap <= 0) return 0;
       if (baseline <= 0) return -1;
       return int'((gap - 1) / baseline);
     endfunction
 
     // Largest sample that allows exactly this run, -1 when none does
-    function int sample_for(int run);
-      for (int x = limit; x >= 0; x--) if (allowed_run(x) == run) return x;
+    function int sample_for(int run, int clocks);
+      for (int x = limit + 100; x >= 0; x--) if (allowed_run(x, clocks) == run) return x;
       return -1;
     endfunction
 
-    function int expected_width(int x, int commanded);
+    function int expected_width(int x, int clocks, int commanded);
       int rise, request, run;
       if (commanded <= 0) return 0;
-      run = allowed_run(x);
+      run = allowed_run(x, clocks);
       if (run < 0) return commanded;
       rise = 1 + cfg.dt_lh;
       request = rise - 1 + run;
@@ -790,7 +809,7 @@
 
     task trial(int p, int x);
       longint start;
-      int first, last, width = 0, pulses = 0, expected, commanded = -1;
+      int first, last, width = 0, pulses = 0, expected, commanded = -1, clocks;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -813,6 +832,10 @@
             start,
             sb.model.cur[p] == null ? -1 : sb.model.cur[p].start
             ));
+      clocks = fall_clocks(p, start);
+      check(clocks == fall_of[p], $sformatf(
+            "phase %0d: sample %0d clocks before the rise, %0d in the first cycle", p, clocks,
+            fall_of[p]));
 
       foreach (env.mon.pulses[k])
         if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start &&
@@ -821,13 +844,16 @@
           width = env.mon.pulses[k].width;
         end
 
-      expected = expected_width(x, commanded);
+      expected = expected_width(x, clocks, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           "DT_LH %0d phase %0d x %0d k %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
            cfg.dt_lh,
            p,
            x,
-           allowed_run(x),
+           clocks,
+           allowed_run(
+               x, clocks
+           ),
            start,
            commanded,
            width,
@@ -852,21 +878,25 @@
     endtask
 
     task leg(int dt_lh);
-      int samples[$];
+      int phases[2] = '{0, num_phases - 1};
       cfg.dt_lh = dt_lh;
       apply_settings();
       wait_clocks(20 * cfg.period);
-      compute_baseline();
-      note($sformatf("DT_LH %0d: baseline %0d, limit %0d", dt_lh, baseline, limit));
+      compute_slopes();
       check(baseline > 0, "baseline zero, so no run is bounded");
-      samples = '{0, limit, limit - 1};
-      for (int run = 1; run <= ton; run++) if (sample_for(run) >= 0) samples.push_back(sample_for(run));
-      check(samples.size() >= 6, $sformatf("only %0d distinct runs reachable", samples.size() - 3));
-      for (int round = 0; round < 2; round++)
-        foreach (samples[k]) begin
-          trial(0, samples[k]);
-          trial(num_phases - 1, samples[k]);
-        end
+      foreach (phases[i]) begin
+        int p = phases[i];
+        int samples[$];
+        fall_of[p] = fall_clocks(p, env.mon.track[p].starts[$]);
+        note($sformatf("DT_LH %0d phase %0d: baseline %0d, off-time slope %0d, %0d clocks of fall, limit %0d",
+                       dt_lh, p, baseline, off_slope, fall_of[p], limit));
+        check(fall_of[p] > 0, $sformatf("phase %0d: no sample before its start", p));
+        samples = '{0, limit, limit - 1, limit + 40};
+        for (int run = 0; run <= ton; run++)
+          if (sample_for(run, fall_of[p]) >= 0) samples.push_back(sample_for(run, fall_of[p]));
+        check(samples.size() >= 9, $sformatf("only %0d distinct runs reachable", samples.size() - 4));
+        for (int round = 0; round < 2; round++) foreach (samples[k]) trial(p, samples[k]);
+      end
     endtask
 
     task body();
