@@ -695,6 +695,7 @@ OCP_DEB         4                                       4
 HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
+DIODE           the body-diode drop, 140 (0.7 V)        140
 ==============  ======================================  ======================================
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
