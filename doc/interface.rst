@@ -356,7 +356,7 @@ Alongside E_p, each phase has an off-time slope F_p and a dead-time term D_p:
 
 F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the F_p and D_p of its start clock as F and D, and whether ``pgood`` is high in its start clock. A cycle that starts with ``pgood`` high is in the window.
 
-The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore counts no off-time fall, only the diode's share, and lets the current rise by ``(B + F) / 64`` per clock, which is the rise with Vout taken as zero. Its prediction can then only be high, whatever the rail does.
+The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of B for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). We tried letting the current rise as if Vout were zero instead, which can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped out of its window under a load step then stayed down at 0.677 V, because ``pgood`` does not come back while the phases are held below the load.
 
 Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
 
@@ -373,15 +373,15 @@ The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the e
 
 clocks, with the cycle's DT_LH and ADC_LAT. With B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/64 LSB, is
 
-``G = 64 (L - x) + F k + D`` in the window, and ``G = 64 (L - x) + D`` out of it,
+``G = 64 (L - x) + F k + D`` in the window, and ``G = 64 (L - x)`` out of it,
 
-and with the rise ``R = B`` in the window and ``R = B + F`` out of it, the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + R j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``R j < G``, or zero when G is zero or negative. J is unbounded when R is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
+and the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + B j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``B j < G``, or zero when G is zero or negative. J is unbounded when B is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
 
 The pre-check request carries the new cycle's id and is raised in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``R * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most R, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``B * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most B, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
@@ -403,7 +403,7 @@ Vout 32 mV under the reference (pgood)      4 % of F k             late    0.04 
 inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall and by ``F / 64`` per clock of rise less the share of the real Vout, so cuts come early by about a clock at 12 V in and more at 5 V, which is where a rail in overload wants to be.
+The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall, about a clock at 12 V in, less what the sag adds to the rise.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 

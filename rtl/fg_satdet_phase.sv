@@ -61,8 +61,7 @@ module fg_satdet_phase
   localparam int MODE_W = 9;
   localparam int GAP_W = LIMIT_W + 1;
   localparam int LEAD_W = $clog2(PRECHECK_LAT + 2);
-  localparam int PRE_BASE_W = BASE_W + 1;
-  localparam int RISE_W = PRE_BASE_W + TON_W;
+  localparam int RISE_W = BASE_W + TON_W;
   localparam int PRE_W = RISE_W + 2;
   localparam int AGE_W = 6;
   localparam int FALL_K_W = FALL_CLK_W + 1;
@@ -154,20 +153,14 @@ module fg_satdet_phase
   end
 
   // Correction and baseline, three clocks after the start. The expected slope is
-  // added to every clamp candidate in parallel to keep one adder on the path. The
-  // pre-check's rise takes the off-time slope on top when the rail is out of its
-  // window, as if Vout were zero, so a sagging rail cannot make it cut late.
+  // added to every clamp candidate in parallel to keep one adder on the path.
   logic signed [STEP_W-1:0] bound;
   logic signed [STEP_W-1:0] expected_wide;
   logic above;
   logic below;
   logic signed [BASE_W-1:0] corr_next;
   logic signed [STEP_W:0] base_sum;
-  logic [PRE_BASE_W-1:0] pre_sum;
   logic [BASE_W-1:0] base_next;
-  logic [PRE_BASE_W-1:0] pre_base_next;
-  logic [PRE_BASE_W-1:0] ef_q;
-  logic [PRE_BASE_W-1:0] pre_base_q;
 
   assign bound = STEP_W'(previous_q.base_bound);
   assign expected_wide = STEP_W'(newest_q.expected);
@@ -180,39 +173,19 @@ module fg_satdet_phase
     if (!eligible) begin
       corr_next = corr_q;
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(corr_q);
-      pre_sum   = ef_q + PRE_BASE_W'(corr_q);
     end else if (above) begin
       corr_next = BASE_W'(bound);
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(bound);
-      pre_sum   = ef_q + PRE_BASE_W'(bound);
     end else if (below) begin
       corr_next = BASE_W'(-bound);
       base_sum  = (STEP_W + 1)'(expected_wide) - (STEP_W + 1)'(bound);
-      pre_sum   = ef_q - PRE_BASE_W'(bound);
     end else begin
       corr_next = BASE_W'(early_q);
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(early_q);
-      pre_sum   = ef_q + PRE_BASE_W'(early_q);
     end
   end
 
   assign base_next = base_sum[STEP_W] ? '0 : BASE_W'(base_sum);
-  assign pre_base_next = newest_q.in_window ? PRE_BASE_W'(base_next)
-      : base_sum[STEP_W] ? PRE_BASE_W'(newest_q.off_slope) : pre_sum;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ef_q <= '0;
-      pre_base_q <= '0;
-    end else begin
-      if (since[0]) begin
-        ef_q <= PRE_BASE_W'(newest_q.expected) + PRE_BASE_W'(newest_q.off_slope);
-      end
-      if (since[2]) begin
-        pre_base_q <= pre_base_next;
-      end
-    end
-  end
 
   // On-time and mode, four clocks after the start
   logic [TON_W-1:0] ton_now;
@@ -341,7 +314,8 @@ module fg_satdet_phase
   // Gap to the limit at the rise, G = 64 (L - x) + F k + D. Two clocks after the
   // start the sample is taken with its clock count k, then F k and the scaled
   // gap plus D are formed side by side, and their sum is ready four clocks after
-  // the start.
+  // the start. Out of the power-good window the reference does not stand for
+  // Vout, so the sample itself is taken as the current at the rise.
   logic signed [CUR_W-1:0] x_now;
   logic [AGE_W-1:0] age_now;
   logic [CYC_W-1:0] x_cyc_now;
@@ -371,7 +345,7 @@ module fg_satdet_phase
       end
       if (since[2]) begin
         fall_q <= FALL_W'(newest_q.off_slope) * FALL_W'(fall_k_q);
-        near_q <= (NEAR_W'(lx_q) <<< 6) + NEAR_W'(newest_q.dead_fall);
+        near_q <= (NEAR_W'(lx_q) <<< 6) + (newest_q.in_window ? NEAR_W'(newest_q.dead_fall) : '0);
       end
       if (since[3]) begin
         gap_q <= PRE_W'(near_q) + PRE_W'(fall_q);
@@ -393,11 +367,11 @@ module fg_satdet_phase
   end
 
   assign lead_seven = lead_q == LEAD_W'(7);
-  assign lead_a = lead_seven ? RISE_W'(pre_base_q) << 3
-      : lead_q[2] ? RISE_W'(pre_base_q) << 2
-      : lead_q[1] ? RISE_W'(pre_base_q) << 1 : '0;
-  assign lead_b = lead_q == LEAD_W'(6) ? RISE_W'(pre_base_q) << 1
-      : lead_q[0] ? RISE_W'(pre_base_q) : '0;
+  assign lead_a = lead_seven ? RISE_W'(newest_q.base) << 3
+      : lead_q[2] ? RISE_W'(newest_q.base) << 2
+      : lead_q[1] ? RISE_W'(newest_q.base) << 1 : '0;
+  assign lead_b = lead_q == LEAD_W'(6) ? RISE_W'(newest_q.base) << 1
+      : lead_q[0] ? RISE_W'(newest_q.base) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -442,7 +416,7 @@ module fg_satdet_phase
       rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
       left_q <= ton_now - TON_W'(ahead);
     end else if (run_q && delay_q == '0) begin
-      rise_q <= rise_q + RISE_W'(pre_base_q);
+      rise_q <= rise_q + RISE_W'(newest_q.base);
       left_q <= left_q - 1'b1;
     end
   end

@@ -626,13 +626,12 @@ module tb_satdet_env
         int c;
         bit usable;
         m_pre_fire_at[p] = NEVER;
-        // Out of the power-good window no fall is counted and the rise takes the
-        // off-time slope on top, as if Vout were zero
+        // Out of the power-good window the sample is the current at the rise
         fall_clocks = m_start_clock[p] + 2 - m_snap_clock[p] + rec[p][0].fall_clocks;
-        if (!rec[p][0].in_window) fall_clocks = 0;
-        rise = rec[p][0].base + (rec[p][0].in_window ? 0 : rec[p][0].off_slope);
-        gap = 64 * (longint'(rec[p][0].limit) - m_snap[p])
-            + longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
+        rise = rec[p][0].base;
+        gap = 64 * (longint'(rec[p][0].limit) - m_snap[p]);
+        if (rec[p][0].in_window)
+          gap += longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
         usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
             && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc;
         if (gap <= 0) allowed = 0;
