@@ -348,15 +348,15 @@ With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in cl
 
 In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. The prediction starts from the current at the rise of ``hs_on``, which is worked out from the newest off-time sample and the slope at which the current falls until the high side turns on.
 
-Alongside E_p, each phase has an off-time slope F_p and a dead-time term D_p:
+The pre-check works in 1/256 LSB, two bits finer than the baseline, because at long on-times the floor of E_p alone would move a cut by most of a clock. Alongside E_p, each phase has a rise R_p, an off-time fall F_p, both in 1/256 LSB per clock (Q.6 LSB per sample), and a dead-time fall D_p in 1/256 LSB. With ``REF = floor(VREF * VREF_SCALE / 1024)`` and ``P = max(0, VIN - REF) * INV_L_p``,
 
-``F_p = min(32767, floor(REF * INV_L_p / 4096))`` with ``REF = floor(VREF * VREF_SCALE / 1024)``
+- ``R_p = 131071`` when P is at least 2^27, and ``ceil(P / 1024)`` otherwise;
+- ``F_p = min(131071, floor(REF * INV_L_p / 1024))``;
+- ``D_p = floor(DIODE * DT_LH * INV_L_p / 1024)``.
 
-``D_p = floor(DIODE * DT_LH * INV_L_p / 4096)``
+R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether ``pgood`` is high in its start clock. A cycle that starts with ``pgood`` high is in the window. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
 
-F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the F_p and D_p of its start clock as F and D, and whether ``pgood`` is high in its start clock. A cycle that starts with ``pgood`` high is in the window.
-
-The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of B for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). We tried letting the current rise as if Vout were zero instead, which can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped out of its window under a load step then stayed down at 0.677 V, because ``pgood`` does not come back while the phases are held below the load.
+The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of R for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). We tried letting the current rise as if Vout were zero instead, which can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped out of its window under a load step then stayed down at 0.677 V, because ``pgood`` does not come back while the phases are held below the load.
 
 Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
 
@@ -371,39 +371,39 @@ The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the e
 
 ``k = (s + 2 - a) + 1 + DT_LH + ADC_LAT``
 
-clocks, with the cycle's DT_LH and ADC_LAT. With B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/64 LSB, is
+clocks, with the cycle's DT_LH and ADC_LAT. With ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/256 LSB, is
 
-``G = 64 (L - x) + F k + D`` in the window, and ``G = 64 (L - x)`` out of it,
+``G = 256 (L - x) - 128 + F k + D`` in the window, and ``G = 256 (L - x) - 128`` out of it.
 
-and the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + B j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``B j < G``, or zero when G is zero or negative. J is unbounded when B is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
+The term -128 takes the sample half an LSB above its code, which covers the rounding of the conversion and the trim. The current after j clocks of ``hs_on`` is predicted as ``(256 L - G + R j) / 256``. The pulse may run for J clocks, the largest j >= 0 with ``R j < G``, or zero when G is zero or negative. J is unbounded when R is zero and G is positive. G and J are exact, and every rounding of the rule (the half LSB, R_p rounded up, F_p and D_p rounded down) makes the prediction higher, so the rule itself never cuts late.
 
 The pre-check request carries the new cycle's id and is raised in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``B * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most B, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``R * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most R, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
-For example, take the regulation board at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102, INV_L 777, so REF = 149, F = 28 and B = 429), DT_LH 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 64 * 179 + 28 * 14 = 11848. The pulse may run J = 27 clocks (429 * 27 = 11583 is below G, while 429 * 28 = 12012 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 4096) = 212, G = 12060 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
+For example, take the regulation board at 12 V in and 0.75 V out (Vin code 2400, VREF 1500, VREF_SCALE 102, INV_L 777), so REF = 149, P = 2251 * 777 = 1749027, R_s = 1709 and F = 113. With a correction C = 2 the rise is R = 1717, DT_LH is 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 256 * 179 - 128 + 113 * 14 = 47278. The pulse may run J = 27 clocks (1717 * 27 = 46359 is below G, while 1717 * 28 = 48076 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 1024) = 849, G = 48127 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
 
-The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock B / 64. The table is for cycles in the window. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (B / 64))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
+The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock R / 256. The table is for cycles in the window. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (R / 256))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
 
 ==========================================  =====================  ======  ===============  ===============
 term                                        size in LSB            effect  12 V, clocks     5 V, clocks
 ==========================================  =====================  ======  ===============  ===============
-floor in F_p                                below k / 64           early   below 0.04       below 0.09
-floor in D_p                                below 1 / 64           early   0                0
-floor in E_p, so in B                       below J / 64           late    below 0.07       below 0.4
-trim rounding of x                          0.5                    either  0.08             0.19
+floor in F_p                                below k / 256          early   below 0.01       below 0.03
+floor in D_p                                below 1 / 256          early   0                0
+R_p rounded up                              below J / 256          early   below 0.02       below 0.2
+rounding of x with the half-LSB term        0 to 1                 early   0 to 0.15        0 to 0.37
 sense noise of n LSB                        n                      either  0.15 n           0.37 n
 body diode with DIODE zero                  DT_LH * Vd / L         early   0.5              1.25
 resistive drop at 7 A, off-time fall        3 % of F k             early   0.03             0.08
-Vout 32 mV under the reference (pgood)      4 % of F k             late    0.04             0.1
+Vout 10 mV under the reference              0.25 (12 V), 0.9 (5 V) late    0.04             0.35
 inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall, about a clock at 12 V in, less what the sag adds to the rise.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early and never late. What the rule cannot see is a rail below its reference. In the window, 10 mV of error in Vout moves the rise of a 135-clock on-time at 5 V by 0.9 LSB, which can make a cut one clock late. Such long on-times reach peak mode only with a blanking time that leaves no useful sample, and otherwise the slope test and the correction C, which follows the real early slope, take over. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall, about a clock at 12 V in, less what the sag adds to the rise.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 

@@ -137,9 +137,12 @@ module fg_satdet
     end
   end
 
-  // Stage 4: slopes per phase, Q.4 per sample, and the dead-time fall in 1/64 LSB
+  // Stage 4: expected slope per phase, Q.4 per sample, and the pre-check's
+  // slopes and dead-time fall with two more fraction bits
   logic [EXP_W-1:0] expected[SLOTS];
-  logic [EXP_W-1:0] off_slope[SLOTS];
+  logic [FINE_W-1:0] rise_fine[SLOTS];
+  logic [SLOTS-1:0] rise_up;
+  logic [FINE_W-1:0] off_slope[SLOTS];
   logic [DEAD_W-1:0] dead_fall[SLOTS];
   logic armed;
   logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
@@ -155,8 +158,10 @@ module fg_satdet
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed <= 1'b0;
+      rise_up <= '0;
       for (int p = 0; p < SLOTS; p++) begin
         expected[p] <= '0;
+        rise_fine[p] <= '0;
         off_slope[p] <= '0;
         dead_fall[p] <= '0;
       end
@@ -164,9 +169,11 @@ module fg_satdet
       armed <= seen_3;
       for (int p = 0; p < NUM_PHASES; p++) begin
         expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
-        off_slope[p] <= |off_prod[p][OFF_PROD_W-1:INV_L_SHIFT+EXP_W] ? EXP_MAX
-            : EXP_W'(off_prod[p] >> INV_L_SHIFT);
-        dead_fall[p] <= DEAD_W'(dead_3[p] >> INV_L_SHIFT);
+        rise_fine[p] <= exp_prod[p][EXP_PROD_W-1] ? '1 : FINE_W'(exp_prod[p] >> PRE_SHIFT);
+        rise_up[p] <= !exp_prod[p][EXP_PROD_W-1] && |exp_prod[p][PRE_SHIFT-1:0];
+        off_slope[p] <= |off_prod[p][OFF_PROD_W-1:PRE_SHIFT+FINE_W] ? '1
+            : FINE_W'(off_prod[p] >> PRE_SHIFT);
+        dead_fall[p] <= DEAD_W'(dead_3[p] >> PRE_SHIFT);
       end
     end
   end
@@ -228,6 +235,8 @@ module fg_satdet
         .ton_valid     (ton_valid[l*LANE_PHASES+:LANE_PHASES]),
         .ton           (ton[l*LANE_PHASES+:LANE_PHASES]),
         .expected      (expected[l*LANE_PHASES+:LANE_PHASES]),
+        .rise_fine     (rise_fine[l*LANE_PHASES+:LANE_PHASES]),
+        .rise_up       (rise_up[l*LANE_PHASES+:LANE_PHASES]),
         .off_slope     (off_slope[l*LANE_PHASES+:LANE_PHASES]),
         .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
         .activate      (cfg.activate),

@@ -4,8 +4,9 @@
 // Three to five clocks after the start the baseline correction is updated and
 // the mode is chosen from the on-time. In peak mode the pre-check moves the
 // newest off-time sample down to the current at the rise, then steps the
-// predicted current by the baseline once per clock of on-time and requests in
-// the clock that ends the pulse before the prediction reaches the limit.
+// predicted current by the expected rise once per clock of on-time and requests
+// in the clock that ends the pulse before the prediction reaches the limit. The
+// pre-check works in 1/256 LSB and rounds every term towards an early cut.
 module fg_satdet_phase
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -29,7 +30,9 @@ module fg_satdet_phase
 
     // Expected slope and knee seed
     input logic        [    EXP_W-1:0] expected,
-    input logic        [    EXP_W-1:0] off_slope,
+    input logic        [   FINE_W-1:0] rise_fine,
+    input logic                        rise_up,
+    input logic        [   FINE_W-1:0] off_slope,
     input logic        [   DEAD_W-1:0] dead_fall,
     input logic                        activate,
     input logic                        pgood,
@@ -61,12 +64,15 @@ module fg_satdet_phase
   localparam int MODE_W = 9;
   localparam int GAP_W = LIMIT_W + 1;
   localparam int LEAD_W = $clog2(PRECHECK_LAT + 2);
-  localparam int RISE_W = BASE_W + TON_W;
+  localparam int PRE_BASE_W = FINE_W + 1;
+  localparam int RISE_W = PRE_BASE_W + TON_W;
   localparam int PRE_W = RISE_W + 2;
   localparam int AGE_W = 6;
   localparam int FALL_K_W = FALL_CLK_W + 1;
-  localparam int FALL_W = EXP_W + FALL_K_W;
-  localparam int NEAR_W = GAP_W + 6 + 2;
+  localparam int FALL_W = FINE_W + FALL_K_W;
+  localparam int NEAR_W = GAP_W + 8 + 2;
+  localparam int DM_W = DEAD_W + 1;
+  localparam logic signed [DM_W-1:0] HALF_LSB = DM_W'(128);
   localparam logic [AGE_W-1:0] AGE_OLD = '1;
 
   cycle_t newest_q;
@@ -92,6 +98,7 @@ module fg_satdet_phase
   logic signed [GAP_W-1:0] lx_q;
   logic [FALL_W-1:0] fall_q;
   logic signed [NEAR_W-1:0] near_q;
+  logic signed [DM_W-1:0] dead_q;
   logic signed [PRE_W-1:0] gap_q;
   logic [MODE_W-1:0] slope_min_q;
   logic [LEAD_W-1:0] lead_q;
@@ -122,6 +129,8 @@ module fg_satdet_phase
     fresh.armed = armed;
     fresh.limit = limit_now;
     fresh.expected = expected;
+    fresh.rise_fine = rise_fine;
+    fresh.rise_up = rise_up;
     fresh.off_slope = off_slope;
     fresh.in_window = pgood;
     fresh.dead_fall = dead_fall;
@@ -153,17 +162,26 @@ module fg_satdet_phase
   end
 
   // Correction and baseline, three clocks after the start. The expected slope is
-  // added to every clamp candidate in parallel to keep one adder on the path.
+  // added to every clamp candidate in parallel to keep one adder on the path. The
+  // pre-check's rise R, the finer expected slope rounded up plus four times the
+  // correction, is formed the same way.
+  localparam int RSUM_W = STEP_W + 3;
+
   logic signed [STEP_W-1:0] bound;
   logic signed [STEP_W-1:0] expected_wide;
+  logic signed [RSUM_W-1:0] up_wide;
   logic above;
   logic below;
   logic signed [BASE_W-1:0] corr_next;
   logic signed [STEP_W:0] base_sum;
+  logic signed [RSUM_W-1:0] rise_sum;
   logic [BASE_W-1:0] base_next;
+  logic [PRE_BASE_W-1:0] up_q;
+  logic [PRE_BASE_W-1:0] pre_base_q;
 
   assign bound = STEP_W'(previous_q.base_bound);
   assign expected_wide = STEP_W'(newest_q.expected);
+  assign up_wide = RSUM_W'(up_q);
   // The finished cycle moved to the older record at the start
   assign eligible = previous_q.valid && previous_q.armed && previous_q.teach;
   assign above = early_q > bound;
@@ -173,19 +191,37 @@ module fg_satdet_phase
     if (!eligible) begin
       corr_next = corr_q;
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(corr_q);
+      rise_sum  = up_wide + (RSUM_W'(corr_q) <<< 2);
     end else if (above) begin
       corr_next = BASE_W'(bound);
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(bound);
+      rise_sum  = up_wide + (RSUM_W'(bound) <<< 2);
     end else if (below) begin
       corr_next = BASE_W'(-bound);
       base_sum  = (STEP_W + 1)'(expected_wide) - (STEP_W + 1)'(bound);
+      rise_sum  = up_wide - (RSUM_W'(bound) <<< 2);
     end else begin
       corr_next = BASE_W'(early_q);
       base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(early_q);
+      rise_sum  = up_wide + (RSUM_W'(early_q) <<< 2);
     end
   end
 
   assign base_next = base_sum[STEP_W] ? '0 : BASE_W'(base_sum);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      up_q <= '0;
+      pre_base_q <= '0;
+    end else begin
+      if (since[0]) begin
+        up_q <= PRE_BASE_W'(newest_q.rise_fine) + PRE_BASE_W'(newest_q.rise_up);
+      end
+      if (since[2]) begin
+        pre_base_q <= rise_sum[RSUM_W-1] ? '0 : PRE_BASE_W'(rise_sum);
+      end
+    end
+  end
 
   // On-time and mode, four clocks after the start
   logic [TON_W-1:0] ton_now;
@@ -194,9 +230,9 @@ module fg_satdet_phase
   assign ton_now   = ton_valid ? ton : ton_q;
   assign slope_now = ton_now >= TON_W'(slope_min_q);
 
-  // Pre-check compare, from five clocks after the start: B (j + 1) >= G, where j
+  // Pre-check compare, from five clocks after the start: R (j + 1) >= G, where j
   // is the on-time that a request raised from this clock would leave and G the
-  // gap to the limit at the rise in 1/64 LSB.
+  // gap to the limit at the rise in 1/256 LSB.
   logic signed [PRE_W-1:0] pre_diff;
   logic fire_pre;
 
@@ -311,11 +347,12 @@ module fg_satdet_phase
     end
   end
 
-  // Gap to the limit at the rise, G = 64 (L - x) + F k + D. Two clocks after the
-  // start the sample is taken with its clock count k, then F k and the scaled
-  // gap plus D are formed side by side, and their sum is ready four clocks after
-  // the start. Out of the power-good window the reference does not stand for
-  // Vout, so the sample itself is taken as the current at the rise.
+  // Gap to the limit at the rise, G = 256 (L - x) - 128 + F k + D. Two clocks
+  // after the start the sample is taken with its clock count k, then F k and the
+  // scaled gap plus D are formed side by side, and their sum is ready four clocks
+  // after the start. The sample counts half an LSB high to cover its rounding.
+  // Out of the power-good window the reference does not stand for Vout, so the
+  // sample itself is taken as the current at the rise.
   logic signed [CUR_W-1:0] x_now;
   logic [AGE_W-1:0] age_now;
   logic [CYC_W-1:0] x_cyc_now;
@@ -336,8 +373,12 @@ module fg_satdet_phase
       lx_q     <= '0;
       fall_q   <= '0;
       near_q   <= '0;
+      dead_q   <= '0;
       gap_q    <= '0;
     end else begin
+      if (since[0]) begin
+        dead_q <= (newest_q.in_window ? DM_W'(newest_q.dead_fall) : '0) - HALF_LSB;
+      end
       if (since[1]) begin
         use_q    <= usable;
         fall_k_q <= newest_q.in_window ? FALL_K_W'(age_now) + FALL_K_W'(newest_q.fall_clocks) : '0;
@@ -345,7 +386,7 @@ module fg_satdet_phase
       end
       if (since[2]) begin
         fall_q <= FALL_W'(newest_q.off_slope) * FALL_W'(fall_k_q);
-        near_q <= (NEAR_W'(lx_q) <<< 6) + (newest_q.in_window ? NEAR_W'(newest_q.dead_fall) : '0);
+        near_q <= (NEAR_W'(lx_q) <<< 8) + NEAR_W'(dead_q);
       end
       if (since[3]) begin
         gap_q <= PRE_W'(near_q) + PRE_W'(fall_q);
@@ -367,11 +408,11 @@ module fg_satdet_phase
   end
 
   assign lead_seven = lead_q == LEAD_W'(7);
-  assign lead_a = lead_seven ? RISE_W'(newest_q.base) << 3
-      : lead_q[2] ? RISE_W'(newest_q.base) << 2
-      : lead_q[1] ? RISE_W'(newest_q.base) << 1 : '0;
-  assign lead_b = lead_q == LEAD_W'(6) ? RISE_W'(newest_q.base) << 1
-      : lead_q[0] ? RISE_W'(newest_q.base) : '0;
+  assign lead_a = lead_seven ? RISE_W'(pre_base_q) << 3
+      : lead_q[2] ? RISE_W'(pre_base_q) << 2
+      : lead_q[1] ? RISE_W'(pre_base_q) << 1 : '0;
+  assign lead_b = lead_q == LEAD_W'(6) ? RISE_W'(pre_base_q) << 1
+      : lead_q[0] ? RISE_W'(pre_base_q) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -416,7 +457,7 @@ module fg_satdet_phase
       rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
       left_q <= ton_now - TON_W'(ahead);
     end else if (run_q && delay_q == '0) begin
-      rise_q <= rise_q + RISE_W'(newest_q.base);
+      rise_q <= rise_q + RISE_W'(pre_base_q);
       left_q <= left_q - 1'b1;
     end
   end

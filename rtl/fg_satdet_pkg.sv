@@ -8,7 +8,9 @@ package fg_satdet_pkg;
   localparam int MT_W = MARGIN_W + 5;  // SLOPE_MARGIN times its window weight
   localparam int LIMIT_W = CUR_MAX_W + 1;  // KNEE - KNEE_MARGIN
   localparam int STEP_W = 20;  // correction after an early slope, before the clamp
-  localparam int DEAD_W = VIN_W + DT_W + INV_L_W - INV_L_SHIFT;  // dead-time fall, 1/64 LSB
+  localparam int PRE_SHIFT = INV_L_SHIFT - 2;  // pre-check slopes keep two more fraction bits
+  localparam int FINE_W = EXP_W + 2;  // pre-check slopes, 1/256 LSB per clock
+  localparam int DEAD_W = VIN_W + DT_W + INV_L_W - PRE_SHIFT;  // dead-time fall, 1/256 LSB
   localparam int FALL_CLK_W = 7;  // 1 + DT_LH + ADC_LAT
 
   // What one switching cycle of a phase latched at its start, and what it did
@@ -22,7 +24,9 @@ package fg_satdet_pkg;
     logic                      teach;       // early slope may teach the correction
     logic signed [LIMIT_W-1:0] limit;
     logic [EXP_W-1:0]          expected;
-    logic [EXP_W-1:0]          off_slope;   // fall per sample while the low side conducts
+    logic [FINE_W-1:0]         rise_fine;   // expected slope for the pre-check, floored
+    logic                      rise_up;     // and whether it was rounded down
+    logic [FINE_W-1:0]         off_slope;   // fall while the low side conducts
     logic [DEAD_W-1:0]         dead_fall;   // extra fall through the body diode in DT_LH
     logic [FALL_CLK_W-1:0]     fall_clocks; // strobe-to-rise clocks beyond the sample's age
     logic                      settled;     // no activation since the previous start

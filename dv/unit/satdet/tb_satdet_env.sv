@@ -193,6 +193,9 @@ module tb_satdet_env
     bit teach;
     int limit;
     int expected;
+    int rise_fine;
+    bit rise_up;
+    int rise;
     int off_slope;
     int dead_fall;
     int fall_clocks;
@@ -254,6 +257,8 @@ module tb_satdet_env
   bit m_snap_ok[NUM_PHASES];
   int m_off_slope[NUM_PHASES];
   int m_dead_fall[NUM_PHASES];
+  int m_rise_fine[NUM_PHASES];
+  bit m_rise_up[NUM_PHASES];
   int pre_withheld_stale;
   int pre_withheld_sample;
   int m_ton[NUM_PHASES];
@@ -361,16 +366,35 @@ module tb_satdet_env
     return int'(value);
   endfunction
 
-  // Off-time slope and dead-time fall, from the same intake as the expected slope
+  // Pre-check slopes in 1/256 LSB per clock, from the same intake as the expected
+  // slope: the rise floored with its rounding bit, the off-time fall and the dead-time fall
+  function automatic longint rise_product(intake_t entry, int p);
+    longint head;
+    head = entry.vin - ((longint'(entry.vref) * entry.scale) >>> 10);
+    if (head < 0) head = 0;
+    return head * entry.inv_l[p];
+  endfunction
+
+  function automatic int rise_fine_of(intake_t entry, int p);
+    longint product = rise_product(entry, p);
+    if (product >= (longint'(1) << 27)) return 131071;
+    return int'(product >>> 10);
+  endfunction
+
+  function automatic bit rise_up_of(intake_t entry, int p);
+    longint product = rise_product(entry, p);
+    return product < (longint'(1) << 27) && product % 1024 != 0;
+  endfunction
+
   function automatic int off_slope_of(intake_t entry, int p);
     longint value;
-    value = (((longint'(entry.vref) * entry.scale) >>> 10) * entry.inv_l[p]) >>> 12;
-    if (value > 32767) value = 32767;
+    value = (((longint'(entry.vref) * entry.scale) >>> 10) * entry.inv_l[p]) >>> 10;
+    if (value > 131071) value = 131071;
     return int'(value);
   endfunction
 
   function automatic int dead_fall_of(intake_t entry, int p);
-    return int'((longint'(entry.diode) * entry.dt_lh * entry.inv_l[p]) >>> 12);
+    return int'((longint'(entry.diode) * entry.dt_lh * entry.inv_l[p]) >>> 10);
   endfunction
 
   function automatic int sext(int value, int width);
@@ -419,6 +443,8 @@ module tb_satdet_env
       m_snap_cyc[p] = 0;
       m_snap_ok[p] = 0;
       m_off_slope[p] = 0;
+      m_rise_fine[p] = 0;
+      m_rise_up[p] = 0;
       m_dead_fall[p] = 0;
       m_ton[p] = 0;
       m_start_clock[p] = -100;
@@ -626,10 +652,11 @@ module tb_satdet_env
         int c;
         bit usable;
         m_pre_fire_at[p] = NEVER;
-        // Out of the power-good window the sample is the current at the rise
+        // In 1/256 LSB, with the sample half an LSB high. Out of the power-good
+        // window the sample is the current at the rise.
         fall_clocks = m_start_clock[p] + 2 - m_snap_clock[p] + rec[p][0].fall_clocks;
-        rise = rec[p][0].base;
-        gap = 64 * (longint'(rec[p][0].limit) - m_snap[p]);
+        rise = rec[p][0].rise;
+        gap = 256 * (longint'(rec[p][0].limit) - m_snap[p]) - 128;
         if (rec[p][0].in_window)
           gap += longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
         usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
@@ -718,6 +745,8 @@ module tb_satdet_env
         end
         rec[p][0].base = rec[p][0].expected + m_corr[p];
         if (rec[p][0].base < 0) rec[p][0].base = 0;
+        rec[p][0].rise = rec[p][0].rise_fine + rec[p][0].rise_up + 4 * m_corr[p];
+        if (rec[p][0].rise < 0) rec[p][0].rise = 0;
       end
     end
 
@@ -763,6 +792,8 @@ module tb_satdet_env
         fresh.armed = m_armed;
         fresh.expected = m_expected[p];
         fresh.off_slope = m_off_slope[p];
+        fresh.rise_fine = m_rise_fine[p];
+        fresh.rise_up = m_rise_up[p];
         fresh.in_window = pgood;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
@@ -805,6 +836,8 @@ module tb_satdet_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       m_expected[p] = expected_of(m_line[2], p);
       m_off_slope[p] = off_slope_of(m_line[2], p);
+      m_rise_fine[p] = rise_fine_of(m_line[2], p);
+      m_rise_up[p] = rise_up_of(m_line[2], p);
       m_dead_fall[p] = dead_fall_of(m_line[2], p);
       if (!pwm_bus.start[p] && cfg_bus.activate) m_moved[p] = 1;
     end
