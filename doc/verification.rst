@@ -96,6 +96,17 @@ drops            dropped samples inside the fit window
 reset_mid        resets in mid-traffic with the peak backstop on
 random_init      normal operation after a reset from a random start state
 limit_older      peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
+id_reuse         fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
+precheck_cut     pre-check cancels, cuts and untouched pulses at 4 MHz, DT_LH 8 and ADC_LAT 31
+precheck_lead    the same at DT_LH 2, where the earliest request leaves more on-time than allowed
+precheck_dt0/6   the same at DT_LH 0 and 6
+precheck_lat1    the pre-check at ADC_LAT 1
+precheck_lat9    ADC_LAT 9 at PERIOD 450, with ``pgood`` low half the time
+precheck_fall    a large off-time slope (reference 1500) with DIODE 140, ``pgood`` low 30 % of the time
+precheck_dt40    DT_LH 40 at PERIOD 450
+precheck_s8      8-bit build at window 4, reference 900 and DIODE 60
+precheck_stale   a commit activation every 1,000 clocks that moves KNEE_MARGIN and DIODE; cycles after it must make no pre-check
+precheck_sample  long pulses at ADC_LAT 31 and 70-clock gaps in the samples before some starts, so the newest sample is on-time or too old
 ===============  ===========================================================================
 
 fg_vloop
