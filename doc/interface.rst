@@ -354,9 +354,11 @@ The pre-check works in 1/256 LSB, two bits finer than the baseline, because at l
 - ``F_p = min(131071, floor(REF * INV_L_p / 1024))``;
 - ``D_p = floor(DIODE * DT_LH * INV_L_p / 1024)``.
 
-R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether ``pgood`` is high in its start clock. A cycle that starts with ``pgood`` high is in the window. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
+R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
 
-The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of R for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). We tried letting the current rise as if Vout were zero instead, which can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped out of its window under a load step then stayed down at 0.677 V, because ``pgood`` does not come back while the phases are held below the load.
+The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of R for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
+
+We tried two other rules. Letting the current rise as if Vout were zero out of the window can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped under a load step then stayed down at 0.677 V. Taking the window from ``pgood`` instead would keep the pre-check cautious for PG_DEB samples after the rail is back, and would also drop it for a rail above its reference, where the prediction is safe.
 
 Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
 

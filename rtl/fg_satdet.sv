@@ -15,7 +15,8 @@ module fg_satdet
     input logic             rst_n,
     input logic             vin_valid,
     input logic [VIN_W-1:0] vin_code,
-    input logic             pgood,
+    input logic              verr_valid,
+    input logic [VERR_W-1:0] verr_code,
 
     fg_cfg_if.sink     cfg,
     fg_lane_if.sink    lane,
@@ -180,6 +181,17 @@ module fg_satdet
 
   assign stat.vin_seen = seen_q;
 
+  // Whether the newest error sample puts Vout at most PG_WIN below the reference
+  logic near_ref_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      near_ref_q <= 1'b0;
+    end else if (verr_valid) begin
+      near_ref_q <= $signed({verr_code[VERR_W-1], verr_code}) <= $signed({2'b00, cfg.active.pg_win});
+    end
+  end
+
   // Lanes
   logic [SLOTS-1:0] start;
   logic [SLOTS-1:0] ton_valid;
@@ -240,7 +252,7 @@ module fg_satdet
         .off_slope     (off_slope[l*LANE_PHASES+:LANE_PHASES]),
         .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
         .activate      (cfg.activate),
-        .pgood         (pgood),
+        .near_ref      (near_ref_q),
         .armed         (armed),
         .knee_init     (knee_init[l*LANE_PHASES+:LANE_PHASES]),
         .knee_load     (knee_load[l*LANE_PHASES+:LANE_PHASES]),

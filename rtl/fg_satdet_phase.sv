@@ -35,7 +35,7 @@ module fg_satdet_phase
     input logic        [   FINE_W-1:0] off_slope,
     input logic        [   DEAD_W-1:0] dead_fall,
     input logic                        activate,
-    input logic                        pgood,
+    input logic                        near_ref,
     input logic                        armed,
     input logic signed [CUR_MAX_W-1:0] knee_init,
     input logic                        knee_load,
@@ -132,7 +132,7 @@ module fg_satdet_phase
     fresh.rise_fine = rise_fine;
     fresh.rise_up = rise_up;
     fresh.off_slope = off_slope;
-    fresh.in_window = pgood;
+    fresh.in_window = near_ref;
     fresh.dead_fall = dead_fall;
     fresh.fall_clocks = FALL_CLK_W'(1) + FALL_CLK_W'(active.dt_lh) + FALL_CLK_W'(active.adc_lat);
     fresh.settled = !moved_q;
@@ -351,8 +351,8 @@ module fg_satdet_phase
   // after the start the sample is taken with its clock count k, then F k and the
   // scaled gap plus D are formed side by side, and their sum is ready four clocks
   // after the start. The sample counts half an LSB high to cover its rounding.
-  // Out of the power-good window the reference does not stand for Vout, so the
-  // sample itself is taken as the current at the rise.
+  // With Vout more than PG_WIN below the reference the reference does not stand
+  // for Vout, so the sample itself is taken as the current at the rise.
   logic signed [CUR_W-1:0] x_now;
   logic [AGE_W-1:0] age_now;
   logic [CYC_W-1:0] x_cyc_now;

@@ -26,7 +26,8 @@ module tb_satdet_env
 
   // Device under test
   logic rst_n;
-  logic pgood;
+  logic verr_valid;
+  logic [VERR_W-1:0] verr_code;
   logic vin_valid;
   logic [VIN_W-1:0] vin_code;
 
@@ -49,7 +50,8 @@ module tb_satdet_env
       .rst_n(rst_n),
       .vin_valid(vin_valid),
       .vin_code(vin_code),
-      .pgood(pgood),
+      .verr_valid(verr_valid),
+      .verr_code(verr_code),
       .cfg(cfg_bus.sink),
       .lane(lane_bus.sink),
       .pwm(pwm_bus.sink),
@@ -87,7 +89,8 @@ module tb_satdet_env
   int vref_end;
   int vref_step_clocks;
   int diode;
-  int pgood_low_percent;
+  int sag_percent;
+  bit m_near_ref;
   cfg_t cfg_now;
   int stale_every;
   int gap_percent;
@@ -144,7 +147,7 @@ module tb_satdet_env
     vref_end = 500;
     vref_step_clocks = 64;
     diode = 0;
-    pgood_low_percent = 0;
+    sag_percent = 0;
     stale_every = 0;
     gap_percent = 0;
     ton_min = 40;
@@ -444,6 +447,7 @@ module tb_satdet_env
       m_snap_ok[p] = 0;
       m_off_slope[p] = 0;
       m_rise_fine[p] = 0;
+      m_near_ref = 0;
       m_rise_up[p] = 0;
       m_dead_fall[p] = 0;
       m_ton[p] = 0;
@@ -794,7 +798,7 @@ module tb_satdet_env
         fresh.off_slope = m_off_slope[p];
         fresh.rise_fine = m_rise_fine[p];
         fresh.rise_up = m_rise_up[p];
-        fresh.in_window = pgood;
+        fresh.in_window = m_near_ref;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
         fresh.settled = !m_moved[p];
@@ -820,6 +824,9 @@ module tb_satdet_env
         m_start_slot[p] = slot_now;
       end
     end
+
+    // Error sample against the window, seen by starts from the next clock
+    if (verr_valid) m_near_ref = $signed(verr_code) <= int'(cfg_bus.active.pg_win);
 
     // Expected slope intake
     if (vin_valid) begin
@@ -890,6 +897,7 @@ module tb_satdet_env
   bit ph_exact_placed[NUM_PHASES];
   bit ph_first_drop[NUM_PHASES];
   bit ph_gap[NUM_PHASES];
+  bit ph_sagging;
   int first_drops;
   lane_event_t lane_q[NUM_LANES][int];
   lane_event_t lane_now[NUM_LANES];
@@ -1148,7 +1156,12 @@ module tb_satdet_env
     seq_bus.vref <= VREF_W'(vref_now);
 
     // Power good low for whole stretches of 200 clocks
-    if (t % 200 == 0) pgood <= $urandom_range(0, 99) >= pgood_low_percent;
+    // Error samples every 16 clocks: Vout near the reference, or sagging by more
+    // than PG_WIN for whole stretches of 200 clocks, with the window's edges
+    if (t % 200 == 0) ph_sagging = $urandom_range(0, 99) < sag_percent;
+    verr_valid <= t % 16 == 3;
+    if (ph_sagging) verr_code <= VERR_W'($urandom_range(16, 255));
+    else verr_code <= VERR_W'(int'($urandom_range(0, 36)) - 20);
 
     // Commit activations that move KNEE_MARGIN and DIODE, active from the next clock
     cfg_bus.activate <= 1'b0;
@@ -1801,7 +1814,7 @@ module tb_satdet_env
         void'($value$plusargs("DT_LH=%d", dt_lh));
         if (scenario == "precheck_stale") stale_every = 1000;
         if (scenario == "precheck_sample") gap_percent = 10;
-        void'($value$plusargs("PGOOD_LOW=%d", pgood_low_percent));
+        void'($value$plusargs("SAG=%d", sag_percent));
         blank = 4;
         adc_lat = 31;
         ton_min = 3;
