@@ -7,9 +7,6 @@ package fg_model_pkg;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LANE_LAT = 3;
 
-  // Pre-check setting, DIODE
-  localparam int REG_PRECHECK = 'h0BC;
-
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
     longint q;
@@ -253,7 +250,7 @@ package fg_model_pkg;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
       word[ADDR_SAT_MARGIN] = 'h18;
-      word[REG_PRECHECK] = 0;
+      word[ADDR_PRECHECK] = 0;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -309,7 +306,7 @@ package fg_model_pkg;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
         ADDR_SAT_MARGIN: return 32'h00FF;
-        REG_PRECHECK: return 32'h0FFF;
+        ADDR_PRECHECK: return 32'h0FFF;
         default: return 0;
       endcase
     endfunction
@@ -471,7 +468,7 @@ package fg_model_pkg;
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
       s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
-      s.diode = get(REG_PRECHECK) & 'hFFF;
+      s.diode = get(ADDR_PRECHECK) & 'hFFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -1172,7 +1169,7 @@ package fg_model_pkg;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
       if (a == ADDR_SAT_MARGIN) return 1;
-      if (a == REG_PRECHECK) return 1;
+      if (a == ADDR_PRECHECK) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;

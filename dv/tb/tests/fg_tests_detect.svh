@@ -928,7 +928,7 @@
   // at DUTY_MAX so MAX_ON sets every on-time, and BLANK 127 leaves no
   // post-blanking sample in the pulse, so only the pre-check can cut. A
   // resistive load sweeps each phase's peak current from 1.5 A below the limit
-  // to 0.3 A above it and back. Every cut or cancelled pulse is replayed
+  // to 0.6 A above it and back. DIODE comes from the test line. Every cut or cancelled pulse is replayed
   // uncut from the plant's current before its rise, with the plant's own L(i),
   // resistance, Vin and Vout, and its position is the clock in which the
   // replay first reaches the limit minus the first clock with hs_on low (the
@@ -939,6 +939,7 @@
     localparam int NO_CROSSING = 1000;
     int period = 450;
     int noise = 0;
+    int diode = 0;
     int next_cycle;
     longint lost;
     int replay_errors;
@@ -949,8 +950,10 @@
     int cancels;
     int uncut;
     int uncut_at_limit;
+    int sag_uncut_at_limit;
     int near;
     int histogram[int];
+    int sag_histogram[int];
     longint fall_at[8][longint];
     string table_rows[$];
 
@@ -958,6 +961,7 @@
       super.new(name);
       void'($value$plusargs("PERIOD=%d", period));
       void'($value$plusargs("SENSE_NOISE=%d", noise));
+      void'($value$plusargs("DIODE=%d", diode));
       budget_clocks = 160000 + 2 * (120000 + ((240 * period > 150000) ? 240 * period : 150000));
     endfunction
 
@@ -990,6 +994,33 @@
         if (found >= 0 && k >= rise + ton - 1) break;
       end
       return found;
+    endfunction
+
+    // Vout more than 10 mV below the reference before the rise
+    function bit sagging(longint rise);
+      return real'(cfg.vref_target) * DAC_LSB - env.hist_vout[(rise-1)%HISTORY] > 0.010;
+    endfunction
+
+    // One histogram of positions as text, with its extremes and its cuts
+    // that would never have crossed
+    function string spread_of(ref int counts[int], output int earliest, output int latest,
+                              output int total, output int none);
+      string text = "";
+      earliest = -1000;
+      latest = 1000;
+      total = 0;
+      none = 0;
+      foreach (counts[position]) begin
+        text = {text, (position == NO_CROSSING) ? "none" : $sformatf("%0d", position),
+                $sformatf(":%0d ", counts[position])};
+        total += counts[position];
+        if (position == NO_CROSSING) none += counts[position];
+        else begin
+          if (position > earliest) earliest = position;
+          if (position < latest) latest = position;
+        end
+      end
+      return text;
     endfunction
 
     // Cycles whose replay span has passed. The rise and the commanded on-time
@@ -1027,12 +1058,16 @@
           cuts++;
           if (fall == rise) cancels++;
           if (!(c.truncated && c.trig_kind == "precheck")) other_cuts++;
-          if (histogram.exists(position)) histogram[position]++;
+          if (sagging(rise)) begin
+            if (sag_histogram.exists(position)) sag_histogram[position]++;
+            else sag_histogram[position] = 1;
+          end else if (histogram.exists(position)) histogram[position]++;
           else histogram[position] = 1;
         end else begin
           uncut++;
           if (crossed >= 0 && crossed < rise + c.ton) begin
             uncut_at_limit++;
+            if (sagging(rise)) sag_uncut_at_limit++;
             if (uncut_at_limit <= 3)
               fail($sformatf("phase %0d pulse %0d to %0d uncut, reached the limit in clock %0d",
                              c.phase, rise, rise + c.ton, crossed));
@@ -1073,9 +1108,10 @@
       real limit, mean, low, high, current, peak, half_ripple;
       int knee_code = current_code(knee_amps, sample_width);
       int clocks = (240 * period > 150000) ? 240 * period : 150000;
-      int earliest = -1000, latest = 1000, no_crossing = 0;
-      string label = $sformatf("PERIOD %0d, %0.0f V in", period, vin);
-      string spread = "";
+      int earliest, latest, no_crossing, regulated;
+      int sag_earliest, sag_latest, sag_none, sagged;
+      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d", period, vin, diode);
+      string spread, sag_spread;
 
       max_hold_rail(vin, vout, period, ton, 150e-9);
       cfg.blank = 127;
@@ -1088,21 +1124,23 @@
       env.plant.iload = 0.0;
       env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
       reset_dut();
+      regs.write_addr(ADDR_PRECHECK, 32'(diode));
       apply_settings();
       start_up(vout, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(20000);
 
       // The dead times and the resistance lower Vout below Vin TON / PERIOD.
-      // The reference is moved to 10 mV above the rail's own Vout, the edge of
-      // the pgood window, so the loop stays at DUTY_MAX, and the ripple is
-      // taken from the pulses' own peaks.
+      // With the peaks half an ampere below the limit, the reference is moved
+      // to the rail's own Vout, which the loop then holds by shortening pulses
+      // while it can, and the ripple is taken from the pulses' own peaks.
+      half_ripple = ripple / 2.0;
       for (int round = 0; round < 3; round++) begin
+        env.plant.gload = real'(num_phases) * (limit - half_ripple - 0.5) / vout;
         settle(8000, vout, current, peak);
-        env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
+        half_ripple = peak - current;
       end
-      settle(8000, vout, current, peak);
-      cfg.vref_target = dac_code(vout + 0.010);
+      cfg.vref_target = dac_code(vout);
       program_settings();
       regs.commit();
       wait_clocks(6000);
@@ -1121,8 +1159,10 @@
       cancels = 0;
       uncut = 0;
       uncut_at_limit = 0;
+      sag_uncut_at_limit = 0;
       near = 0;
       histogram.delete();
+      sag_histogram.delete();
       env.keep_history = 1;
       env.mon.keep_pulses = 1;
       env.mon.pulses.delete();
@@ -1134,7 +1174,7 @@
       // Triangle sweep of the peak current, up and back
       for (int t = 0; t < clocks; t += 64) begin
         real phase = real'(t) / real'(clocks);
-        real excess = (phase < 0.5) ? -1.5 + 3.6 * phase : 0.3 - 3.6 * (phase - 0.5);
+        real excess = (phase < 0.5) ? -1.5 + 4.2 * phase : 0.6 - 4.2 * (phase - 0.5);
         env.plant.gload = real'(num_phases) * (limit - half_ripple + excess) / vout;
         wait_clocks(64);
         if (t % 256 == 0) harvest(limit, rise_per_clock, 0);
@@ -1148,30 +1188,29 @@
       env.keep_history = 0;
       env.mon.keep_pulses = 0;
 
-      foreach (histogram[position]) begin
-        spread = {spread, (position == NO_CROSSING) ? "none" : $sformatf("%0d", position),
-                  $sformatf(":%0d ", histogram[position])};
-        if (position == NO_CROSSING) no_crossing += histogram[position];
-        else begin
-          if (position > earliest) earliest = position;
-          if (position < latest) latest = position;
-        end
-      end
+      spread = spread_of(histogram, earliest, latest, regulated, no_crossing);
+      sag_spread = spread_of(sag_histogram, sag_earliest, sag_latest, sagged, sag_none);
+      no_crossing += sag_none;
       note($sformatf(
            "%s: TON %0d, limit %0d (%.3f A), ripple %.2f A, Vout %.4f to %.4f (mean %.4f, reference %.4f)",
            label, ton, knee_code, limit, 2.0 * half_ripple, low, high, mean,
            real'(cfg.vref_target) * DAC_LSB));
       note($sformatf(
-           "%s: %0d pre-check cuts (%0d cancelled), positions %s, %0d uncut pulses (%0d within one clock of the limit), %0d uncut at the limit, %0d other cuts, %0d commands below MAX_ON",
-           label, cuts, cancels, spread, uncut, near, uncut_at_limit, other_cuts, short_commands));
+           "%s: %0d pre-check cuts (%0d cancelled), %0d uncut pulses (%0d within one clock of the limit), %0d uncut at the limit, %0d other cuts, %0d commands below MAX_ON",
+           label, cuts, cancels, uncut, near, uncut_at_limit, other_cuts, short_commands));
+      note($sformatf("%s: Vout within 10 mV of the reference: positions %s", label, spread));
+      note($sformatf("%s: Vout more than 10 mV below it: positions %s", label, sag_spread));
       table_rows.push_back($sformatf(
-                           "position PERIOD %0d Vin %0.0f: cuts %0d, earliest %0d, latest %0d, no crossing %0d, uncut at the limit %0d",
-                           period, vin, cuts, (cuts > no_crossing) ? earliest : 0,
-                           (cuts > no_crossing) ? latest : 0, no_crossing, uncut_at_limit));
+                           "position PERIOD %0d Vin %0.0f DIODE %0d: within 10 mV: cuts %0d, earliest %0d, latest %0d, uncut at the limit %0d; sagging: cuts %0d, earliest %0d, latest %0d, uncut at the limit %0d",
+                           period, vin, diode, regulated, regulated > 0 ? earliest : 0,
+                           regulated > 0 ? latest : 0, uncut_at_limit - sag_uncut_at_limit, sagged,
+                           sagged > 0 ? sag_earliest : 0, sagged > 0 ? sag_latest : 0,
+                           sag_uncut_at_limit));
+      if (sagged > 0 && sag_earliest > earliest) earliest = sag_earliest;
+      if (sagged > 0 && sag_latest < latest) latest = sag_latest;
 
       check(lost == 0, $sformatf("%s: %0d cycles fell out of the plant history", label, lost));
       check(slope_cycles == 0, $sformatf("%s: %0d cycles in slope mode", label, slope_cycles));
-
       check(other_cuts == 0, $sformatf(
             "%s: %0d cuts that the model does not give to the pre-check", label, other_cuts));
       check(cuts >= 20 * num_phases, $sformatf("%s: only %0d pre-check cuts", label, cuts));
@@ -1211,6 +1250,147 @@
     endtask
   endclass
 
+  // The pre-check ignores stale samples at 4 MHz in peak mode. A phase's
+  // samples are forced to full scale before a start, which cancels the pulse
+  // in an ordinary cycle. The pulse must run whole when that start is the
+  // phase's first after a commit activation (a new knee each time), and when
+  // every sample from 72 clocks before the start on is dropped, so that the
+  // newest sample is older than 60 clocks.
+  class fg_test_precheck_stale extends fg_test_base;
+    int ton = 5;
+    int limit;
+
+    function new(string name = "precheck_stale");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task read_count(int p, output int count);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_COUNT, raw);
+      count = int'(raw[15:0]);
+    endtask
+
+    // Activation clock of a commit copied in the clock just modelled
+    function longint next_activation();
+      longint t = sb.model.now + 1;
+      int m = sb.model.master;
+      int period = sb.model.act.period;
+      while (!(m == period - 1 && t - sb.model.copy_clock >= PREP_CLOCKS)) begin
+        t++;
+        m = (m == period - 1) ? 0 : m + 1;
+      end
+      return t;
+    endfunction
+
+    // Forced start of phase p at model clock start: whole or cancelled
+    task forced_cycle(int p, longint start, bit whole, string label);
+      longint start_env = start + MODEL_CLOCK_OFFSET;
+      int first, last, pulses = 0, width = 0;
+      read_count(p, first);
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start_env - 12;
+      env.adc.force_until = start_env + 4;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start_env + 5);
+      env.adc.force_phase = -1;
+      wait_until_clock(start_env + 30);
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start_env &&
+            env.mon.pulses[k].rise < start_env + 30) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+        end
+      wait_clocks(40);
+      read_count(p, last);
+      note($sformatf("%s phase %0d start %0d: %0d pulses of width %0d, COUNT %0d to %0d", label, p,
+                     start, pulses, width, first, last));
+      if (whole)
+        check(pulses == 1 && width == ton && last == first, $sformatf(
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse",
+              label, p, pulses, width, last - first));
+      else
+        check(pulses == 0 && last == first + 1, $sformatf(
+              "%s phase %0d: %0d pulses, COUNT moved by %0d, expected a cancel", label, p, pulses,
+              last - first));
+    endtask
+
+    task after_activation(int p, int knee_code);
+      longint activation, start;
+      for (int q = 0; q < num_phases; q++) begin
+        cfg.knee_init[q] = knee_code;
+        regs.write_phase(q, PH_KNEE_INIT, 32'(knee_code));
+      end
+      regs.write("COMMIT", 1);
+      activation = next_activation();
+      start = activation + 1 + sb.model.offset[p];
+      check(start > sb.model.now + 20, "commit written too late for the forced samples");
+      forced_cycle(p, start, 1, "first cycle after an activation");
+      forced_cycle(p, start + cfg.period, 0, "second cycle after an activation");
+    endtask
+
+    task old_sample(int p);
+      longint start_env;
+      int first, last, pulses = 0, width = 0;
+      start_env = env.mon.track[p].starts[$];
+      while (start_env < env.clock + 120) start_env += cfg.period;
+      read_count(p, first);
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start_env - 100;
+      env.adc.force_until = start_env - 73;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start_env - 73);
+      env.adc.force_phase = -1;
+      env.adc.gap_permille = 1000;
+      wait_until_clock(start_env + 4);
+      env.adc.gap_permille = 0;
+      wait_until_clock(start_env + 30);
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start_env &&
+            env.mon.pulses[k].rise < start_env + 30) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+        end
+      wait_clocks(40);
+      read_count(p, last);
+      note($sformatf("old sample, phase %0d start %0d: %0d pulses of width %0d, COUNT %0d to %0d", p,
+                     start_env - MODEL_CLOCK_OFFSET, pulses, width, first, last));
+      check(pulses == 1 && width == ton && last == first, $sformatf(
+            "old sample, phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse",
+            p, pulses, width, last - first));
+    endtask
+
+    task body();
+      bit ok;
+      int phases[2] = '{0, num_phases - 1};
+      max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      limit = current_code(6.0, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = limit;
+        env.plant.isat_nominal[p] = 8.0;
+      end
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+
+      env.mon.keep_starts = 1;
+      env.mon.keep_pulses = 1;
+      for (int round = 0; round < 2; round++)
+        foreach (phases[i]) begin
+          after_activation(phases[i], limit + 8 * ((round + i) % 2));
+          wait_clocks(3 * cfg.period);
+          old_sample(phases[i]);
+          wait_clocks(3 * cfg.period);
+        end
+      env.mon.keep_pulses = 0;
+      env.mon.keep_starts = 0;
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "latency": begin
@@ -1239,6 +1419,10 @@
       end
       "precheck_crossing": begin
         fg_test_precheck_crossing t = new();
+        return t;
+      end
+      "precheck_stale": begin
+        fg_test_precheck_stale t = new();
         return t;
       end
       "precheck_position": begin
