@@ -316,3 +316,38 @@ The proportional-integral balance law, its gain scaling, pipeline and settings w
      - low
      - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.
      - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim).
+
+Review of the pre-check prediction
+----------------------------------
+
+The prediction from the current at the rise, its window rule and its stale-sample rule were tested at the top level by a verifier who wrote the reference model from the specification alone. The rows below are the faults that testing found, with the fix that the design carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-P1
+     - The pre-check predicted from the newest off-time sample, taken ADC_LAT + DT_LH + 1 clocks or more before the rise, while the current kept falling. On the regulation board the peak came out about 6 LSB high, so pulses that never reached the 7 A knee were cut by a clock (DR-49).
+     - high
+     - The sample is moved down by the off-time slope, the reference times 1/L, over the clocks from its strobe to the rise, and an optional DIODE setting adds the body diode's share in DT_LH. The gap and the run length are exact integers.
+     - Detector tests ``precheck_cut``, ``precheck_lead``, ``precheck_dt0``, ``precheck_dt6``, ``precheck_lat1``, ``precheck_lat9``, ``precheck_fall``, ``precheck_dt40`` and ``precheck_s8`` against the model, top-level tests ``precheck_crossing`` and ``precheck_position_*``.
+   * - DR-P2
+     - In the peak-fallback test the rail sags to 0.15 V to 0.49 V against a 0.55 V reference, because the load is more than the limited phases carry. A fall and a rise worked out from the reference then put the prediction several LSB low, and 398 of 824 saturating pulses went uncut.
+     - high
+     - A cycle whose newest error sample puts Vout more than PG_WIN below the reference takes the sample itself as the current at the rise. A variant that let the current rise as if Vout were zero held a dipped rail at 0.677 V with ``pgood`` low, and a window taken from ``pgood`` stays cautious for PG_DEB samples after the rail is back, so neither was kept.
+     - Top-level test ``peak_fallback`` (no saturating pulse uncut), detector tests ``precheck_lat9`` and ``precheck_fall`` with error samples outside the window.
+   * - DR-P3
+     - At 300 kHz and 5 V with a 135-clock on-time in peak mode, the floor of E_p over the run and the rounding of the sample made the prediction up to about 2.5 LSB low, and some cuts came one clock after the crossing.
+     - medium
+     - The pre-check works in 1/256 LSB, rounds its rise up and its falls down, and counts the sample half an LSB high, so every rounding of the rule is towards an early cut.
+     - Top-level tests ``precheck_position_300k``, ``_1m`` and ``_4m``, detector tests against the model.
+   * - DR-P4
+     - A sample taken under an old period, ADC_LAT, knee or KNEE_MARGIN, or before the phase's last pulse, could cancel a pulse of the new setting. After a commit from 300 kHz to 4 MHz with the knee lowered to 5 A, samples of 5.4 A to 9 A from the 300 kHz ripple cancelled the first 4 MHz pulses.
+     - high
+     - No pre-check in the first cycle after reset or after a commit activation, or when the newest sample is an on-time sample, belongs to an older cycle or is more than about 60 clocks old. A checker asserts the first part.
+     - Detector tests ``precheck_stale`` and ``precheck_sample``, top-level tests ``precheck_stale``, ``freq_change_pending`` and ``freq_change_pending_down``.
