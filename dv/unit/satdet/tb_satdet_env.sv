@@ -264,6 +264,9 @@ module tb_satdet_env
   bit m_rise_up[NUM_PHASES];
   int pre_withheld_stale;
   int pre_withheld_sample;
+  bit seen_rise_clamp;
+  bit seen_off_clamp;
+  bit seen_rise_floor;
   int m_ton[NUM_PHASES];
   int m_pre_fire_at[NUM_PHASES];
   int m_pre_allowed[NUM_PHASES];
@@ -665,6 +668,9 @@ module tb_satdet_env
           gap += longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
         usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
             && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc;
+        if (debug_level > 2 && p == 0)
+          $display("[%0d] pre-check phase 0: usable %0b window %0b x %0d gap %0d rise %0d ton %0d slope %0b",
+                   now_clock, usable, rec[p][0].in_window, m_snap[p], gap, rise, m_ton[p], rec[p][0].slope);
         if (gap <= 0) allowed = 0;
         else if (rise == 0) allowed = NEVER;
         else allowed = int'((gap - 1) / rise);
@@ -750,7 +756,10 @@ module tb_satdet_env
         rec[p][0].base = rec[p][0].expected + m_corr[p];
         if (rec[p][0].base < 0) rec[p][0].base = 0;
         rec[p][0].rise = rec[p][0].rise_fine + rec[p][0].rise_up + 4 * m_corr[p];
-        if (rec[p][0].rise < 0) rec[p][0].rise = 0;
+        if (rec[p][0].rise < 0) begin
+          rec[p][0].rise = 0;
+          seen_rise_floor = 1;
+        end
       end
     end
 
@@ -845,6 +854,8 @@ module tb_satdet_env
       m_off_slope[p] = off_slope_of(m_line[2], p);
       m_rise_fine[p] = rise_fine_of(m_line[2], p);
       m_rise_up[p] = rise_up_of(m_line[2], p);
+      if (m_rise_fine[p] == 131071) seen_rise_clamp = 1;
+      if (m_off_slope[p] == 131071) seen_off_clamp = 1;
       m_dead_fall[p] = dead_fall_of(m_line[2], p);
       if (!pwm_bus.start[p] && cfg_bus.activate) m_moved[p] = 1;
     end
@@ -1436,6 +1447,9 @@ module tb_satdet_env
     checked_clocks = 0;
     pre_withheld_stale = 0;
     pre_withheld_sample = 0;
+    seen_rise_clamp = 0;
+    seen_off_clamp = 0;
+    seen_rise_floor = 0;
     exp_valid = 0;
     dump_fd = 0;
     if (!$value$plusargs("BUILD=%s", build_name)) begin
@@ -1633,6 +1647,32 @@ module tb_satdet_env
         valley_max = 200;
         run_clocks = 120_000;
         budget = 130_000;
+      end
+      "precheck_clamp": begin
+        // Slopes at their clamps: full 1/L and a reference ramped past Vin, with
+        // a learned correction below the expected slope
+        period = 112;
+        dt_lh = 8;
+        blank = 4;
+        adc_lat = 1;
+        ton_min = 3;
+        ton_max = 90;
+        vin_value = 4000;
+        vin_jitter = 0;
+        inv_l_value = 65535;
+        vref_scale = 'hFFF;
+        vref_start = 0;
+        vref_end = 1400;
+        vref_step_clocks = 40;
+        diode = 60;
+        slope_mismatch = 0.3;
+        knee_init_value = 250;
+        knee_margin = 20;
+        sat_percent = 0;
+        valley_min = 0;
+        valley_max = 260;
+        run_clocks = 60_000;
+        budget = 70_000;
       end
       "vref_ramp": begin
         period = 450;
@@ -1988,6 +2028,13 @@ module tb_satdet_env
         else if (diode != 0 && m_dead_fall[0] == 0) reason = "no dead-time fall";
         else if (scenario == "precheck_lead" && pre_early < 20)
           reason = "too few allowed on-times shorter than the earliest request leaves";
+      end
+      "precheck_clamp": begin
+        $display("%s: rise clamp %0b, off-time clamp %0b, rise floored at zero %0b, %0d pre-checks, withheld %0d, %0d",
+                 test_name, seen_rise_clamp, seen_off_clamp, seen_rise_floor, pre_requests,
+                 pre_withheld_stale, pre_withheld_sample);
+        if (!seen_rise_clamp || !seen_off_clamp || !seen_rise_floor) reason = "a clamp was not reached";
+        else if (pre_requests < 20) reason = "too few pre-check requests";
       end
       "vref_ramp": begin
         $display("%s: expected slope of phase 0 moved from %0d to %0d", test_name, first_e,
