@@ -206,6 +206,9 @@ Top-level tests
 test                  checks
 ====================  =======================================================================================
 regulate              start-up, regulation within 10 mV, load steps up and down, pgood
+regulate_trunc        regulation through pre-check and peak cuts after an 18 A step with every knee at 7 A, 0.750 V within 10 mV and pgood held
+regulate_trunc_4m     the same at 4 MHz, 12 V in and 0.55 V out with a 5.1 A knee
+regulate_trunc_300k   the same at 300 kHz with a 12.5 A knee
 random_init           start-up and regulation after a reset from a random start state
 reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
 latency               truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
@@ -224,6 +227,7 @@ start_offsets         start positions against the interleave offsets for several
 dvfs_ramp             reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
 freq_change           PERIOD changed by commit in both directions while the detector is cutting
 freq_change_pending   the same with a detection pending at the activation
+freq_pending_down     4 MHz to 300 kHz under 22.7 A, with COMMIT written at the first pre-check cut after a step, then regulation and pgood at 300 kHz
 freq_change_commit    300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
 nl_step_300k          3 A to 21 A and back with the nonlinear path on the reference board, against the specified bounds (also ``_1m`` and ``_4m``)
 nl_shortfall          samples with the nonlinear path engaged that find a loss pending drop it
@@ -244,6 +248,9 @@ duty_res              every 16-cycle mean on-time within 1/16 clock of the comma
 plant_step            the plant's differential-mode step against the hand figure
 detection             detection within two samples and false truncations (see below)
 peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
+precheck_crossing     placement of pre-check requests from forced off-time samples at DT_LH 8 and 4
+precheck_stale        no pre-check in a phase's first cycle after an activation or from a sample older than 60 clocks
+precheck_position     where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
 ====================  =======================================================================================
 
 The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
@@ -537,6 +544,19 @@ test              seed  simulator                                               
 peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
 peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  9350 of 42858 cut, 0 uncut at the knee, uncut peak 5.957 A
 ================  ====  ==========================================================  ==========================================================
+
+Pre-check cut position
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pre-check should end a pulse in the clock in which it would have crossed the limit, or at most one clock before, and never after. ``precheck_position`` measures this at one PERIOD per line, first at 12 V and then at 5 V in. The loop is held at DUTY_MAX so MAX_ON sets the on-time (5 and 12 clocks at PERIOD 112, 21 and 50 at 450, 69 and 135 at 1500), and BLANK 127 leaves no post-blanking sample in the pulse, so only the pre-check can cut. The output is about 0.4 V to 0.55 V. At 300 kHz and 5 V we use 0.45 V, because 0.55 V would leave post-blanking samples after BLANK 127 and put the cycles in slope mode. After start-up the test loads each phase to half an ampere below the limit, moves the reference to the rail's own Vout and takes the ripple from the pulses' own peaks. A resistive load then sweeps the peaks from 1.5 A below the limit to 0.6 A above it and back. The limit is 10 A (13 A at 300 kHz and 12 V, where the ripple is 11.9 A), the plant's inductors saturate at the limit, and the samples carry no noise.
+
+Every cut or cancelled pulse is replayed uncut from the plant's current before its rise, with the plant's own L(i), resistance, Vin and Vout, and over the clocks that were high the replay must equal the plant to 1 nA. The position of a cut is the clock in which the replay first reaches the limit minus the first clock with ``hs_on`` low (the rise for a cancelled pulse). Zero ends the pulse in the clock in which it would have crossed, one is a clock early and a negative position is late. A pulse left whole that reaches the limit counts as uncut at the limit. The top of the sweep asks more than the cut phases deliver, so the rail sags there, as it does in overload. Cuts are therefore counted apart by Vout before the rise: within 10 mV of the reference (or above it) and more than 10 mV below it. Each cell below gives both, in that order.
+
+A line passes when no cut is more than one clock early, none is late, no pulse reaches the limit uncut, every cut is one that the model gives to the pre-check, and the leg has at least 20 cuts per phase. The lines without a suffix set DIODE to the board's 0.7 V (140), and the ``_diode0`` lines keep its reset value. The figures were measured with ``make test TESTS=top.precheck_position`` (simulator) and ``make coverage TESTS=top.precheck_position`` (Verilator), seed 1.
+
+@@POSITION_TABLE@@
+
+@@POSITION_TEXT@@
 
 Cover points
 ------------

@@ -1374,11 +1374,11 @@
   // after a step from 12 A, and COMMIT is written at the first cut, so pulses
   // are still being cut when the 300 kHz set (13.5 A knee, the plant's
   // inductors saturating at 12 A) activates.
-  class fg_test_freq_change_pending_down extends fg_test_base;
+  class fg_test_freq_pending_down extends fg_test_base;
     real vref = 0.75;
     real load = 22.7;
 
-    function new(string name = "freq_change_pending_down");
+    function new(string name = "freq_pending_down");
       super.new(name);
       budget_clocks = 200000;
     endfunction
@@ -1479,10 +1479,11 @@
         fg_test_regulate_trunc t = new();
         return t;
       end
-      // The knees of the other periods sit as far above the phase current
-      // after the step (4 A plus half the nominal ripple) as 7 A does at 1 MHz,
-      // where that is 4 A plus 2.34 A. At 300 kHz the ripple alone is 15.6 A,
-      // so a 7 A knee would cut every pulse at any load.
+      // The knees of the other periods leave the phases the same headroom
+      // over the 24 A after the step as 7 A does at 1 MHz, where six phases
+      // limited at the knee carry 6 (7 A - 2.34 A), half the nominal ripple
+      // taken off, which is 28 A. At 300 kHz the ripple alone is 15.6 A, so a
+      // 7 A knee would cut every pulse at any load.
       "regulate_trunc_4m": begin
         fg_test_regulate_trunc t = new("regulate_trunc_4m");
         t.period = 112;
@@ -1496,8 +1497,8 @@
         t.isat = 12.5;
         return t;
       end
-      "freq_change_pending_down": begin
-        fg_test_freq_change_pending_down t = new();
+      "freq_pending_down": begin
+        fg_test_freq_pending_down t = new();
         return t;
       end
       "random_init": begin
