@@ -1749,6 +1749,7 @@ package fg_tb_pkg;
   `include "fg_tests_loop.svh"
   `include "fg_tests_phase.svh"
   `include "fg_tests_char.svh"
+  `include "fg_tests_range.svh"
 
   function automatic fg_test_base create_test(string name);
     fg_test_base test;
@@ -1761,6 +1762,8 @@ package fg_tb_pkg;
     test = create_phase_test(name);
     if (test != null) return test;
     test = create_char_test(name);
+    if (test != null) return test;
+    test = create_range_test(name);
     if (test != null) return test;
     return null;
   endfunction
