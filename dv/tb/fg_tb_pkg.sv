@@ -1172,7 +1172,7 @@ package fg_tb_pkg;
     bit nl_use_b = 0;
     int nl_thresh = 64;
     int nl_gain = 0;
-    int aw_shift = 0;
+    int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
     int err_avg = 0;
@@ -1420,29 +1420,86 @@ package fg_tb_pkg;
       vif.rst_n = 1;
     endtask
 
-    // Default rail: six-phase style settings for the given Vin, Vout and period
+    // Compensator set that the recommended settings run at an input
+    function string recommended_set(real vin);
+      return vin < 8.5 ? "vin5" : "vin12";
+    endfunction
+
+    // Default rail: the recommended settings of the input's range at the given
+    // Vout and period. A test that asks for a compensator set other than the
+    // recommended one for its input tests that set, and gets it in both slots.
     function void rail_defaults(real vin, real vout, int period, real l0, string coef_set);
       int coef[6];
       cfg.period = period;
       cfg.phase_en = (1 << num_phases) - 1;
       cfg.vref_scale = vref_scale_code();
       cfg.vref_target = dac_code(vout);
-      // The loop follows a ramp with a lag of about 3 mV per (mV/us), so the
-      // ramps stay near 5 mV/us to keep the lag inside the UVP threshold.
+
+      // Timing by period and power stage
+      cfg.dt_lh = 4;
+      cfg.dt_hl = 4;
+      cfg.min_on = 4;
+      cfg.min_off = 8;
+      cfg.max_on = period;
+      cfg.blank = (period >= 225) ? 12 : 4;
+      cfg.adc_lat = (period >= 225) ? 4 : 1;
+      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
+
+      // Loop
+      cfg.nl_en = 1;
+      cfg.nl_use_b = 0;
+      cfg.nl_thresh = 20;
+      cfg.nl_gain = 300;
+      cfg.ff_en = 1;
+      cfg.err_avg = 4;
+      cfg.aw_shift = 3;
+      cfg.duty_max = 'hE000;
+      cfg.lead_en = 0;
+      if (!load_coef("vin12", coef)) fail("no coefficient set vin12");
+      for (int k = 0; k < 6; k++) cfg.coef_a[k] = coef[k];
+      if (!load_coef("vin5", coef)) fail("no coefficient set vin5");
+      for (int k = 0; k < 6; k++) cfg.coef_b[k] = coef[k];
+      cfg.coef_sel = vin < 8.5;
+      if (coef_set != recommended_set(vin)) begin
+        if (!load_coef(coef_set, coef)) fail({"no coefficient set ", coef_set});
+        for (int k = 0; k < 6; k++) begin
+          cfg.coef_a[k] = coef[k];
+          cfg.coef_b[k] = coef[k];
+        end
+        cfg.coef_sel = 0;
+      end
+
+      // Phase management and balance
+      cfg.min_phases = num_phases < 2 ? num_phases : 2;
+      cfg.auto_phase = 1;
+      cfg.add_th = current_code(6.0, sample_width);
+      cfg.drop_th = current_code(2.0, sample_width);
+      cfg.dwell = 8;
+      cfg.shed_count = 0;
+      cfg.bal_en = 1;
+      cfg.bal_gain = 128;
+      cfg.bal_ki = 100;
+      cfg.bal_shift = 0;
+      cfg.avg_shift = 4;
+      cfg.trim_max = 1023;
+
+      // Sequencing and protection
       cfg.ss_interval = 48;
       cfg.dvfs_interval = 48;
+      cfg.ovp_th = 64;
+      cfg.uvp_th = 64;
+      cfg.vdeb = 4;
       cfg.ocp_limit = cur_max(sample_width);
-      cfg.add_th = cur_max(sample_width);
-      cfg.max_on = period;
+      cfg.ocp_deb = 4;
+      cfg.hiccup_time = 1024;
+      cfg.retry_max = 3;
+      cfg.pg_win = 16;
+      cfg.pg_deb = 16;
+
       for (int p = 0; p < num_phases; p++) begin
         cfg.offset[p] = isense_zero_code(sample_width);
         cfg.inv_l[p] = inv_l_code(l0, sample_width);
         cfg.knee_init[p] = cur_max(sample_width);
-      end
-      if (!load_coef(coef_set, coef)) fail({"no coefficient set ", coef_set});
-      for (int k = 0; k < 6; k++) begin
-        cfg.coef_a[k] = coef[k];
-        cfg.coef_b[k] = coef[k];
       end
 
       env.plant.vin_nominal = vin;

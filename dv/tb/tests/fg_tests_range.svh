@@ -1,7 +1,7 @@
 // Voltage loop over the input and switching range, included in fg_tb_pkg
 
   // Shared rail of the range tests: the reference board at 0.75 V with the
-  // load-step settings of the specification, at any input and period
+  // recommended settings, at any input and period
   class fg_range_test extends fg_loop_test;
     real vref = 0.75;
     real vin = 12.0;
@@ -13,24 +13,15 @@
       void'($value$plusargs("RANGE_PERIOD=%d", period));
     endfunction
 
-    function string coef_for_vin(real volts);
-      if (volts < 6.0) return "vin5";
-      if (volts < 9.0) return "vin7";
-      return "vin12";
+    function void range_rail(real volts, int clocks);
+      rail_defaults(volts, vref, clocks, 150e-9, recommended_set(volts));
     endfunction
 
-    function void range_rail(real volts, int clocks);
-      rail_defaults(volts, vref, clocks, 150e-9, coef_for_vin(volts));
-      if (clocks == 112) fast_timing();
-      else slow_timing(clocks);
-      cfg.nl_en = 1;
-      cfg.nl_thresh = 20;
-      cfg.nl_gain = 300;
-      cfg.auto_phase = 1;
-      cfg.min_phases = 2;
-      cfg.drop_th = current_code(2.0, sample_width);
-      cfg.add_th = current_code(6.0, sample_width);
-    endfunction
+    task wait_pgood(int clocks);
+      longint stop = env.clock + clocks;
+      while (vif.pgood !== 1'b1 && env.clock < stop) @(negedge vif.clk);
+      check(vif.pgood === 1'b1, $sformatf("%s: no pgood within %0d clocks", rail_label(), clocks));
+    endtask
 
     function string rail_label();
       return $sformatf("%.1f V in, PERIOD %0d", vin, period);
@@ -59,7 +50,7 @@
       budget_clocks = 420000;
     endfunction
 
-    // Bounds of the load-step table in volts and clocks; recovery zero is none
+    // Bounds of the load-step table in volts and clocks
     function void bounds(bit up, output real under, output real over, output int recovery);
       under = up ? 0.080 : 0.030;
       over = up ? 0.020 : 0.060;
@@ -68,7 +59,6 @@
         over = 0.080;
         recovery = 12000;
       end
-      if (period == 1500 && !up) recovery = 0;
       if (period == 112 && up) begin
         under = 0.065;
         recovery = 10000;
@@ -104,7 +94,7 @@
                                           1000.0 * under, 1000.0 * under_max));
       check(over <= over_max, $sformatf("%s: overshoot %.1f mV above %.0f mV", label,
                                         1000.0 * over, 1000.0 * over_max));
-      check(recovery_max == 0 || recovery <= recovery_max, $sformatf(
+      check(recovery <= recovery_max, $sformatf(
             "%s: recovery %0d clocks above %0d", label, recovery, recovery_max));
       if (up) begin
         regs.read("STATE", raw);
@@ -291,14 +281,17 @@
       longint last_out = -1;
       string label = $sformatf("%0d phases, %s, %.0f A release", num_phases, rail_label(), amps);
 
+      // The load waits for pgood, so the start runs with LEAD_EN
       range_rail(vin, period);
+      cfg.lead_en = 1;
       env.plant.iload = 0.0;
-      env.plant.gload = 1.0;
+      env.plant.gload = 0.0;
       reset_dut();
       apply_settings();
       start_up(vref, 0.0, 150000, ok);
       if (!ok) return;
-      wait_clocks(10000);
+      wait_pgood(40000);
+      env.plant.gload = 1.0;
       ramp_load(amps, 40000);
       wait_clocks(40000);
       check_regulation(vref, 0.010, 5000, {label, ", before the release"});
