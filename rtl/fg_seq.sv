@@ -3,7 +3,8 @@
 // start to run, ramping the reference DAC code one step at a time. In soft start
 // and run the debounced OVP, UVP and OCP checks and the saturation fault from
 // phase management kill the gates on the next edge and lead to a hiccup wait or,
-// once the retries are used up, to the latched state.
+// once the retries are used up, to the latched state. In run a load release
+// brakes the phases with the same kill until the output turns down.
 module fg_seq
   import fg_pkg::*;
 #(
@@ -99,6 +100,61 @@ module fg_seq
     end else if (loop.err_valid) begin
       if (!uvp_hit) uvp_run <= '0;
       else if (uvp_run != '1) uvp_run <= uvp_run + 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Load-release brake
+  // -------------------------------------------------------------------------
+
+  // An error that crosses RELEASE_TH in run marks a load release. We hold every high side off
+  // until the error turns, because the loop's own answer comes several samples too late and
+  // every pulse still started in that time adds to the overshoot. The brake lets go just past
+  // the peak, when the inductor currents are back near the load, so the rail is not dragged
+  // far below it. Only a crossing engages it, so an output that enters run above the threshold
+  // (a precharge above the target) is brought down by the loop instead of being held.
+  localparam int BRAKE_HYST = 2;
+
+  logic                        brake_q;
+  logic                        brake_d;
+  logic                        brake_armed;
+  logic                        brake_hit;
+  logic                        brake_turn;
+  logic signed [ERR_CMP_W-1:0] brake_peak;
+
+  assign brake_hit = cfg.active.release_th != '0
+                  && err <= -$signed(ERR_CMP_W'(cfg.active.release_th));
+  assign brake_turn = err >= brake_peak + ERR_CMP_W'(BRAKE_HYST);
+
+  always_comb begin
+    brake_d = brake_q;
+    if (state_next != SEQ_RUN) begin
+      brake_d = 1'b0;
+    end else if (loop.err_valid) begin
+      if (brake_q) brake_d = !brake_turn;
+      else brake_d = brake_armed && brake_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      brake_q <= 1'b0;
+    end else begin
+      brake_q <= brake_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_next != SEQ_RUN) begin
+      brake_armed <= 1'b0;
+    end else if (loop.err_valid) begin
+      brake_armed <= in_run && !brake_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loop.err_valid && (!brake_q || err < brake_peak)) begin
+      brake_peak <= err;
     end
   end
 
@@ -204,13 +260,20 @@ module fg_seq
     end
   end
 
-  // Kill kind of the first fault in priority order
+  // Kill kind of the first fault in priority order, held until the restart. The brake uses
+  // the OVP kind, so the low sides keep discharging the output while it is engaged.
+  logic stopping;
+  logic stopped;
+
+  assign stopping = state_next == SEQ_FAULT_WAIT || state_next == SEQ_LATCHED;
+  assign stopped  = state_q == SEQ_FAULT_WAIT || state_q == SEQ_LATCHED;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kill_q <= KILL_NONE;
-    end else if (state_next != SEQ_FAULT_WAIT && state_next != SEQ_LATCHED) begin
-      kill_q <= KILL_NONE;
-    end else if (kill_q == KILL_NONE) begin
+    end else if (!stopping) begin
+      kill_q <= brake_d ? KILL_LS_TIME : KILL_NONE;
+    end else if (!stopped) begin
       kill_q <= fault_now[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
     end
   end
@@ -301,5 +364,6 @@ module fg_seq
   assign stat.ocp_phase   = ocp_phase_q;
   assign stat.pgood       = pgood_q;
   assign stat.retry_count = retry_q;
+  assign stat.brake       = brake_q;
 
 endmodule

@@ -31,6 +31,7 @@ interface fg_stat_if #(
   logic [PHASE_IDX_W-1:0]      ocp_phase;
   logic                        pgood;
   logic [RETRY_W-1:0]          retry_count;
+  logic                        brake;
 
   modport regs(
       input sample_drop,
@@ -48,7 +49,8 @@ interface fg_stat_if #(
       input fault,
       input ocp_phase,
       input pgood,
-      input retry_count
+      input retry_count,
+      input brake
   );
 
   modport sense(output sample_drop, output sample_err);
@@ -56,5 +58,5 @@ interface fg_stat_if #(
   modport dpwm(output stale, output defer, output start_drop, output late, output trunc);
   modport vloop(output verr_early);
   modport phase(output shed_event, output avg);
-  modport seq(output fault, output ocp_phase, output pgood, output retry_count);
+  modport seq(output fault, output ocp_phase, output pgood, output retry_count, output brake);
 endinterface

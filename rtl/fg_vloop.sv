@@ -408,8 +408,13 @@ module fg_vloop
   // Pending loss per phase. A newer report replaces the older one, so a long gap in the error
   // samples lowers the history by one cycle of each phase at most. An engaged sample drops
   // them, because part of its command was the nonlinear term, which the history never held.
+  // A sample taken under the sequencer's release brake drops them too, because the pulses
+  // that the brake cut were cut on purpose and the load has not changed the duty it needs.
   logic [LOSS_W-1:0] pending[NUM_PHASES];
   logic [LOSS_W-1:0] taken  [MAX_PHASES];
+  logic              braked;
+
+  assign braked = seq.kill != KILL_NONE;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -423,7 +428,7 @@ module fg_vloop
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < MAX_PHASES; p++) begin
-      if (p >= NUM_PHASES || !start || engage) begin
+      if (p >= NUM_PHASES || !start || engage || braked) begin
         taken[p] <= '0;
       end else begin
         taken[p] <= (loss_valid[p] ? loss[p] : pending[p]) >> cfg.active.aw_shift;

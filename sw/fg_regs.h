@@ -118,6 +118,7 @@
 /* STATE */
 #define FG_STATE_SEQ_SHIFT      0
 #define FG_STATE_SEQ_MASK       0x7u
+#define FG_STATE_BRAKE          (1u << 3)
 #define FG_STATE_MASK_SHIFT     8
 #define FG_STATE_MASK_MASK      0xFFu
 #define FG_STATE_SHED_SHIFT     16
@@ -261,6 +262,8 @@
 #define FG_UVP_TH_MASK          0xFFu
 #define FG_VDEB_SHIFT           16
 #define FG_VDEB_MASK            0xFu
+#define FG_RELEASE_TH_SHIFT     20
+#define FG_RELEASE_TH_MASK      0xFFu
 
 /* OCP */
 #define FG_OCP_LIMIT_SHIFT      0

@@ -9,7 +9,8 @@ module fg_seq_checker
     input kill_e                   kill,
     input logic       [VREF_W-1:0] vref,
     input logic                    pgood,
-    input logic                    restart
+    input logic                    restart,
+    input logic                    brake
 );
 
   default clocking @(posedge clk);
@@ -22,16 +23,25 @@ module fg_seq_checker
   assign stopped = (state == SEQ_OFF) || (state == SEQ_FAULT_WAIT) || (state == SEQ_LATCHED);
 
   a_kill_in_fault :
-  assert property ((state == SEQ_FAULT_WAIT || state == SEQ_LATCHED) == (kill != KILL_NONE))
-  else $error("kill %0d in state %0d", kill, state);
+  assert property ((state == SEQ_FAULT_WAIT || state == SEQ_LATCHED) |-> kill != KILL_NONE)
+  else $error("no kill in state %0d", state);
 
   a_run_state :
   assert property (run == (state == SEQ_SOFT_START || state == SEQ_RUN))
   else $error("run %0d in state %0d", run, state);
 
-  a_run_no_kill :
-  assert property (run |-> kill == KILL_NONE)
-  else $error("run with kill");
+  // Only the brake kills while running, and only in run with the timed low side
+  a_run_kill_brake :
+  assert property (run && kill != KILL_NONE |-> brake && state == SEQ_RUN && kill == KILL_LS_TIME)
+  else $error("kill %0d in state %0d without the brake", kill, state);
+
+  a_brake_run :
+  assert property (brake |-> state == SEQ_RUN && kill == KILL_LS_TIME)
+  else $error("brake in state %0d with kill %0d", state, kill);
+
+  a_idle_no_kill :
+  assert property (state == SEQ_OFF || state == SEQ_PREBIAS |-> kill == KILL_NONE)
+  else $error("kill %0d in state %0d", kill, state);
 
   a_vref_zero :
   assert property (stopped |-> vref == '0)
@@ -71,6 +81,9 @@ module fg_seq_checker
   c_kill_low_off :
   cover property (kill == KILL_LS_OFF);
 
+  c_brake_release :
+  cover property ($past(rst_n) && $fell(brake) && state == SEQ_RUN);
+
   c_hiccup_restart :
   cover property (restart);
 
@@ -99,5 +112,6 @@ bind fg_seq fg_seq_checker u_fg_seq_checker (
     .kill(kill_q),
     .vref(vref_q),
     .pgood(pgood_q),
-    .restart(restart_q)
+    .restart(restart_q),
+    .brake(brake_q)
 );
