@@ -77,7 +77,11 @@ The baseline is the slope that a healthy inductor should show. It is computed fr
 
 Each slope confirmation also moves the phase's learned knee a step towards the confirming sample, which is what the peak limit and the pre-check use. Learning may only lower the knee to three quarters of the programmed KNEE_INIT, and a confirmation below that floor is taken for noise and ignored. An earlier design let every confirmation move the knee and stopped teaching once early samples reached it. One false confirmation then pulled the knee into the ripple, teaching was left to the cycles with low samples, and further false confirmations followed. Bounding the knee and taking it out of teaching breaks that loop.
 
-At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the current from the last off-time sample and the baseline rise. Each phase adds the baseline to a predicted rise once per clock of on-time and compares it with the gap between that sample and the limit, so no divide is needed. The request is raised in the clock that drops ``hs_on`` after the last clock whose predicted current is still below the limit. The pulse is cancelled only when the off-time sample is already at the limit or a single clock would reach it. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
+At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the peak before the pulse starts. The request is raised in the clock that drops ``hs_on`` after the last clock whose predicted current is still below the limit, and the pulse is cancelled only when the current at the rise already reaches the limit or a single clock would. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
+
+The prediction starts from the current at the rise, not from the off-time sample itself. The newest off-time sample was taken at least ADC_LAT + DT_LH + 1 clocks before the rise, and the current keeps falling until the high side turns on, so starting from the sample put the peak high by that fall and cut the pulse early. On the regulation board that is about 6 LSB, one clock of on-time at 12 V in and more at 5 V. We move the sample down by the off-time slope over the clocks from its strobe to the rise. The slope is the reference in Vin codes times 1/L, which fg_satdet works out next to the expected slope on the same pipeline, and the clock count comes from the sample's age on the lane, ADC_LAT and DT_LH. During DT_LH the low side's body diode carries the current and it falls faster, so an optional DIODE setting adds the diode's share. Left at zero it makes the prediction high by a few LSB, which cuts early rather than late. The whole gap is formed in 1/64 LSB with no rounding. Each phase snapshots the sample two clocks after the start, multiplies the slope by the clock count in the next stage while it adds the diode term to the scaled gap, and adds the two one clock later, so the compare starts five clocks after the start as before.
+
+A prediction is only as good as its sample, so the pre-check stays silent when the newest sample is not an off-time sample of the previous cycle, when it is more than about 60 clocks old, and for the first cycle after any commit activation. A sample taken under the old period, ADC_LAT or knee therefore never cuts a pulse of the new setting. The peak test during the pulse still runs in those cycles.
 
 PWM
 ---
@@ -91,7 +95,7 @@ Voltage loop
 
 fg_vloop accepts one error sample every 16 clocks and runs a fixed-point IIR in units of duty, so a commit that changes the switching frequency does not disturb the output voltage. One pipelined multiplier works on a fixed schedule. The history terms are summed during the 16 clocks before a sample arrives, so only the newest error's product and the nonlinear term follow the valid. The history holds the delivered duty, the clamped output minus the mean shortfall of truncated pulses, and each shortfall is used once. We lower all three history values by it rather than only the newest, because with a type III set the two faster poles would otherwise multiply the drop by about five. Truncation therefore never winds up the integrator, and one cut pulse moves the command by its own shortfall only.
 
-Each phase remembers the period reciprocal of the cycle it is running, so a pulse that ends after a period commit is converted into duty with the period it was timed with. Its loss is multiplied at once on a small multiplier of its own and waits in a register per phase, where a newer report of the phase replaces it. At the next sample an adder tree sums the waiting losses in three clocks, and the shared multiplier scales the sum by the active-count reciprocal. We replace rather than add because the history stands for the duty delivered now, and a stalled error ADC would otherwise pile up every cycle of the stall into one step. AW_SHIFT divides each loss before the sum. A set with a slow integrator needs it, because the whole loss moves the command at once while the integrator takes hundreds of samples to win it back. We learned this from a commit from 300 kHz to 4 MHz, where three cuts right after the activation took 0.018 duty and the rail fell into UVP. The b terms can also run on the mean of the last 2^ERR_AVG errors. The output ripple moves the error by about an LSB within a switching period, and since every phase latches the command at its own start, an unfiltered b0 term hands each phase a different command and works against the current balance. A sample whose sum is above the on-time bound in duty holds the whole history, so the integrator cannot wind above what the PWM can deliver when MIN_OFF is large. The bound is worked out from the sample's settings on two small multipliers in the first steps of the schedule. We hold instead of clamping because a direct-form type III does not take a clamp well. Clamping the newest value alone excites the fast poles, and clamping all three turns every kick of the lead network into a permanent step down.
+Each phase remembers the period reciprocal and the balance trim of the cycle it is running, so a pulse that ends after a period commit is converted into duty with the period it was timed with, and the part of the pulse that its own positive trim asked for is taken off. Its loss is multiplied at once on a small multiplier of its own and kept as the phase's newest loss. A three-level compare tree finds the least newest loss over the active phases, and each report takes that least value into a pending register per phase, where a newer report of the phase replaces it. We take the least value because a higher command still helps while any phase delivers it in full. Counting the cuts of a few phases made the history lose what the integral gain wins back only through a standing error, and one cut pulse in 30 left the rail 37 mV low. At the next sample an adder tree sums the pending losses in three clocks, and the shared multiplier scales the sum by the active-count reciprocal. We replace rather than add because the history stands for the duty delivered now, and a stalled error ADC would otherwise pile up every cycle of the stall into one step. AW_SHIFT divides each loss before the sum, and its reset value is 3. A set with a slow integrator needs it, because a round of cuts on every phase moves the command at once while the integrator takes hundreds of samples to win it back. The b terms can also run on the mean of the last 2^ERR_AVG errors. The output ripple moves the error by about an LSB within a switching period, and since every phase latches the command at its own start, an unfiltered b0 term hands each phase a different command and works against the current balance. A sample whose sum is above the on-time bound in duty holds the whole history, so the integrator cannot wind above what the PWM can deliver when MIN_OFF is large. The bound is worked out from the sample's settings on two small multipliers in the first steps of the schedule. We hold instead of clamping because a direct-form type III does not take a clamp well. Clamping the newest value alone excites the fast poles, and clamping all three turns every kick of the lead network into a permanent step down.
 
 Phase management and sequencing
 -------------------------------

@@ -148,7 +148,7 @@ offset   name          fields                                                   
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
 0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 0,
-                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 0
+                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 3
                        [18:16] AW_SHIFT
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
@@ -164,6 +164,7 @@ offset   name          fields                                                   
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
 0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
+0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes                  0
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0D8    BAL_KI        [7:0] BAL_KI, integral balance gain                         0
 0x0E0    COEF_B        six words, as COEF_A                                        0
@@ -345,17 +346,61 @@ Mode
 
 With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in clock t is useful when ``t + ADC_LAT + 5 < r + TON``, that is, its truncation would shorten the pulse. The cycle is in slope mode when it has at least ``3 + PERSIST`` useful strobes and in peak mode otherwise.
 
-In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. Let x be the newest off-time sample of the phase on its lane by the clock of the cycle's ``ton_valid``, B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``. A sample arrives every four clocks, so the current is predicted to rise by B / 64 LSB per clock of on-time, and after j clocks of ``hs_on`` it is ``x + floor(B * j / 64)``. The pulse may run for J clocks, the largest j with ``64 x + B j < 64 L``, or zero when x is already at or above L. J is unbounded when B is zero and x is below L.
+In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. The prediction starts from the current at the rise of ``hs_on``, which is worked out from the newest off-time sample and the slope at which the current falls until the high side turns on.
+
+Alongside E_p, each phase has an off-time slope F_p and a dead-time term D_p:
+
+``F_p = min(32767, floor(REF * INV_L_p / 4096))`` with ``REF = floor(VREF * VREF_SCALE / 1024)``
+
+``D_p = floor(DIODE * DT_LH * INV_L_p / 4096)``
+
+F_p and D_p in clock c use ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, in Q.4 LSB per sample (1/64 LSB per clock), and D_p is the extra fall in 1/64 LSB while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the F_p and D_p of its start clock as F and D.
+
+Let x be the newest sample of the phase on its lane by clock s + 2, drop markers not counted, and a the clock in which it was on the lane. The cycle makes a pre-check only when all of the following hold:
+
+- x is an off-time sample;
+- the tag of x carries the previous cycle's id, which is the new id minus one, modulo 16;
+- a is s - 60 or later;
+- no commit activated between the phase's previous start s' and this start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and makes no pre-check.
+
+A cycle that fails one of these gets no pre-check request, and its peak test during the pulse still acts. The last rule keeps a sample taken under an old period, ADC_LAT, knee or KNEE_MARGIN from acting on a pulse of the new setting. It also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee.
+
+The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the end of that clock. Up to the rise ``r = s + 1 + DT_LH`` the current falls for
+
+``k = (s + 2 - a) + 1 + DT_LH + ADC_LAT``
+
+clocks, with the cycle's DT_LH and ADC_LAT. With B the cycle's baseline and ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/64 LSB, is
+
+``G = 64 (L - x) + F k + D``
+
+and the current after j clocks of ``hs_on`` is predicted as ``(64 L - G + B j) / 64``. The pulse may run for J clocks, the largest j >= 0 with ``B j < G``, or zero when G is zero or negative. J is unbounded when B is zero and G is positive. Nothing is rounded in G or J, so the only rounding of the rule is the floor in F_p, D_p and E_p.
 
 The pre-check request carries the new cycle's id and is raised in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``64 x + B * TON >= 64 L``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when x is at or above L or when a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``B * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most B, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
-For example, with x = 101, B = 429, L = 280, TON = 28 and DT_LH = 8, the pulse may run J = 26 clocks (64 * 101 + 429 * 26 = 17618 is below 64 * 280 = 17920, while 27 clocks give 18047). The request comes in clock r + 25 = start + 34, and the pulse delivers 26 of its 28 clocks. With x = 280 instead, J = 0 and the request in clock start + 8 cancels the pulse.
+For example, take the regulation board at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102, INV_L 777, so REF = 149, F = 28 and B = 429), DT_LH 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 64 * 179 + 28 * 14 = 11848. The pulse may run J = 27 clocks (429 * 27 = 11583 is below G, while 429 * 28 = 12012 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 4096) = 212, G = 12060 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
+
+The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock B / 64. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (B / 64))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
+
+==========================================  =====================  ======  ===============  ===============
+term                                        size in LSB            effect  12 V, clocks     5 V, clocks
+==========================================  =====================  ======  ===============  ===============
+floor in F_p                                below k / 64           early   below 0.04       below 0.09
+floor in D_p                                below 1 / 64           early   0                0
+floor in E_p, so in B                       below J / 64           late    below 0.07       below 0.4
+trim rounding of x                          0.5                    either  0.08             0.19
+sense noise of n LSB                        n                      either  0.15 n           0.37 n
+body diode with DIODE zero                  DT_LH * Vd / L         early   0.5              1.25
+resistive drop at 7 A, off-time fall        3 % of F k             early   0.03             0.08
+inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
+==========================================  =====================  ======  ===============  ===============
+
+The rule's own rounding (the first three terms) moves a cut by well under a clock, early through F_p and D_p and late through E_p. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early, and late only by the fraction that the floor in E_p takes, which the resistive drop outweighs at these currents. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. With DIODE zero, as in the peak-fallback tests, the diode's bias of 3.3 LSB covers noise of ±2 LSB.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -446,7 +491,19 @@ We hold rather than clamp, because clamping only v[n] lets the fast poles turn t
 Shortfall
 ~~~~~~~~~
 
-Every phase keeps one pending loss L_p, in units of 2^-24 duty. A report of a phase that is in the active mask in the report clock F sets ``L_p = max(0, TON_cmd - TON_dlv) * floor(RECIP_c / 256)``, where ``RECIP_c = floor(2^32 / PERIOD)`` with the PERIOD active in the clock of that cycle's start. A cycle that started before a period commit is therefore converted with its own period. A newer report of the same phase replaces L_p instead of adding to it, so when the error samples stop for longer than a period, the history is lowered by at most the newest cycle of each phase. The report counts only if the loop runs in clocks F to F + 2, and it counts towards the first accepted sample whose valid comes in clock F + 2 or later.
+The loop counts only the duty that no active phase delivered. While one phase still delivers the whole command, a higher command still raises the output, so the integrator has to keep its action. If the loop took the losses of a few phases out of its history anyway, a steady loss would leave a steady error, because the history only comes back through the integral gain ``b0 + b1 + b2``. For example, on the rail of the top-level testbench at PERIOD 450 with every knee at 7 A, one pulse in 30 is cut by about a clock under 24 A. When the loop counted each cut, the rail settled 37 mV low, and with the rule below the cuts leave the command alone.
+
+Every phase keeps the loss of its newest pulse N_p and one pending loss L_p, both in units of 2^-24 duty and zero after reset. A report of a phase that is in the active mask in the report clock F gives
+
+``N_p = max(0, max(0, TON_cmd - TON_dlv) * floor(RECIP_c / 256) - 256 * max(0, T_c))``,
+
+where ``RECIP_c = floor(2^32 / PERIOD)`` with the PERIOD active in the clock of that cycle's start, and T_c is the phase's trim in that clock, the one the PWM added to the command. A cycle that started before a period commit is therefore converted with its own period. The part of the on-time that a positive trim asked for was never in the loop's command, so its loss is not the loop's. A negative trim adds nothing. For example, at PERIOD 450 a pulse of a phase with trim +200 that is cut by 2 clocks loses ``2 * 37282 - 51200 = 23364``, about 0.0014 duty, instead of 0.0044.
+
+N_p is written on the edge that ends clock F + 2 and cleared on the edge that ends every other clock in which the loop does not run or the phase is out of the active mask. The report then counts
+
+``C = min(N_q)`` over the phases q in the active mask of clock F + 3, with the N values of that clock,
+
+which include its own. C replaces L_p instead of adding to it, so when the error samples stop for longer than a period, the history is lowered by at most the newest cycle of each phase. The report counts only if the loop runs in clocks F to F + 6, and it counts towards the first accepted sample whose valid comes in clock F + 6 or later. A loss therefore counts only when the newest pulse of every active phase was cut as well, and then only as far as the least of those cuts. A phase that has just been added has no loss yet, so no report counts until it has been cut too.
 
 Every accepted sample that reaches the compensator takes all pending losses and clears them, and
 
@@ -454,7 +511,7 @@ Every accepted sample that reaches the compensator takes all pending losses and 
 
 where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
 
-AW_SHIFT sets how fast the history follows the delivered duty. With zero, one truncation lowers the next command by the whole mean loss of that pulse. A command that a phase cannot deliver for many cycles then follows the delivered duty within a sample or two. A slow integrator needs a larger AW_SHIFT, because every loss moves the command at once while the integrator needs many samples to restore it. For example, with the vin12 set of the top-level testbench the integrator adds about 0.05 command LSB per sample and error LSB. Three cuts of one phase right after a commit from 300 kHz to 4 MHz then lower the command by 0.018 at AW_SHIFT 0, and the rail falls into UVP under a 22.7 A load. At AW_SHIFT 3 the same run stays above 0.68 V and regulates. The history then follows a persistent loss over about 2^AW_SHIFT samples.
+While every phase is cut in every cycle, one round of reports lowers the history by about the least loss of a pulse. AW_SHIFT spreads that over about 2^AW_SHIFT rounds. The reset value is 3, because the cuts that a change of period or knee brings can catch every phase once, and the integrator of a type III set takes hundreds of samples to win back what one round takes. For example, with the vin12 set the integrator adds about 0.05 command LSB per sample and error LSB, and a commit from 300 kHz to 4 MHz under 22.7 A whose first 4 MHz pulses are all cancelled lowers the command by about 0.01 duty at AW_SHIFT 0. At AW_SHIFT 3 it loses about 0.0013 and the rail regulates.
 
 Reference feed-forward
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -487,12 +544,12 @@ where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero other
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The nonlinear path lets the command jump on a large error and brings every enabled phase back at the next frame, while the compensator keeps its own history. The bounds below hold on the reference board of the top-level testbench, with the settings given here. They are what the top-level load-step tests check.
+The nonlinear path lets the command jump on a large error and brings every enabled phase back at the next frame, while the compensator keeps its own history. The bounds below hold on the reference board of the top-level testbench with the recommended settings of its input range (see Recommended settings), at 5 V, 7.2 V and 12 V in. They are what the top-level load-step tests check.
 
 =====================  ================================================================
 board                  value
 =====================  ================================================================
-input                  12 V
+input                  5 V, 7.2 V or 12 V
 phases                 6, each 150 nH (no saturation at these currents), 0.6 mOhm DCR
 power stages           3 mOhm on-resistance per switch, 0.7 V body diodes
 output capacitor       600 uF with 0.5 mOhm ESR
@@ -500,22 +557,22 @@ load                   1 S plus a constant current stepped from 3 A to 21 A and 
 current sense          0.025 A per code of the trimmed current (10-bit samples)
 =====================  ================================================================
 
-The settings are the reset values except: VREF_TARGET for 0.75 V, the compensator set B0 1087463, B1 -2161988, B2 1074562, A1 8262779, A2 -4667556, A3 599081 in both sets, NL_EN 1, NL_THRESH 20, NL_GAIN 300, AUTO_PHASE 1, MIN_PHASES 2, DROP_TH 80 (2 A), ADD_TH 240 (6 A), DT_LH and DT_HL 4, MAX_ON equal to PERIOD, and at PERIOD 112 BLANK 4 and ADC_LAT 1. AW_SHIFT is 0. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
+VREF_TARGET is set for 0.75 V. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
 
-Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active.
+Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active. The bounds are the same at the three inputs.
 
 ==========  ==========  ==========  =========  ===============
 PERIOD      step        undershoot  overshoot  recovery
 ==========  ==========  ==========  =========  ===============
 1500        3 to 21 A   80 mV       80 mV      12,000 clocks
-1500        21 to 3 A   30 mV       60 mV      not bounded
+1500        21 to 3 A   30 mV       60 mV      25,000 clocks
 450         3 to 21 A   80 mV       20 mV      25,000 clocks
 450         21 to 3 A   30 mV       60 mV      25,000 clocks
 112         3 to 21 A   65 mV       20 mV      10,000 clocks
 112         21 to 3 A   30 mV       60 mV      25,000 clocks
 ==========  ==========  ==========  =========  ===============
 
-The recovery after the step down at PERIOD 1500 has no bound, because the integrator of this set brings the rail back into the band only after about 58,000 clocks and it can leave the band again later. The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time until the next phase starts, which is longest at PERIOD 1500.
+The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time until the next phase starts, which is longest at PERIOD 1500.
 
 Phase management
 ----------------
@@ -589,6 +646,59 @@ Protections act in soft start and run:
 A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
 
 ``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+
+Recommended settings
+--------------------
+
+One setting of every loop, phase and protection field serves a rail like the reference board of the load-step section over each of two input ranges, 5 V to 8.5 V and 8.5 V to 12 V. The two compensator sets cover the two ranges. COEF_A holds the set for the high range and COEF_B the set for the low range, both are written in either range, and COEF_SEL picks the one in use, so a board whose input crosses 8.5 V changes only COEF_SEL. Every top-level test uses these settings unless it tests a setting.
+
+==============  ======================================  ======================================
+field           5 V to 8.5 V                            8.5 V to 12 V
+==============  ======================================  ======================================
+COEF_A          B0 1087463, B1 -2161988, B2 1074562,    as in the low range
+                A1 8262779, A2 -4667556, A3 599081
+COEF_B          B0 2609911, B1 -5188772, B2 2578948,    as in the low range
+                A1 8262779, A2 -4667556, A3 599081
+COEF_SEL        1                                       0
+NL_EN           1                                       1
+NL_USE_B        0                                       0
+NL_THRESH       20 (40 mV)                              20
+NL_GAIN         300                                     300
+FF_EN           1                                       1
+ERR_AVG         4                                       4
+AW_SHIFT        3                                       3
+DUTY_MAX        0xE000                                  0xE000
+LEAD_EN         1 when the load waits for ``pgood``,    as in the low range
+                0 when the rail starts under load
+PHASE_EN        every built phase                       every built phase
+MIN_PHASES      2                                       2
+AUTO_PHASE      1                                       1
+ADD_TH          6 A (240 codes)                         6 A
+DROP_TH         2 A (80 codes)                          2 A
+DWELL           8                                       8
+SHED_COUNT      0                                       0
+BAL_EN          1                                       1
+BAL_GAIN        128                                     128
+BAL_KI          100                                     100
+BAL_SHIFT       0                                       0
+AVG_SHIFT       4                                       4
+TRIM_MAX        1023                                    1023
+SS_INTERVAL     48                                      48
+DVFS_INTERVAL   48                                      48
+OVP_TH, UVP_TH  64, 64 (128 mV)                         64, 64
+VDEB            4                                       4
+OCP_LIMIT       the board's limit                       the board's limit
+OCP_DEB         4                                       4
+HICCUP_TIME     1024                                    1024
+RETRY_MAX       3                                       3
+PG_WIN, PG_DEB  16, 16                                  16, 16
+==============  ======================================  ======================================
+
+The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
+
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 and ADC_LAT 4 at PERIOD 225 and above, and BLANK 4 and ADC_LAT 1 below it, where a 12-clock blanking would cover most of the on-time. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+
+Every field not named here keeps its reset value. The reset values are safe to leave alone. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall.
 
 Fixed latencies
 ---------------
