@@ -119,7 +119,7 @@ offset   name         type  contents
 0x008    COMMIT       RW    [0] write 1 to commit, reads 1 while a commit is in flight
 0x00C    STATUS       W1C   sticky event bits, see below
 0x010    IRQ_EN       RW    live. [15:0] one enable per STATUS bit
-0x014    STATE        RO    [2:0] sequencer state, [15:8] active phase mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear path engaged, [30] Vin seen, [31] commit in flight
+0x014    STATE        RO    [2:0] sequencer state, [3] release brake engaged, [15:8] active phase mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear path engaged, [30] Vin seen, [31] commit in flight
 0x018    FAULT_LOG    POP   oldest log entry, zero when the log is empty
 0x01C    LOG_STATUS   RO    [3:0] entries held
 0x020    SHED         W1C   [7:0] shed bits; writing one re-enables that phase
@@ -159,7 +159,8 @@ offset   name          fields                                                   
 0x080    PHASE_TIMING  [7:0] DWELL, frames; [15:8] SHED_COUNT, cycles              8, 0
 0x084    VREF_TARGET   [11:0] DAC code                                             0
 0x088    SLEW          [15:0] SS_INTERVAL, [31:16] DVFS_INTERVAL, clocks per code  64, 64
-0x08C    VPROT         [7:0] OVP_TH, [15:8] UVP_TH, [19:16] VDEB                   64, 64, 4
+0x08C    VPROT         [7:0] OVP_TH, [15:8] UVP_TH, [19:16] VDEB,                  64, 64, 4, 0, 0
+                       [27:20] RELEASE_TH, [28] SS_TAPER
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
@@ -447,7 +448,7 @@ A request in clock c whose cycle id equals the phase's current one forces ``hs_o
 Kill
 ~~~~
 
-A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP, an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
+A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP and the release brake, an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
 
 Reports
 ~~~~~~~
@@ -509,7 +510,7 @@ Every accepted sample that reaches the compensator takes all pending losses and 
 
 ``sf[n] = min(2^32, floor(S * CR / 256))`` with ``S = sum_p floor(L_p / 2^AW_SHIFT)``,
 
-where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
+where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down. A sample whose valid comes in a clock in which the sequencer asserts a kill (the release brake) does the same, because the brake cuts pulses on purpose and the load no longer needs them.
 
 While every phase is cut in every cycle, one round of reports lowers the history by about the least loss of a pulse. AW_SHIFT spreads that over about 2^AW_SHIFT rounds. The reset value is 3, because the cuts that a change of period or knee brings can catch every phase once, and the integrator of a type III set takes hundreds of samples to win back what one round takes. For example, with the vin12 set the integrator adds about 0.05 command LSB per sample and error LSB, and a commit from 300 kHz to 4 MHz under 22.7 A whose first 4 MHz pulses are all cancelled lowers the command by about 0.01 duty at AW_SHIFT 0. At AW_SHIFT 3 it loses about 0.0013 and the rail regulates.
 
@@ -539,7 +540,7 @@ The history, the error samples and the pending losses are cleared in every clock
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
-where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. Software sets LEAD_EN when the rail starts unloaded (the load waits for ``pgood``). A rail that carries its load through soft start needs LEAD_EN clear, because a preload low by LEAD makes the loop catch up from below, and the catch-up of a slow integrator can overshoot. For example, a start from 0.4 V with 6 A on during pre-bias tripped OVP in soft start with LEAD_EN set. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame that takes it is given under "Phase management". For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
+where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. The recommended settings set LEAD_EN for every start, loaded ones included. Under load a preload low by LEAD makes the loop catch up from below, and with SS_INTERVAL 48, no feed-forward and no taper a start from 0.4 V with 6 A on during pre-bias overshot into OVP that way. With the recommended ramp and FF_EN the catch-up stays inside the start bounds. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame that takes it is given under "Phase management". For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -625,16 +626,38 @@ state          behaviour
 OFF            CTRL.EN is low. No switching, ``vref_code`` is zero, retries are reset.
 PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps from zero by one code every SS_INTERVAL clocks. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches VREF_TARGET.
 SOFT_START     switching from a preloaded loop, ramp continues to VREF_TARGET, UVP masked. Moves to run when it arrives.
-RUN            the reference follows VREF_TARGET by one code every DVFS_INTERVAL clocks.
+RUN            the reference follows VREF_TARGET by one code every DVFS_INTERVAL clocks. The release brake may hold the phases off.
 FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then back to PREBIAS.
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run.
+A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
-On the reference board of the load-step section, with no load until RUN, LEAD_EN set, PERIOD 450, SS_INTERVAL 48, the compensator set of that section at 12 V in or B0 2609911, B1 -5188772, B2 2578948 with the same A1 to A3 at 5 V in, and the reset values otherwise, a start from any precharge between 0 V and VREF_TARGET + 70 mV keeps Vout below max(precharge, VREF_TARGET) + 40 mV and above min(precharge, VREF_TARGET) - 15 mV up to RUN, at 5 V and at 12 V in, and trips no protection. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+The reference steps by one code towards VREF_TARGET, up or down, whenever the ramp timer reaches the interval I. The timer starts at zero in the first PREBIAS clock E, counts every clock, and restarts at each step, so without the taper below the reference reaches code k in clock E + k I. The timer carries over from PREBIAS into SOFT_START. In run I is DVFS_INTERVAL and the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. In PREBIAS and SOFT_START I is ``SS_INTERVAL * 2^s``, where s is the taper of the previous clock. With SS_TAPER set it is taken from D = ``|VREF_TARGET - vref_code|`` of that clock: 4 for D up to 16, 3 up to 32, 2 up to 64, 1 up to 128 and 0 above. It is zero when SS_TAPER was clear in that clock and in the first clock after reset. An interval of zero acts as one. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 
-The reference of a ramp reaches code k in clock E + k I, where E is the first PREBIAS clock and I the interval (zero acts as one). The ramp timer carries over from PREBIAS into SOFT_START. In run the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. Ramps move towards VREF_TARGET up or down. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
+The taper is there for short periods. The ramp charges the output capacitor with a current of ``C dV/dt`` (0.7 A on the reference board at SS_INTERVAL 192), and at PERIOD 112 the dead times decide how much duty an unloaded rail needs. With that current flowing, the valley current stays near zero, and when the ramp stops it goes negative and the high side's body diode adds most of DT_LH to every pulse. The duty that holds 0.75 V at 12 V in falls from about 0.052 to 0.030, and the integrator takes tens of thousands of clocks to follow. A ramp that stopped at once left the rail 36 mV above the target 20,000 clocks into run. The taper halves the current four times over the last 64 mV, so the loop follows it down. It adds 512 intervals to a start, about 98,000 clocks at SS_INTERVAL 192.
+
+Start bounds
+~~~~~~~~~~~~
+
+The reference board of the load-step section, at 5 V and at 12 V in, with the recommended settings of its input range (see Recommended settings) at any PERIOD from 112 to 1500, meets the bounds below in every start. The output starts at 0 V or precharged to any P up to VREF_TARGET + 70 mV, and the load is one of three:
+
+- unloaded, no load up to clock 60,000 of RUN;
+- loaded in run, 3 A and 1 S from the first clock of RUN;
+- loaded, 3 A and 1 S from before EN. The load discharges a precharged output while the gates are off, so the lower bound of soft start starts from V_S, Vout in the first clock of SOFT_START (P for the other two).
+
+=======================================  ======================================================
+interval                                 Vout
+=======================================  ======================================================
+EN to the first clock of RUN             below max(P, VREF_TARGET) + 40 mV
+SOFT_START                               above min(V_S, VREF_TARGET) - 15 mV
+clocks 0 to 59,999 of RUN                below max(P, VREF_TARGET) + 40 mV,
+                                         above VREF_TARGET - 25 mV (unloaded and loaded) or
+                                         VREF_TARGET - 50 mV (loaded in run)
+clocks 55,000 to 59,999 of RUN           mean within VREF_TARGET ± 10 mV
+=======================================  ======================================================
+
+No protection trips. The 50 mV of the load that comes on in run is the 3 A step from an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part.
 
 Protections act in soft start and run:
 
@@ -668,8 +691,7 @@ FF_EN           1                                       1
 ERR_AVG         4                                       4
 AW_SHIFT        3                                       3
 DUTY_MAX        0xE000                                  0xE000
-LEAD_EN         1 when the load waits for ``pgood``,    as in the low range
-                0 when the rail starts under load
+LEAD_EN         1                                       1
 PHASE_EN        every built phase                       every built phase
 MIN_PHASES      2                                       2
 AUTO_PHASE      1                                       1
@@ -683,10 +705,12 @@ BAL_KI          100                                     100
 BAL_SHIFT       0                                       0
 AVG_SHIFT       4                                       4
 TRIM_MAX        1023                                    1023
-SS_INTERVAL     48                                      48
+SS_INTERVAL     192                                     192
 DVFS_INTERVAL   48                                      48
 OVP_TH, UVP_TH  64, 64 (128 mV)                         64, 64
 VDEB            4                                       4
+RELEASE_TH      20 (40 mV)                              20
+SS_TAPER        1                                       1
 OCP_LIMIT       the board's limit                       the board's limit
 OCP_DEB         4                                       4
 HICCUP_TIME     1024                                    1024
@@ -699,6 +723,45 @@ The balance gains are those of 25 mA per current code and 5 mV per Vin code. At 
 The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 and ADC_LAT 4 at PERIOD 225 and above, and BLANK 4 and ADC_LAT 1 below it, where a 12-clock blanking would cover most of the on-time. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall.
+
+Release brake
+~~~~~~~~~~~~~
+
+A load release leaves the inductors carrying the old load current, and the surplus charges the output capacitor until the currents have fallen to the new load. The loop alone answers too late, because its mean of the error and its integrator take several samples, and every phase that starts in that time adds a pulse. With RELEASE_TH not zero, the sequencer therefore brakes the phases: it asserts the kill of the OVP kind while the brake is engaged, so no phase starts, a pulse in flight ends at once and the low sides carry the currents down. The state, the protections and ``pgood`` go on as without the brake, and STATE[3] reads one while the brake is engaged.
+
+The brake acts on accepted error samples. A sample whose valid comes in clock t acts in clock t + 1, and the kill follows from clock t + 2. A sample acts on the brake only when the state is RUN in clocks t + 1 and t + 2.
+
+- A sample with ``e > -RELEASE_TH`` arms the brake.
+- A sample with ``e <= -RELEASE_TH`` engages an armed brake and disarms it. The brake keeps P, the lowest e of the samples since it engaged, starting with this one.
+- While the brake is engaged, a sample with ``e >= P + 2`` releases it. Any other sample lowers P to its e when that is lower.
+- The brake is released and disarmed in every clock in which the state is not RUN.
+
+Only a crossing engages the brake. An output that enters run above the threshold, such as a precharge above the target, is brought down by the loop and is not held. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it and pull the output down after the release. A fault in the same clock takes the kill over with its own kind.
+
+The samples taken under the brake clear the loop's pending losses without using them (see Shortfall), because the pulses that the brake cuts were cut on purpose.
+
+Load release
+~~~~~~~~~~~~
+
+The floor of a release is the overshoot with every high side off at the release and the low sides on. With N active phases of inductance L, an output capacitance C with ESR R_C, and a surplus ΔI of the summed inductor currents over the new load at the release, the currents fall together at ``k = N VREF / L`` or faster, and Vout peaks when the capacitor current has fallen to ``k C R_C``:
+
+``F = ΔI^2 / (2 k C) + k C R_C^2 / 2`` when ``ΔI >= k C R_C``, and ``F = R_C ΔI`` otherwise,
+
+measured from Vout at the release. On the reference board (150 nH, 600 uF, 0.5 mOhm) a release of 7 A per phase gives 17.1 mV at two phases, 51.3 mV at six and 68.3 mV at eight, plus the surplus of the phase ripple at that instant.
+
+The controller adds what comes before the brake. The rail must first rise to RELEASE_TH, and then up to ``T_B = 24`` clocks pass (the testbench's longest error-sample interval of 20 clocks, and the sample's 4 clocks to the gates) while the surplus keeps charging C. With v0 the distance of Vout above VREF at the release, the release bound is
+
+``B = F + max(v0, 2 mV * RELEASE_TH - R_C ΔI) + ΔI T_B T_CLK / C``
+
+above VREF, with T_CLK = 2.222 ns. For seven active phases, the 56 A release at 300 kHz, ΔI of 58 A and v0 of 27 mV give B = 80.4 + 27 + 4.8 = 112 mV.
+
+On the reference board at 5 V and at 12 V in, with the recommended settings of the range, PERIOD 1500 or 112 and a build of two, six or eight phases, the rail first carries 7 A per phase and 1 S for at least 40,000 clocks. The constant-current part then drops to zero in one clock. Over the 60,000 clocks after the release Vout stays below VREF + B, with N, ΔI and v0 taken from the plant and the active mask in the release clock, and no protection trips.
+
+OVP_TH must sit above the bound of the largest release that the board can see, with 2 LSB for rounding and the error ADC's noise:
+
+``OVP_TH >= ceil(B_max / 2 mV) + 2``.
+
+On the reference board every phase going from 7 A to none at eight phases, with up to 35 mV of ripple surplus and offset, gives a B_max near 115 mV and needs OVP_TH of at least 60. The recommended 64 (128 mV) meets the rule. RELEASE_TH must lie above PG_WIN, so that regulation and DVFS tracking inside the ``pgood`` window never brake, and at least 8 below OVP_TH.
 
 Fixed latencies
 ---------------

@@ -360,6 +360,7 @@ module fg_regs
           prog_d.uvp_th = word[8+:PROT_TH_W];
           prog_d.vdeb = word[16+:DEB_W];
           prog_d.release_th = word[20+:PROT_TH_W];
+          prog_d.ss_taper = word[28];
         end
         W_OCP: begin
           word = merge(global_view[W_OCP], pwdata, byte_mask);
@@ -666,7 +667,9 @@ module fg_regs
     global_view[W_PHASE_TIMING] = {16'h0, prog_q.shed_count, prog_q.dwell};
     global_view[W_VREF_TARGET] = 32'(prog_q.vref_target);
     global_view[W_SLEW] = {prog_q.dvfs_interval, prog_q.ss_interval};
-    global_view[W_VPROT] = {4'h0, prog_q.release_th, prog_q.vdeb, prog_q.uvp_th, prog_q.ovp_th};
+    global_view[W_VPROT] = {
+      3'h0, prog_q.ss_taper, prog_q.release_th, prog_q.vdeb, prog_q.uvp_th, prog_q.ovp_th
+    };
     global_view[W_OCP] = {12'h0, prog_q.ocp_deb, 2'h0, prog_q.ocp_limit};
     global_view[W_HICCUP] = {12'h0, prog_q.retry_max, prog_q.hiccup_time};
     global_view[W_PGOOD] = {16'h0, prog_q.pg_deb, prog_q.pg_win};

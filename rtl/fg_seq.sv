@@ -3,8 +3,9 @@
 // start to run, ramping the reference DAC code one step at a time. In soft start
 // and run the debounced OVP, UVP and OCP checks and the saturation fault from
 // phase management kill the gates on the next edge and lead to a hiccup wait or,
-// once the retries are used up, to the latched state. In run a load release
-// brakes the phases with the same kill until the output turns down.
+// once the retries are used up, to the latched state. The soft-start ramp slows
+// down near the target, and in run a load release brakes the phases with the
+// OVP kind of kill until the output turns down.
 module fg_seq
   import fg_pkg::*;
 #(
@@ -30,6 +31,10 @@ module fg_seq
   localparam int CMP_W = CUR_MAX_W + 1;
   localparam int ERR_CMP_W = VERR_W + 1;
   localparam int WAIT_W = HICCUP_W + 8;
+  localparam int TAPER_STEPS = 4;
+  localparam int TAPER_START = 128;
+  localparam int TAPER_W = $clog2(TAPER_STEPS + 1);
+  localparam int STRETCH_W = INTERVAL_W + TAPER_STEPS;
 
   seq_state_e                   state_q;
   seq_state_e                   state_next;
@@ -37,7 +42,7 @@ module fg_seq
   logic                         run_q;
   logic                         restart_q;
   logic       [     VREF_W-1:0] vref_q;
-  logic       [ INTERVAL_W-1:0] ramp_count;
+  logic       [  STRETCH_W-1:0] ramp_count;
   logic       [     WAIT_W-1:0] wait_count;
   logic       [    RETRY_W-1:0] retry_q;
   logic       [      DEB_W-1:0] ovp_run;
@@ -306,16 +311,45 @@ module fg_seq
   // Reference ramp
   // -------------------------------------------------------------------------
 
-  logic [INTERVAL_W-1:0] interval;
-  logic                  ramping;
+  logic [STRETCH_W-1:0] interval;
+  logic                 ramping;
 
   function automatic logic ramp_state(input seq_state_e state);
     return (state == SEQ_PREBIAS) || (state == SEQ_SOFT_START) || (state == SEQ_RUN);
   endfunction
 
+  // Soft-start taper. The ramp's charging current stops at once when the
+  // reference arrives, and at short periods the duty that holds an unloaded
+  // rail is far below the one that carried that current, so the rail would
+  // climb while the integrator catches up. We double the interval at 128, 64,
+  // 32 and 16 codes from the target (with SS_TAPER) to let the current die away
+  // in steps. The stretch is taken from the previous clock's reference to keep
+  // the distance subtract off the step path.
+  logic [VREF_W-1:0] distance;
+  logic [TAPER_W-1:0] taper_q;
+
+  function automatic logic [TAPER_W-1:0] taper_of(input logic [VREF_W-1:0] codes);
+    taper_of = '0;
+    for (int k = 1; k <= TAPER_STEPS; k++) begin
+      if (codes <= VREF_W'(TAPER_START >> (k - 1))) taper_of = TAPER_W'(k);
+    end
+  endfunction
+
+  assign distance = (vref_q > cfg.active.vref_target) ? vref_q - cfg.active.vref_target
+                                                     : cfg.active.vref_target - vref_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taper_q <= '0;
+    end else begin
+      taper_q <= cfg.active.ss_taper ? taper_of(distance) : '0;
+    end
+  end
+
   // The ramp holds at zero in the clock that enters pre-bias, so the first
   // step comes exactly one interval after the entry.
-  assign interval = in_run ? cfg.active.dvfs_interval : cfg.active.ss_interval;
+  assign interval = in_run ? STRETCH_W'(cfg.active.dvfs_interval)
+                           : STRETCH_W'(cfg.active.ss_interval) << taper_q;
   assign ramping  = ramp_state(state_q) && ramp_state(state_next);
 
   always_ff @(posedge clk) begin

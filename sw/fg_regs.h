@@ -264,6 +264,7 @@
 #define FG_VDEB_MASK            0xFu
 #define FG_RELEASE_TH_SHIFT     20
 #define FG_RELEASE_TH_MASK      0xFFu
+#define FG_SS_TAPER             (1u << 28)
 
 /* OCP */
 #define FG_OCP_LIMIT_SHIFT      0
