@@ -3,7 +3,9 @@
 // start to run, ramping the reference DAC code one step at a time. In soft start
 // and run the debounced OVP, UVP and OCP checks and the saturation fault from
 // phase management kill the gates on the next edge and lead to a hiccup wait or,
-// once the retries are used up, to the latched state.
+// once the retries are used up, to the latched state. The soft-start ramp slows
+// down near the target, and in run a load release brakes the phases with the
+// OVP kind of kill until the output turns down.
 module fg_seq
   import fg_pkg::*;
 #(
@@ -29,6 +31,10 @@ module fg_seq
   localparam int CMP_W = CUR_MAX_W + 1;
   localparam int ERR_CMP_W = VERR_W + 1;
   localparam int WAIT_W = HICCUP_W + 8;
+  localparam int TAPER_STEPS = 4;
+  localparam int TAPER_START = 128;
+  localparam int TAPER_W = $clog2(TAPER_STEPS + 1);
+  localparam int STRETCH_W = INTERVAL_W + TAPER_STEPS;
 
   seq_state_e                   state_q;
   seq_state_e                   state_next;
@@ -36,7 +42,7 @@ module fg_seq
   logic                         run_q;
   logic                         restart_q;
   logic       [     VREF_W-1:0] vref_q;
-  logic       [ INTERVAL_W-1:0] ramp_count;
+  logic       [  STRETCH_W-1:0] ramp_count;
   logic       [     WAIT_W-1:0] wait_count;
   logic       [    RETRY_W-1:0] retry_q;
   logic       [      DEB_W-1:0] ovp_run;
@@ -99,6 +105,61 @@ module fg_seq
     end else if (loop.err_valid) begin
       if (!uvp_hit) uvp_run <= '0;
       else if (uvp_run != '1) uvp_run <= uvp_run + 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Load-release brake
+  // -------------------------------------------------------------------------
+
+  // An error that crosses RELEASE_TH in run marks a load release. We hold every high side off
+  // until the error turns, because the loop's own answer comes several samples too late and
+  // every pulse still started in that time adds to the overshoot. The brake lets go just past
+  // the peak, when the inductor currents are back near the load, so the rail is not dragged
+  // far below it. Only a crossing engages it, so an output that enters run above the threshold
+  // (a precharge above the target) is brought down by the loop instead of being held.
+  localparam int BRAKE_HYST = 2;
+
+  logic                        brake_q;
+  logic                        brake_d;
+  logic                        brake_armed;
+  logic                        brake_hit;
+  logic                        brake_turn;
+  logic signed [ERR_CMP_W-1:0] brake_peak;
+
+  assign brake_hit = cfg.active.release_th != '0
+                  && err <= -$signed(ERR_CMP_W'(cfg.active.release_th));
+  assign brake_turn = err >= brake_peak + ERR_CMP_W'(BRAKE_HYST);
+
+  always_comb begin
+    brake_d = brake_q;
+    if (state_next != SEQ_RUN) begin
+      brake_d = 1'b0;
+    end else if (loop.err_valid) begin
+      if (brake_q) brake_d = !brake_turn;
+      else brake_d = brake_armed && brake_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      brake_q <= 1'b0;
+    end else begin
+      brake_q <= brake_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_next != SEQ_RUN) begin
+      brake_armed <= 1'b0;
+    end else if (loop.err_valid) begin
+      brake_armed <= in_run && !brake_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (loop.err_valid && (!brake_q || err < brake_peak)) begin
+      brake_peak <= err;
     end
   end
 
@@ -204,13 +265,20 @@ module fg_seq
     end
   end
 
-  // Kill kind of the first fault in priority order
+  // Kill kind of the first fault in priority order, held until the restart. The brake uses
+  // the OVP kind, so the low sides keep discharging the output while it is engaged.
+  logic stopping;
+  logic stopped;
+
+  assign stopping = state_next == SEQ_FAULT_WAIT || state_next == SEQ_LATCHED;
+  assign stopped  = state_q == SEQ_FAULT_WAIT || state_q == SEQ_LATCHED;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kill_q <= KILL_NONE;
-    end else if (state_next != SEQ_FAULT_WAIT && state_next != SEQ_LATCHED) begin
-      kill_q <= KILL_NONE;
-    end else if (kill_q == KILL_NONE) begin
+    end else if (!stopping) begin
+      kill_q <= brake_d ? KILL_LS_TIME : KILL_NONE;
+    end else if (!stopped) begin
       kill_q <= fault_now[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
     end
   end
@@ -243,16 +311,45 @@ module fg_seq
   // Reference ramp
   // -------------------------------------------------------------------------
 
-  logic [INTERVAL_W-1:0] interval;
-  logic                  ramping;
+  logic [STRETCH_W-1:0] interval;
+  logic                 ramping;
 
   function automatic logic ramp_state(input seq_state_e state);
     return (state == SEQ_PREBIAS) || (state == SEQ_SOFT_START) || (state == SEQ_RUN);
   endfunction
 
+  // Soft-start taper. The ramp's charging current stops at once when the
+  // reference arrives, and at short periods the duty that holds an unloaded
+  // rail is far below the one that carried that current, so the rail would
+  // climb while the integrator catches up. We double the interval at 128, 64,
+  // 32 and 16 codes from the target (with SS_TAPER) to let the current die away
+  // in steps. The stretch is taken from the previous clock's reference to keep
+  // the distance subtract off the step path.
+  logic [VREF_W-1:0] distance;
+  logic [TAPER_W-1:0] taper_q;
+
+  function automatic logic [TAPER_W-1:0] taper_of(input logic [VREF_W-1:0] codes);
+    taper_of = '0;
+    for (int k = 1; k <= TAPER_STEPS; k++) begin
+      if (codes <= VREF_W'(TAPER_START >> (k - 1))) taper_of = TAPER_W'(k);
+    end
+  endfunction
+
+  assign distance = (vref_q > cfg.active.vref_target) ? vref_q - cfg.active.vref_target
+                                                     : cfg.active.vref_target - vref_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taper_q <= '0;
+    end else begin
+      taper_q <= cfg.active.ss_taper ? taper_of(distance) : '0;
+    end
+  end
+
   // The ramp holds at zero in the clock that enters pre-bias, so the first
   // step comes exactly one interval after the entry.
-  assign interval = in_run ? cfg.active.dvfs_interval : cfg.active.ss_interval;
+  assign interval = in_run ? STRETCH_W'(cfg.active.dvfs_interval)
+                           : STRETCH_W'(cfg.active.ss_interval) << taper_q;
   assign ramping  = ramp_state(state_q) && ramp_state(state_next);
 
   always_ff @(posedge clk) begin
@@ -301,5 +398,6 @@ module fg_seq
   assign stat.ocp_phase   = ocp_phase_q;
   assign stat.pgood       = pgood_q;
   assign stat.retry_count = retry_q;
+  assign stat.brake       = brake_q;
 
 endmodule
