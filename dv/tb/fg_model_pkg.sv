@@ -128,6 +128,8 @@ package fg_model_pkg;
     int ovp_th = 64;
     int uvp_th = 64;
     int vdeb = 4;
+    int release_th = 0;
+    bit ss_taper = 0;
     int ocp_limit = 'h1FFF;
     int ocp_deb = 4;
     int hiccup_time = 1024;
@@ -201,6 +203,8 @@ package fg_model_pkg;
       c.ovp_th = ovp_th;
       c.uvp_th = uvp_th;
       c.vdeb = vdeb;
+      c.release_th = release_th;
+      c.ss_taper = ss_taper;
       c.ocp_limit = ocp_limit;
       c.ocp_deb = ocp_deb;
       c.hiccup_time = hiccup_time;
@@ -304,7 +308,7 @@ package fg_model_pkg;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
-        ADDR_VPROT: return 32'h000F_FFFF;
+        ADDR_VPROT: return 32'h1FFF_FFFF;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
@@ -461,6 +465,8 @@ package fg_model_pkg;
       s.ovp_th = w[7:0];
       s.uvp_th = w[15:8];
       s.vdeb = w[19:16];
+      s.release_th = w[27:20];
+      s.ss_taper = w[28];
       w = get(ADDR_OCP);
       s.ocp_limit = int'(sext(w[13:0], 14));
       s.ocp_deb = w[19:16];
@@ -862,6 +868,13 @@ package fg_model_pkg;
     int seq;
     int vref;
     int ramp_count;
+    int taper;
+    bit brake;
+    bit brake_armed;
+    longint brake_low;
+    bit brake_pending;
+    longint brake_e;
+    longint brake_samples;
     longint hiccup_count;
     int retries;
     int ovp_count;
@@ -1020,6 +1033,11 @@ package fg_model_pkg;
       seq = SEQ_OFF;
       vref = 0;
       ramp_count = 0;
+      taper = 0;
+      brake = 0;
+      brake_armed = 0;
+      brake_low = 0;
+      brake_pending = 0;
       hiccup_count = 0;
       retries = 0;
       ovp_count = 0;
@@ -1082,7 +1100,7 @@ package fg_model_pkg;
     endfunction
 
     function bit kill_on();
-      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED;
+      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED || brake;
     endfunction
 
     function void bump(int which);
@@ -1196,13 +1214,14 @@ package fg_model_pkg;
       value = 0;
       if (a == ADDR_STATE) begin
         value[2:0] = 3'(seq);
+        value[3] = brake;
         value[15:8] = 8'(mask);
         value[23:16] = 8'(shed_bits);
         value[27:24] = 4'(retries);
         value[28] = pgood_q;
         value[30] = vin_first >= 0;
         value[31] = commit_busy;
-        return 32'hDFFF_FF07;
+        return 32'hDFFF_FF0F;
       end
       known = read_known(a, value);
       return known ? 32'hFFFF_FFFF : 32'h0;
@@ -2189,6 +2208,9 @@ package fg_model_pkg;
           if (!nl_keep_shortfall) sf = 0;
         end
 
+        // The brake cuts pulses on purpose, so its samples drop the losses too
+        if (kill_on()) sf = 0;
+
         // History bound: the highest duty the PWM can deliver
         recip = (longint'(1) << 32) / act.period;
         ub = act.max_on;
@@ -2411,6 +2433,8 @@ package fg_model_pkg;
     // Sequencer
     function void seq_sample(longint e);
       if (seq == SEQ_PREBIAS && e >= 0) seq_to_soft = 1;
+      brake_pending = seq == SEQ_RUN;
+      brake_e = e;
       if (running()) begin
         if (e <= -act.ovp_th) ovp_count++;
         else ovp_count = 0;
@@ -2449,10 +2473,48 @@ package fg_model_pkg;
 
     function void seq_step();
       int state_before;
+      int taper_next;
+      longint distance;
       state_before = seq;
+
+      // Taper of this clock, used for the interval of the next one
+      distance = act.vref_target - vref;
+      if (distance < 0) distance = -distance;
+      taper_next = !act.ss_taper ? 0 : distance <= 16 ? 4 : distance <= 32 ? 3 :
+          distance <= 64 ? 2 : distance <= 128 ? 1 : 0;
+      brake_pending = 0;
       seq_update();
+      taper = taper_next;
+      brake_step(state_before);
       if (seq != state_before)
         note($sformatf("sequencer %0d -> %0d, vref %0d", state_before, seq, vref));
+    endfunction
+
+    // Release brake: a sample acts on it only if the state is RUN in the clock
+    // it acts in and in the next one, and any other state clears it
+    function void brake_step(int state_before);
+      if (seq != SEQ_RUN) begin
+        if (brake) kill_kind = (seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED) ? kill_kind : KILL_NONE;
+        brake = 0;
+        brake_armed = 0;
+        return;
+      end
+      if (!brake_pending || state_before != SEQ_RUN) return;
+      if (brake_e > -act.release_th) brake_armed = 1;
+      if (brake) begin
+        if (brake_e >= brake_low + 2) begin
+          brake = 0;
+          kill_kind = KILL_NONE;
+          note($sformatf("release brake off at e %0d", brake_e));
+        end else if (brake_e < brake_low) brake_low = brake_e;
+      end else if (act.release_th != 0 && brake_e <= -act.release_th && brake_armed) begin
+        brake = 1;
+        brake_armed = 0;
+        brake_low = brake_e;
+        brake_samples++;
+        kill_kind = KILL_LS_TIME;
+        note($sformatf("release brake on at e %0d", brake_e));
+      end
     endfunction
 
     function void seq_update();
@@ -2511,7 +2573,8 @@ package fg_model_pkg;
         return;
       end
 
-      ss = act.ss_interval == 0 ? 1 : act.ss_interval;
+      ss = act.ss_interval << taper;
+      if (ss == 0) ss = 1;
       case (seq)
         SEQ_OFF: begin
           seq = SEQ_PREBIAS;

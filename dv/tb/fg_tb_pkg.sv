@@ -1208,6 +1208,8 @@ package fg_tb_pkg;
     int ovp_th = 64;
     int uvp_th = 64;
     int vdeb = 4;
+    int release_th = 0;
+    bit ss_taper = 0;
     int ocp_limit = 'h1FFF;
     int ocp_deb = 4;
     int hiccup_time = 1024;
@@ -1260,7 +1262,9 @@ package fg_tb_pkg;
         "PHASE_TIMING": return 32'((shed_count << 8) | dwell);
         "VREF_TARGET": return 32'(vref_target);
         "SLEW": return 32'((dvfs_interval << 16) | ss_interval);
-        "VPROT": return 32'((vdeb << 16) | (uvp_th << 8) | ovp_th);
+        "VPROT":
+        return 32'((int'(ss_taper) << 28) | (release_th << 20) | (vdeb << 16) | (uvp_th << 8) |
+                   ovp_th);
         "OCP": return 32'((ocp_deb << 16) | (ocp_limit & 'h3FFF));
         "HICCUP": return 32'((retry_max << 16) | hiccup_time);
         "PGOOD": return 32'((pg_deb << 8) | pg_win);
@@ -1468,7 +1472,7 @@ package fg_tb_pkg;
       cfg.err_avg = 4;
       cfg.aw_shift = 3;
       cfg.duty_max = 'hE000;
-      cfg.lead_en = 0;
+      cfg.lead_en = 1;
       if (!load_coef("vin12", coef)) fail("no coefficient set vin12");
       for (int k = 0; k < 6; k++) cfg.coef_a[k] = coef[k];
       if (!load_coef("vin5", coef)) fail("no coefficient set vin5");
@@ -1497,9 +1501,14 @@ package fg_tb_pkg;
       cfg.avg_shift = 4;
       cfg.trim_max = 1023;
 
-      // Sequencing and protection
+      // Sequencing and protection. The start ramp stays at SS_INTERVAL 48 without
+      // the taper here, because the recommended ramp takes 386,000 clocks from
+      // zero to 0.75 V and would not fit the budgets of tests that only need a
+      // running rail. The start, load-step and release tests use recommended_ramp.
       cfg.ss_interval = 48;
+      cfg.ss_taper = 0;
       cfg.dvfs_interval = 48;
+      cfg.release_th = 20;
       cfg.ovp_th = 64;
       cfg.uvp_th = 64;
       cfg.vdeb = 4;
@@ -1523,6 +1532,12 @@ package fg_tb_pkg;
       env.mon.dt_lh_min = cfg.dt_lh;
       env.mon.dt_hl_min = cfg.dt_hl;
       env.adc.latency = cfg.adc_lat;
+    endfunction
+
+    // Start ramp of the recommended settings
+    function void recommended_ramp();
+      cfg.ss_interval = 192;
+      cfg.ss_taper = 1;
     endfunction
 
     function void coef_set_b(string coef_set);

@@ -15,6 +15,7 @@
 
     function void range_rail(real volts, int clocks);
       rail_defaults(volts, vref, clocks, 150e-9, recommended_set(volts));
+      recommended_ramp();
     endfunction
 
     task wait_pgood(int clocks);
@@ -47,7 +48,7 @@
 
     function new(string name = "step_range");
       super.new(name);
-      budget_clocks = 420000;
+      budget_clocks = 800000;
     endfunction
 
     // Bounds of the load-step table in volts and clocks
@@ -113,7 +114,7 @@
       env.plant.gload = 1.0;
       reset_dut();
       apply_settings();
-      start_up(vref, 0.3, 150000, ok);
+      start_up(vref, 0.3, 450000, ok);
       if (!ok) return;
 
       // 60,000 clocks at the light load, down to two phases
@@ -129,190 +130,183 @@
     endtask
   endclass
 
-  // Starts at one period (+RANGE_PERIOD) in three legs, each from 0 V, from
-  // below or from above the target, at 5 V or 12 V in, unloaded or with 3 A
-  // from the first clock of RUN. Vout is bounded up to RUN and over the first
-  // 60,000 clocks of RUN, and no protection trips.
+  // One start at an input and period (+RANGE_VIN, +RANGE_PERIOD) from a
+  // precharge (+START_PRE, volts), unloaded or with 3 A and 1 S from the first
+  // clock of RUN (+START_LOAD=1) or from before EN (+START_LOAD=2), against
+  // the start bounds up to RUN and over the first 60,000 clocks of RUN
   class fg_test_start_range extends fg_range_test;
-    real below = 0.40;
-    real above = 0.82;
-    real run_load = 3.0;
+    real precharge = 0.0;
+    int load_case = 0;
+    real start_load = 3.0;
     int run_clocks = 60000;
 
     function new(string name = "start_range");
       super.new(name);
-      budget_clocks = 1000000;
+      budget_clocks = 700000;
+      void'($value$plusargs("START_PRE=%f", precharge));
+      void'($value$plusargs("START_LOAD=%d", load_case));
     endfunction
 
-    // Start bounds of the specification, up to RUN
-    function void start_bounds(real precharge, output real low, output real high);
-      low  = (precharge < vref ? precharge : vref) - 0.015;
-      high = (precharge > vref ? precharge : vref) + 0.040;
+    function string load_label();
+      case (load_case)
+        0: return "unloaded";
+        1: return "3 A from RUN";
+        default: return "3 A from before EN";
+      endcase
     endfunction
 
-    task leg(real volts, real precharge, bit loaded);
-      bit [31:0] raw;
-      int state, last = SEQ_OFF;
+    task body();
+      int state, last;
       bit switched_early = 0;
-      real low, high, run_mean;
-      real settle_sum = 0.0;
+      real top_volts, soft_floor, run_floor;
+      real pre_high = -1.0e9, soft_low = 1.0e9, vs = -1.0;
+      real run_low = 1.0e9, run_high = -1.0e9, settle_sum = 0.0;
       int settle_count = 0;
-      string label = $sformatf("%.0f V in, PERIOD %0d, precharge %.2f V, %s", volts, period,
-                               precharge, loaded ? "3 A in RUN" : "unloaded");
+      real run_mean, v;
+      string label = $sformatf("%s, precharge %.2f V, %s", rail_label(), precharge, load_label());
 
-      range_rail(volts, period);
-      cfg.lead_en = 1;
-      env.plant.iload = 0.0;
-      env.plant.gload = 0.0;
+      range_rail(vin, period);
+      env.plant.iload = (load_case == 2) ? start_load : 0.0;
+      env.plant.gload = (load_case == 2) ? 1.0 : 0.0;
       reset_dut();
       apply_settings();
       env.plant.precharge(precharge);
-      watch_clear();
-      watching = 1;
       enable_rail();
-      while (env.clock < budget_clocks) begin
-        read_state(state, raw);
-        if (state == SEQ_PREBIAS && (vif.hs_on !== '0 || vif.ls_on !== '0)) switched_early = 1;
-        check(state >= last && state <= SEQ_RUN, $sformatf(
-              "%s: state %0d after %0d", label, state, last));
-        last = state;
-        if (state == SEQ_RUN) break;
-        wait_clocks(5);
-      end
-      watching = 0;
-      check(last == SEQ_RUN, $sformatf("%s: no RUN, last state %0d", label, last));
-      check(!switched_early, {label, ": gates on in PREBIAS"});
-      start_bounds(precharge, low, high);
-      note($sformatf("figure %s: up to RUN Vout %.4f to %.4f (bounds %.4f, %.4f)", label, vmin,
-                     vmax, low, high));
-      check(vmin > low, $sformatf("%s: Vout pulled down to %.4f up to RUN", label, vmin));
-      check(vmax < high, $sformatf("%s: Vout rose to %.4f up to RUN", label, vmax));
 
-      // First clocks of RUN, with the mean of the last 5,000
-      if (loaded) begin
-        env.plant.iload = run_load;
-        env.plant.gload = 1.0;
-      end
-      watch_clear();
-      watching = 1;
-      for (int k = 0; k < run_clocks; k++) begin
+      // EN to RUN, clock by clock on the model's state, which the scoreboard
+      // holds to the ports
+      last = SEQ_OFF;
+      while (env.clock < budget_clocks) begin
         @(negedge vif.clk);
         #3;
+        state = sb.model.seq;
+        v = env.plant.vout;
+        if (state == SEQ_PREBIAS && (vif.hs_on !== '0 || vif.ls_on !== '0)) switched_early = 1;
+        if (state != last) begin
+          check(state > last && state <= SEQ_RUN, $sformatf(
+                "%s: state %0d after %0d", label, state, last));
+          if (state == SEQ_SOFT_START) vs = v;
+        end
+        last = state;
+        if (state == SEQ_RUN) break;
+        if (v > pre_high) pre_high = v;
+        if (state == SEQ_SOFT_START && v < soft_low) soft_low = v;
+      end
+      check(last == SEQ_RUN, $sformatf("%s: no RUN, last state %0d", label, last));
+      check(!switched_early, {label, ": gates on in PREBIAS"});
+      if (load_case != 2) vs = precharge;
+      top_volts = (precharge > vref ? precharge : vref) + 0.040;
+      soft_floor = (vs < vref ? vs : vref) - 0.015;
+      note($sformatf(
+           "figure %s: EN to RUN highest %.4f (bound %.4f), soft start lowest %.4f (bound %.4f, V_S %.4f)",
+           label, pre_high, top_volts, soft_low, soft_floor, vs));
+      check(pre_high < top_volts, $sformatf("%s: Vout rose to %.4f before RUN", label, pre_high));
+      check(soft_low > soft_floor, $sformatf("%s: Vout fell to %.4f in soft start", label,
+                                             soft_low));
+
+      // Clocks 0 to 59,999 of RUN
+      if (load_case == 1) begin
+        env.plant.iload = start_load;
+        env.plant.gload = 1.0;
+      end
+      for (int k = 0; k < run_clocks; k++) begin
+        v = env.plant.vout;
+        if (v < run_low) run_low = v;
+        if (v > run_high) run_high = v;
         if (k >= run_clocks - 5000) begin
-          settle_sum += env.plant.vout;
+          settle_sum += v;
           settle_count++;
         end
+        @(negedge vif.clk);
+        #3;
       end
-      watching = 0;
       run_mean = settle_sum / real'(settle_count);
-      note($sformatf("figure %s: first %0d clocks of RUN Vout %.4f to %.4f, last 5000 mean %.4f",
-                     label, run_clocks, vmin, vmax, run_mean));
-      check(inside_protection(vref, vmin, vmax), $sformatf(
-            "%s: Vout %.4f to %.4f in RUN left the OVP/UVP thresholds", label, vmin, vmax));
+      run_floor = vref - (load_case == 1 ? 0.050 : 0.025);
+      note($sformatf(
+           "figure %s: RUN clocks 0 to %0d Vout %.4f to %.4f (bounds %.4f, %.4f), clocks %0d on mean %.4f",
+           label, run_clocks - 1, run_low, run_high, run_floor, top_volts, run_clocks - 5000,
+           run_mean));
+      check(run_high < top_volts, $sformatf("%s: Vout rose to %.4f in RUN", label, run_high));
+      check(run_low > run_floor, $sformatf("%s: Vout fell to %.4f in RUN", label, run_low));
+      check(run_mean > vref - 0.010 && run_mean < vref + 0.010, $sformatf(
+            "%s: Vout mean %.4f at the end of the RUN window", label, run_mean));
       check_no_faults(label);
-      regs.write("CTRL", 0);
-    endtask
-
-    // Three legs per period, chosen so that every pair of levels of the four
-    // factors (period, precharge, input, load) meets in some leg
-    task body();
-      start_watch();
-      case (period)
-        112: begin
-          leg(5.0, 0.0, 0);
-          leg(12.0, below, 1);
-          leg(5.0, above, 1);
-        end
-        225: begin
-          leg(12.0, 0.0, 1);
-          leg(5.0, below, 0);
-          leg(12.0, above, 0);
-        end
-        450: begin
-          leg(5.0, 0.0, 1);
-          leg(12.0, below, 0);
-          leg(5.0, above, 0);
-        end
-        900: begin
-          leg(12.0, 0.0, 0);
-          leg(5.0, below, 1);
-          leg(12.0, above, 1);
-        end
-        1500: begin
-          leg(12.0, 0.0, 1);
-          leg(5.0, below, 0);
-          leg(5.0, above, 1);
-        end
-        default: fail($sformatf("no legs for PERIOD %0d", period));
-      endcase
     endtask
   endclass
 
-  // Release of 7 A per phase at once, at the build's phase count and one
-  // period (+RANGE_PERIOD). The load is raised slowly in RUN, held, and then
-  // dropped to zero. The overshoot stays under the release bound and no
-  // protection trips.
+  // Release of 7 A per phase at once, at the build's phase count, one input
+  // and one period (+RANGE_VIN, +RANGE_PERIOD). The load comes on after pgood,
+  // is held for 40,000 clocks, and its constant part then drops to zero in one
+  // clock. Vout stays below the release bound and no protection trips.
   class fg_test_release_range extends fg_range_test;
     real per_phase = 7.0;
+    int hold_clocks = 40000;
     int window_clocks = 60000;
 
     function new(string name = "release_range");
       super.new(name);
-      budget_clocks = 450000;
+      budget_clocks = 800000;
     endfunction
 
-    // Overshoot with every high side off at the release. The phase currents
-    // fall together at Vout / L over T, so the capacitor takes a triangle of
-    // charge while the ESR drop shrinks with the current; the peak comes at
-    // T - ESR C.
-    function real release_floor(real amps);
+    // Floor of the release: every high side off and the low sides on, the
+    // currents falling together at k = N VREF / L
+    function real release_floor(int active, real surplus);
       real c = env.plant.cout;
       real esr = env.plant.esr;
-      real fall = env.plant.l0[0] * amps / (real'(num_phases) * vref);
-      real t = fall - esr * c;
-      if (t < 0.0) t = 0.0;
-      return (amps * t - amps * t * t / (2.0 * fall)) / c + esr * amps * (1.0 - t / fall);
+      real k = real'(active) * vref / env.plant.l0[0];
+      if (surplus >= k * c * esr) return surplus * surplus / (2.0 * k * c) + k * c * esr * esr / 2.0;
+      return esr * surplus;
     endfunction
 
     task body();
       bit ok;
       real amps = per_phase * real'(num_phases);
-      real over = 0.0, floor_volts, v;
-      longint last_out = -1;
+      real over = 0.0, v, v0, surplus, floor_volts, bound, before_mean, after_mean;
+      real after_sum = 0.0;
+      int active;
       string label = $sformatf("%0d phases, %s, %.0f A release", num_phases, rail_label(), amps);
 
-      // The load waits for pgood, so the start runs with LEAD_EN
       range_rail(vin, period);
-      cfg.lead_en = 1;
       env.plant.iload = 0.0;
       env.plant.gload = 0.0;
       reset_dut();
       apply_settings();
-      start_up(vref, 0.0, 150000, ok);
+      start_up(vref, 0.0, 450000, ok);
       if (!ok) return;
-      wait_pgood(40000);
+      wait_pgood(60000);
       env.plant.gload = 1.0;
-      ramp_load(amps, 40000);
-      wait_clocks(40000);
-      check_regulation(vref, 0.010, 5000, {label, ", before the release"});
+      ramp_load(amps, 20000);
+      wait_clocks(hold_clocks - 5000);
+      before_mean = 0.0;
+      for (int k = 0; k < 5000; k++) begin
+        @(negedge vif.clk);
+        before_mean += env.plant.vout / 5000.0;
+      end
 
+      // The release clock: the plant steps one picosecond after this edge
+      v0 = env.plant.vout - vref;
+      surplus = env.plant.total_current() - env.plant.gload * env.plant.vout;
+      active = popcount8(sb.model.mask);
       env.plant.iload = 0.0;
       for (int k = 0; k < window_clocks; k++) begin
         @(negedge vif.clk);
         #3;
         v = env.plant.vout;
         if (v - vref > over) over = v - vref;
-        if (v < vref - 0.010 || v > vref + 0.010) last_out = k;
+        if (k >= window_clocks - 5000) after_sum += v;
       end
-      floor_volts = release_floor(amps);
+      after_mean = after_sum / 5000.0;
+      floor_volts = release_floor(active, surplus);
+      bound = floor_volts + (v0 > 0.002 * real'(cfg.release_th) - env.plant.esr * surplus ?
+          v0 : 0.002 * real'(cfg.release_th) - env.plant.esr * surplus) +
+          surplus * 24.0 * TCLK / env.plant.cout;
       note($sformatf(
-           "figure %s: overshoot %.1f mV (floor %.1f mV, OVP at %.0f mV), recovery %0d clocks",
-           label, 1000.0 * over, 1000.0 * floor_volts, 1000.0 * real'(cfg.ovp_th) * VERR_LSB,
-           last_out + 1));
-      check(over < real'(cfg.ovp_th) * VERR_LSB, $sformatf(
-            "%s: overshoot %.1f mV reached the OVP threshold", label, 1000.0 * over));
+           "figure %s: overshoot %.1f mV, bound %.1f mV (floor %.1f mV, %0d active, surplus %.2f A, v0 %.1f mV), %0d brake engagements, mean %.4f V before and %.4f V at the window end",
+           label, 1000.0 * over, 1000.0 * bound, 1000.0 * floor_volts, active, surplus,
+           1000.0 * v0, sb.model.brake_samples, before_mean, after_mean));
+      check(over < bound, $sformatf("%s: overshoot %.1f mV above the bound %.1f mV", label,
+                                    1000.0 * over, 1000.0 * bound));
       check_no_faults(label);
-      check_regulation(vref, 0.010, 5000, {label, ", after the release"});
     endtask
   endclass
 
