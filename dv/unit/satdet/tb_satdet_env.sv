@@ -26,6 +26,8 @@ module tb_satdet_env
 
   // Device under test
   logic rst_n;
+  logic verr_valid;
+  logic [VERR_W-1:0] verr_code;
   logic vin_valid;
   logic [VIN_W-1:0] vin_code;
 
@@ -48,6 +50,8 @@ module tb_satdet_env
       .rst_n(rst_n),
       .vin_valid(vin_valid),
       .vin_code(vin_code),
+      .verr_valid(verr_valid),
+      .verr_code(verr_code),
       .cfg(cfg_bus.sink),
       .lane(lane_bus.sink),
       .pwm(pwm_bus.sink),
@@ -85,6 +89,8 @@ module tb_satdet_env
   int vref_end;
   int vref_step_clocks;
   int diode;
+  int sag_percent;
+  bit m_near_ref;
   cfg_t cfg_now;
   int stale_every;
   int gap_percent;
@@ -141,6 +147,7 @@ module tb_satdet_env
     vref_end = 500;
     vref_step_clocks = 64;
     diode = 0;
+    sag_percent = 0;
     stale_every = 0;
     gap_percent = 0;
     ton_min = 40;
@@ -189,10 +196,14 @@ module tb_satdet_env
     bit teach;
     int limit;
     int expected;
+    int rise_fine;
+    bit rise_up;
+    int rise;
     int off_slope;
     int dead_fall;
     int fall_clocks;
     bit settled;
+    bit in_window;
     int base;
     int ratio;
     int margin;
@@ -249,6 +260,8 @@ module tb_satdet_env
   bit m_snap_ok[NUM_PHASES];
   int m_off_slope[NUM_PHASES];
   int m_dead_fall[NUM_PHASES];
+  int m_rise_fine[NUM_PHASES];
+  bit m_rise_up[NUM_PHASES];
   int pre_withheld_stale;
   int pre_withheld_sample;
   int m_ton[NUM_PHASES];
@@ -356,16 +369,35 @@ module tb_satdet_env
     return int'(value);
   endfunction
 
-  // Off-time slope and dead-time fall, from the same intake as the expected slope
+  // Pre-check slopes in 1/256 LSB per clock, from the same intake as the expected
+  // slope: the rise floored with its rounding bit, the off-time fall and the dead-time fall
+  function automatic longint rise_product(intake_t entry, int p);
+    longint head;
+    head = entry.vin - ((longint'(entry.vref) * entry.scale) >>> 10);
+    if (head < 0) head = 0;
+    return head * entry.inv_l[p];
+  endfunction
+
+  function automatic int rise_fine_of(intake_t entry, int p);
+    longint product = rise_product(entry, p);
+    if (product >= (longint'(1) << 27)) return 131071;
+    return int'(product >>> 10);
+  endfunction
+
+  function automatic bit rise_up_of(intake_t entry, int p);
+    longint product = rise_product(entry, p);
+    return product < (longint'(1) << 27) && product % 1024 != 0;
+  endfunction
+
   function automatic int off_slope_of(intake_t entry, int p);
     longint value;
-    value = (((longint'(entry.vref) * entry.scale) >>> 10) * entry.inv_l[p]) >>> 12;
-    if (value > 32767) value = 32767;
+    value = (((longint'(entry.vref) * entry.scale) >>> 10) * entry.inv_l[p]) >>> 10;
+    if (value > 131071) value = 131071;
     return int'(value);
   endfunction
 
   function automatic int dead_fall_of(intake_t entry, int p);
-    return int'((longint'(entry.diode) * entry.dt_lh * entry.inv_l[p]) >>> 12);
+    return int'((longint'(entry.diode) * entry.dt_lh * entry.inv_l[p]) >>> 10);
   endfunction
 
   function automatic int sext(int value, int width);
@@ -414,6 +446,9 @@ module tb_satdet_env
       m_snap_cyc[p] = 0;
       m_snap_ok[p] = 0;
       m_off_slope[p] = 0;
+      m_rise_fine[p] = 0;
+      m_near_ref = 0;
+      m_rise_up[p] = 0;
       m_dead_fall[p] = 0;
       m_ton[p] = 0;
       m_start_clock[p] = -100;
@@ -614,20 +649,25 @@ module tb_satdet_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
         longint gap;
+        longint rise;
         int fall_clocks;
         int allowed;
         int r;
         int c;
         bit usable;
         m_pre_fire_at[p] = NEVER;
+        // In 1/256 LSB, with the sample half an LSB high. Out of the power-good
+        // window the sample is the current at the rise.
         fall_clocks = m_start_clock[p] + 2 - m_snap_clock[p] + rec[p][0].fall_clocks;
-        gap = 64 * (longint'(rec[p][0].limit) - m_snap[p])
-            + longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
+        rise = rec[p][0].rise;
+        gap = 256 * (longint'(rec[p][0].limit) - m_snap[p]) - 128;
+        if (rec[p][0].in_window)
+          gap += longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
         usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
             && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc;
         if (gap <= 0) allowed = 0;
-        else if (rec[p][0].base == 0) allowed = NEVER;
-        else allowed = int'((gap - 1) / rec[p][0].base);
+        else if (rise == 0) allowed = NEVER;
+        else allowed = int'((gap - 1) / rise);
         r = m_start_clock[p] + 1 + m_dt_lh[p];
         if (allowed != NEVER) begin
           c = r - 1 + allowed;
@@ -709,6 +749,8 @@ module tb_satdet_env
         end
         rec[p][0].base = rec[p][0].expected + m_corr[p];
         if (rec[p][0].base < 0) rec[p][0].base = 0;
+        rec[p][0].rise = rec[p][0].rise_fine + rec[p][0].rise_up + 4 * m_corr[p];
+        if (rec[p][0].rise < 0) rec[p][0].rise = 0;
       end
     end
 
@@ -754,6 +796,9 @@ module tb_satdet_env
         fresh.armed = m_armed;
         fresh.expected = m_expected[p];
         fresh.off_slope = m_off_slope[p];
+        fresh.rise_fine = m_rise_fine[p];
+        fresh.rise_up = m_rise_up[p];
+        fresh.in_window = m_near_ref;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
         fresh.settled = !m_moved[p];
@@ -780,6 +825,9 @@ module tb_satdet_env
       end
     end
 
+    // Error sample against the window, seen by starts from the next clock
+    if (verr_valid) m_near_ref = $signed(verr_code) <= int'(cfg_bus.active.pg_win);
+
     // Expected slope intake
     if (vin_valid) begin
       m_intake.vin  = vin_code;
@@ -795,6 +843,8 @@ module tb_satdet_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       m_expected[p] = expected_of(m_line[2], p);
       m_off_slope[p] = off_slope_of(m_line[2], p);
+      m_rise_fine[p] = rise_fine_of(m_line[2], p);
+      m_rise_up[p] = rise_up_of(m_line[2], p);
       m_dead_fall[p] = dead_fall_of(m_line[2], p);
       if (!pwm_bus.start[p] && cfg_bus.activate) m_moved[p] = 1;
     end
@@ -847,6 +897,7 @@ module tb_satdet_env
   bit ph_exact_placed[NUM_PHASES];
   bit ph_first_drop[NUM_PHASES];
   bit ph_gap[NUM_PHASES];
+  bit ph_sagging;
   int first_drops;
   lane_event_t lane_q[NUM_LANES][int];
   lane_event_t lane_now[NUM_LANES];
@@ -1103,6 +1154,14 @@ module tb_satdet_env
       else vref_now = (vref_start - steps < vref_end) ? vref_end : vref_start - steps;
     end
     seq_bus.vref <= VREF_W'(vref_now);
+
+    // Power good low for whole stretches of 200 clocks
+    // Error samples every 16 clocks: Vout near the reference, or sagging by more
+    // than PG_WIN for whole stretches of 200 clocks, with the window's edges
+    if (t % 200 == 0) ph_sagging = $urandom_range(0, 99) < sag_percent;
+    verr_valid <= t % 16 == 3;
+    if (ph_sagging) verr_code <= VERR_W'($urandom_range(16, 255));
+    else verr_code <= VERR_W'(int'($urandom_range(0, 36)) - 20);
 
     // Commit activations that move KNEE_MARGIN and DIODE, active from the next clock
     cfg_bus.activate <= 1'b0;
@@ -1755,6 +1814,7 @@ module tb_satdet_env
         void'($value$plusargs("DT_LH=%d", dt_lh));
         if (scenario == "precheck_stale") stale_every = 1000;
         if (scenario == "precheck_sample") gap_percent = 10;
+        void'($value$plusargs("SAG=%d", sag_percent));
         blank = 4;
         adc_lat = 31;
         ton_min = 3;
