@@ -239,8 +239,8 @@ Review of the later changes
    * - DR-37
      - At 5 V in and PERIOD 1500, with NL_THRESH 20 and NL_GAIN 300, a step from 3 A to 21 A leaves the rail about 40 mV low for more than 200,000 clocks. The path engages and releases around its threshold while the vin5 integrator does not restore the level, and each engagement kicks the phases apart (phase currents from -16 A to +22 A).
      - medium
-     - Not fixed. The specified load-step bounds are for 12 V in, where the same steps recover. Listed as a known issue.
-     - none yet
+     - The symptom does not appear with the recommended settings (balance on, ERR_AVG 4, FF_EN), which every top-level test now uses. Two changes close the step-up bounds at 5 V, 7.2 V and 12 V. The low range takes the vin5 set through COEF_SEL, and MIN_PHASES is half the built phases. From two of six phases the loop is slow, and every phase that the nonlinear path brings back starts at a command raised for two, which overshot 26 mV at 5 V and PERIOD 112 (14 mV from three). Limiting the compensator's error to NL_THRESH on engaged samples was tried and made the overshoot worse (95 mV at PERIOD 1500), so it was dropped.
+     - Top-level load-step tests at 5 V, 7.2 V and 12 V and PERIOD 1500, 450 and 112. The step down at PERIOD 1500 still misses its recovery bound and is listed as a known issue (phase drops move the interleave offsets).
    * - DR-38
      - The output ripple toggles the error by an LSB within a switching period, and b0 of the vin12 set turns each LSB into 266 command LSB, so each phase latched a systematically different command at its own start. Balance off, the phase on-times at 1 MHz differed by 1.2 clocks where the resistance spread needs 0.2.
      - high
@@ -274,8 +274,8 @@ Review of the later changes
    * - DR-49
      - In peak mode the pre-check cancels a whole pulse whose predicted peak reaches the limit by any amount. On the regulate rail with every knee at 7 A, the 18 A step (24 A in all) gives an off-time sample of 101 codes, and a 28-clock pulse at 6.7 codes per clock predicts 288 against a limit of 280, so a pulse that would overshoot by 3% delivers nothing. The shortfall then counts the whole pulse and lowers the command by 680 LSB (0.0104 duty), which the integrator restores only over hundreds of samples. Three such cancellations bring the command from 0x10f0 to 0x0d35 while the error climbs from 45 to 64, and UVP trips. The command is zero only after the fault stops the loop. Knees of 6 A with a 12 A step fail the same way (59 + 187 = 246 against 240). Bounding the shortfall by the rise of v[n] keeps the command up, but then the longer pulses are cancelled on all six phases in turn and UVP comes sooner. With the pre-check disabled nothing is cut and the rail holds 0.7432 V, so the load is within what the knee-limited phases carry (about 28 A).
      - high
-     - The pre-check now lets the pulse run for the largest number of clocks whose predicted current stays below the limit and requests in the clock that ends it there, so the pulse here keeps 26 of its 28 clocks. It cancels only when the off-time sample is at the limit or a single clock would reach it. A first version stopped at the first clock that reached the limit, and then peak_fallback saw 1464 of 4145 pulses reach the 6 A knee uncut. UVP no longer trips on regulate_trunc, but the rail settles at 0.7132 V after the step (0.7302 V with the first version) against 0.750 ± 0.010 V, because each cut still lowers the command by its shortfall. The shortfall rule stays as it is, so the finding is open for the voltage loop.
-     - Detector tests ``precheck_cut``, ``precheck_lead``, ``precheck_dt0`` and ``precheck_dt6``, top-level tests ``precheck_crossing``, ``peak_fallback`` and ``peak_fallback_p8``. ``regulate_trunc`` still fails and stays a known issue.
+     - The pre-check now lets the pulse run for the largest number of clocks whose predicted current stays below the limit and requests in the clock that ends it there, so the pulse here keeps 26 of its 28 clocks. It cancels only when the off-time sample is at the limit or a single clock would reach it. A first version stopped at the first clock that reached the limit, and then peak_fallback saw 1464 of 4145 pulses reach the 6 A knee uncut. UVP no longer trips on regulate_trunc, but the rail settled at 0.7132 V after the step (0.7302 V with the first version) against 0.750 ± 0.010 V, because each cut still lowered the command by its shortfall. The loop now counts a loss only as far as every active phase's newest pulse was cut too, so the cuts of a few phases at their knee leave the command alone. The rail then holds 0.7428 V after the step, with ``pgood`` high.
+     - Detector tests ``precheck_cut``, ``precheck_lead``, ``precheck_dt0`` and ``precheck_dt6``, top-level tests ``precheck_crossing``, ``peak_fallback`` and ``peak_fallback_p8``, loop tests ``shortfall`` and ``sf_type3``, and top-level tests ``regulate_trunc``, ``regulate_trunc_4m`` and ``regulate_trunc_300k``.
 
 Review of the balance redesign
 ------------------------------
@@ -314,5 +314,5 @@ The proportional-integral balance law, its gain scaling, pipeline and settings w
    * - DR-48
      - A phase that truncates every cycle sits below the mean and winds its integrator up to +TRIM_MAX, which pushes it back into its knee once the truncation ends. A truncated pulse also reports its on-time with the trim, so the loop's shortfall counts the trim's part.
      - low
-     - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.
-     - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim).
+     - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The loop latches each phase's trim at its start and takes the positive trim's part off the pulse's loss before the loss counts.
+     - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim). Loop tests ``random`` and ``period_report`` with random trims against the reference model.

@@ -511,7 +511,7 @@ Every accepted sample that reaches the compensator takes all pending losses and 
 
 where CR is the active-count reciprocal ``round(65536 / n_active)`` with the count active in clock t, and AW_SHIFT is taken from clock t. A sample on which the nonlinear path is engaged clears the pending losses without using them (sf is zero), because part of the commanded on-time was the nonlinear term, which lies outside the history, and a truncation back to the linear command must not wind the integrator down.
 
-While every phase is cut in every cycle, one round of reports lowers the history by about the least loss of a pulse. AW_SHIFT spreads that over about 2^AW_SHIFT rounds. The reset value is 3, because the cuts that a change of period or knee brings can catch every phase once, and the integrator of a type III set takes hundreds of samples to win back what one round takes. For example, with the vin12 set the integrator adds about 0.05 command LSB per sample and error LSB, and a commit from 300 kHz to 4 MHz under 22.7 A whose first 4 MHz pulses are all cancelled lowers the command by about 0.01 duty at AW_SHIFT 0. At AW_SHIFT 3 it loses about 0.0013 and the rail regulates.
+While every phase is cut in every cycle, one round of reports lowers the history by about the least loss of a pulse. AW_SHIFT spreads that over about 2^AW_SHIFT rounds. The reset value is 3, because the cuts that a change of period or knee brings can catch every phase once, and the integrator of a type III set takes hundreds of samples to win back what one round takes. For example, with the vin12 set the integrator adds about 0.05 command LSB per sample and error LSB. If a commit from 300 kHz to 4 MHz under 22.7 A cancelled the first 4 MHz pulse of every phase, the sixth report would count a whole pulse of 0.064 duty and lower the command by about 0.011 at AW_SHIFT 0, and by about 0.0013 at AW_SHIFT 3.
 
 Reference feed-forward
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -557,7 +557,7 @@ load                   1 S plus a constant current stepped from 3 A to 21 A and 
 current sense          0.025 A per code of the trimmed current (10-bit samples)
 =====================  ================================================================
 
-VREF_TARGET is set for 0.75 V. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to two phases.
+VREF_TARGET is set for 0.75 V. Before the step up the rail has regulated at 3 A for at least 60,000 clocks, so phase management has dropped to MIN_PHASES, three phases.
 
 Each step is measured over the 60,000 clocks after it. The undershoot is 0.75 V minus the lowest Vout, the overshoot is the highest Vout minus 0.75 V, and the recovery is the number of clocks from the step to the last clock with Vout outside 0.75 V ± 10 mV. After the step up every enabled phase must be active. The bounds are the same at the three inputs.
 
@@ -671,7 +671,7 @@ DUTY_MAX        0xE000                                  0xE000
 LEAD_EN         1 when the load waits for ``pgood``,    as in the low range
                 0 when the rail starts under load
 PHASE_EN        every built phase                       every built phase
-MIN_PHASES      2                                       2
+MIN_PHASES      half the built phases, rounded up       as in the low range
 AUTO_PHASE      1                                       1
 ADD_TH          6 A (240 codes)                         6 A
 DROP_TH         2 A (80 codes)                          2 A
@@ -693,6 +693,8 @@ HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 ==============  ======================================  ======================================
+
+MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three.
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
