@@ -408,9 +408,9 @@ module fg_vloop
       lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
           pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
       lost_recip[p] <= cycle_recip[p];
-      lost_trim[p]  <= cycle_trim[p];
-      loss[p]       <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
-      loss_trim[p]  <= LOSS_W'(lost_trim[p]) << TRIM_SCALE;
+      lost_trim[p] <= cycle_trim[p];
+      loss[p] <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
+      loss_trim[p] <= LOSS_W'(lost_trim[p]) << TRIM_SCALE;
     end
   end
 
@@ -447,7 +447,7 @@ module fg_vloop
   localparam int CANDIDATE_W = LOSS_W + 1;
 
   function automatic logic [CANDIDATE_W-1:0] least(input logic [CANDIDATE_W-1:0] a,
-                                              input logic [CANDIDATE_W-1:0] b);
+                                                   input logic [CANDIDATE_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
 

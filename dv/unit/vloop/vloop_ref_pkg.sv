@@ -324,7 +324,7 @@ package vloop_ref_pkg;
 
         // Reports of this clock, with the period and trim of the cycle that each one ends
         for (int p = 0; p < REF_PHASES; p++) begin
-          loss_t l;
+          loss_t  l;
           longint raw;
           if (!in.report[p]) continue;
           l.due = now + REF_LOSS_LAT;
@@ -421,7 +421,7 @@ package vloop_ref_pkg;
     // own newest loss is written
     function void least_losses(ref_in_t in);
       while (waiting.size() != 0 && waiting[0].due == now) begin
-        loss_t l = waiting.pop_front();
+        loss_t  l = waiting.pop_front();
         longint least = -1;
         for (int q = 0; q < REF_PHASES; q++) begin
           if (!in.mask[q]) continue;
@@ -432,7 +432,7 @@ package vloop_ref_pkg;
         if (l.loss != 0 && least == 0) loss_uncounted++;
         if (least != 0) loss_counted++;
         l.loss = least;
-        l.due = now + REF_LEAST_LAT;
+        l.due  = now + REF_LEAST_LAT;
         counting.push_back(l);
       end
     endfunction
