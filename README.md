@@ -26,7 +26,7 @@ Forging-VRC is a digital controller for a buck converter of one to eight interle
 - One to eight phases (`NUM_PHASES`), 8- to 12-bit current samples (`SAMPLE_WIDTH`) and a slope window of 4 to 8 samples (`WINDOW`). The default build has six phases, 10-bit samples and a window of six.
 - Counter PWM for 300 kHz to 4 MHz with interleaving, 4-bit sigma-delta dither, programmable dead times, minimum on and off time and a maximum on-time. Commands below the minimum on-time give minimum pulses at the command's density.
 - Per-phase saturation detection: a sliding least-squares slope and curvature fit with integer weights, a baseline from Vin, the reference and 1/L, a correction taught only by cycles whose early slope lies near the baseline, a ratio margin for sense noise, persistence, and a learned knee current held above a floor. Where the on-time is too short for a fit, the knee becomes a peak limit with a pre-pulse check.
-- A three-pole, two-zero compensator in duty units with two coefficient sets, a nonlinear load-step path, anti-windup on the delivered duty (each loss converted with its own cycle's period), an optional mean of the error for the proportional path, a reference feed-forward for DVFS and a soft-start preload.
+- A three-pole, two-zero compensator in duty units with two coefficient sets, a nonlinear load-step path, anti-windup on the delivered duty (a loss counts only as far as every active phase was cut, converted with its own cycle's period and without the balance trim's part), an optional mean of the error for the proportional path, a reference feed-forward for DVFS and a soft-start preload.
 - Phase add and drop with load, proportional-integral current balance on whole-cycle averages with gains scaled by Vin and the period, and shedding of a phase that keeps saturating.
 - Pre-bias start, soft start, DVFS slew, OVP, UVP, OCP and the saturation fault with hiccup or latch, and power good.
 - An APB4 register block with shadow registers that take effect at a switching-cycle boundary, an interrupt and an eight-entry fault log. The C header is `sw/fg_regs.h`.
@@ -101,14 +101,13 @@ About 39,000 of the 47,000 cells that layout adds are hold buffers, because each
 Each failing test below runs in `make check`, is listed in `dv/known_issues.txt` with its figures, and does not fail the check.
 
 - Detection at 8-bit samples misses both figures at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise): 85.43% within 2 samples with 1.229% false at s8, and 93.58% with no false cut at p2s8w4 (96.83% under Verilator). Two design attempts (a noise margin on the ratio test, then the settings rule by window) did not close it. By an estimate the design review gives, even an ideal four-sample ratio test reaches about 93% there (`top.detection_s8`, `top.detection_p2s8w4`).
-- Regulation through pre-check cuts falls short. With every knee at 7 A, an 18 A load step makes the peak-mode pre-check cut pulses at the predicted crossing of the limit, and the rail settles at 0.713 V against 0.75 V ± 10 mV, where it holds 0.743 V with the pre-check off. Each cut still lowers the loop's history by its shortfall, and the prediction from the newest off-time sample cuts earlier than the real knee (`top.regulate_trunc`, design review DR-49). Before the timed cut, the pre-check cancelled whole pulses and the same step ended in UVP. So the gate-level run has no passing regulation test with truncation.
-- A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, collapses into UVP: the pre-check cancels the first 4 MHz pulses, and the integrator of the test's coefficient set cannot win their loss back (`top.freq_change_pending`, kept as written; `top.freq_change_commit` is the corrected test and passes). `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
-- The 300 kHz load step with the nonlinear path recovers in 14,007 clocks under Verilator against the specification's 12,000 (`top.nl_step_300k`). At 5 V in the nonlinear path leaves the rail about 40 mV low for more than 200,000 clocks after a 3 A to 21 A step (design review DR-37); the specified bounds are for 12 V only.
+- A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, now regulates in both directions, but the test's precondition of a detection pending at the first commit cannot hold, because no pulse is cut at 300 kHz before the knee is committed (`top.freq_change_pending`, kept as written). `top.nl_shortfall` and `top.freq_change_commit` cut one phase only, which the loss rule no longer counts, so they no longer reach their case. `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
+- The load-step bounds hold at 5 V, 7.2 V and 12 V with the recommended settings, except the recovery after the step down at 300 kHz: each phase that AUTO_PHASE drops later in the window moves the interleave offsets of the others, and the longer low-side times take about 5.5 A out of the inductors, so Vout dips about 20 mV and the recovery is 50,700 to 60,000 clocks against 25,000.
 - A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
 - `top.balance` was written for the first balance law and is kept as written; under the present law its settings leave 42.8% against 5%. `top.balance_step` measures the target with the specified setting.
 - Weaknesses of the checks: the balance part of the reference model was last brought to the reviewed law by the balance designer rather than by an independent verifier; the gate-level runs are zero-delay; the shadow-register proof has no cover task, so its activation is shown reachable in simulation only; the layout times each unit alone, so the skew between units is not measured.
-- Not fixed from the design review: a truncated pulse's shortfall also counts the balance trim's part of the cut (DR-48). A 56 A load release at eight phases and 300 kHz trips OVP; no bound is stated for it.
+- Not fixed from the design review: a 56 A load release at eight phases and 300 kHz trips OVP; no bound is stated for it.
 
 ## Release 1.0
 
-Release 1.0 is not stated yet. What stands between the block and it: detection at 8-bit samples, regulation through pre-check cuts during a load step (`top.regulate_trunc`), a layout of the final RTL, the frequency-change and start cases above, and a gate-level regulation test with truncation that passes. None of the known issues is a data corruption or a hang.
+Release 1.0 is not stated yet. What stands between the block and it: detection at 8-bit samples, the load-step recovery at 300 kHz after a step down, a layout of the final RTL, the frequency-change and start cases above, and a gate-level regulation test with truncation that passes. None of the known issues is a data corruption or a hang.
