@@ -37,6 +37,13 @@ SETS = [
 ]
 
 
+# Recommended set of each input range and the range's ends
+RANGES = [
+    ("vin5", 5.0, 8.5),
+    ("vin12", 8.5, 12.0),
+]
+
+
 def plant(vin):
     """Averaged duty-to-Vout transfer function of the paralleled phases."""
     l_eq = L_PHASE / PHASES
@@ -140,6 +147,19 @@ def main():
         print(f"{name:12s} Vin {vin:4.1f} V  crossover {fc_q / 1e3:6.1f} kHz  "
               f"phase margin {pm_q:5.1f} deg  b {bq}  a {aq}")
         rows.append((name, vin, bq, aq))
+
+    # The two recommended sets must keep their margin over the whole of their input range
+    for name, low, high in RANGES:
+        bq, aq = next((b, a) for n, _, b, a in rows if n == name)
+        b_back = np.array(bq) / 2**B_FRAC
+        den_back = np.concatenate(([1.0], -np.array(aq) / 2**A_FRAC))
+        for vin in (low, high):
+            fc_q, pm_q = margins(loop_response(b_back, den_back, vin, freqs), freqs)
+            if fc_q is None or pm_q < 35:
+                print(f"{name} at {vin} V: margin too small ({fc_q}, {pm_q})", file=sys.stderr)
+                return 1
+            print(f"{name:12s} range end {vin:4.1f} V  crossover {fc_q / 1e3:6.1f} kHz  "
+                  f"phase margin {pm_q:5.1f} deg")
 
     # Pinned set for the saturation tests: a pure integrator with a large gain,
     # so any positive error drives the command to DUTY_MAX within one sample
