@@ -694,7 +694,7 @@ RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 ==============  ======================================  ======================================
 
-MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three.
+MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
