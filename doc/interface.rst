@@ -491,7 +491,7 @@ We hold rather than clamp, because clamping only v[n] lets the fast poles turn t
 Shortfall
 ~~~~~~~~~
 
-The loop counts only the duty that no active phase delivered. While one phase still delivers the whole command, a higher command still raises the output, so the integrator has to keep its action. If the loop took the losses of a few phases out of its history anyway, a steady loss would leave a steady error, because the history only comes back through the integral gain ``b0 + b1 + b2``. For example, on the rail of the top-level testbench at PERIOD 450 with every knee at 7 A, one pulse in 30 is cut by about a clock under 24 A. When the loop counted each cut, the rail settled 37 mV low, and with the rule below the cuts leave the command alone.
+The loop counts only the duty that no active phase delivered. While one phase still delivers the whole command, a higher command still raises the output, so the integrator has to keep its action. If the loop took the losses of a few phases out of its history anyway, a steady loss would leave a steady error, because the history only comes back through the integral gain ``b0 + b1 + b2``. For example, on the rail of the top-level testbench at PERIOD 450 with every knee at 7 A, one pulse in 30 is cut by about a clock under 24 A. When the loop counted each cut, the rail settled 37 mV low, and with the rule below it holds 0.743 V (top-level test ``regulate_trunc``, ``make test`` and ``make coverage``).
 
 Every phase keeps the loss of its newest pulse N_p and one pending loss L_p, both in units of 2^-24 duty and zero after reset. A report of a phase that is in the active mask in the report clock F gives
 
