@@ -554,10 +554,13 @@ package fg_model_pkg;
     int base_bound;
     int slope_margin;
 
-    // Pre-check context: off-time slope F, dead-time term D, the phase's
-    // previous start and whether a commit activated since it
+    // Pre-check context in 1/256 LSB: rise R, off-time fall F, dead-time fall
+    // D, whether Vout was in its window at the start, the phase's previous
+    // start and whether a commit activated since it
+    longint rise_slope;
     longint off_slope;
     longint diode_term;
+    bit in_window;
     longint prev_start = -1;
     bit after_activation;
 
@@ -721,6 +724,9 @@ package fg_model_pkg;
     longint precheck_at[8];
     fg_cycle precheck_cycle[8];
     int precheck_sample_lat = 2;
+    longint verr_seen_at[2];
+    longint verr_seen_e[2];
+    int verr_seen_win[2];
     longint last_start[8];
     bit activated[8];
     bit lane_seen[8];
@@ -1008,6 +1014,11 @@ package fg_model_pkg;
       loss_write_q.delete();
       loss_least_q.delete();
       loss_take_q.delete();
+      foreach (verr_seen_at[i]) begin
+        verr_seen_at[i] = -1;
+        verr_seen_e[i] = 0;
+        verr_seen_win[i] = 0;
+      end
       foreach (newest_loss[p]) begin
         newest_loss[p] = 0;
         newest_clocks[p] = 0;
@@ -1979,8 +1990,11 @@ package fg_model_pkg;
       c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
+      c.rise_slope = rise_slope(p, now) + 4 * corr[p];
+      if (c.rise_slope < 0) c.rise_slope = 0;
       c.off_slope = off_slope(p, now);
       c.diode_term = diode_term(p, now);
+      c.in_window = in_window();
       c.prev_start = last_start[p];
       c.after_activation = activated[p];
       last_start[p] = now;
@@ -2014,31 +2028,74 @@ package fg_model_pkg;
       if (keep_cycles) done_cycles.push_back(c);
     endfunction
 
-    // Off-time slope F_p and dead-time term D_p of phase p as seen in clock c,
-    // from the reference and settings of clock c - EXP_SLOPE_LAT
-    function longint off_slope(int p, longint c);
-      fg_model_set s;
-      longint vr, ref_codes, f;
+    // Rise R_p, off-time fall F_p and dead-time fall D_p of phase p as seen
+    // in clock c, in 1/256 LSB, from the Vin code, reference and settings of
+    // clock c - EXP_SLOPE_LAT
+    function longint ref_codes(fg_model_set s);
+      longint vr;
       int idx;
-      s   = active_at(c - EXP_SLOPE_LAT);
       idx = vref_hist.size() - 1 - EXP_SLOPE_LAT;
       vr  = (idx >= 0) ? vref_hist[idx] : 0;
-      ref_codes = (vr * s.vref_scale) >>> 10;
-      f = (ref_codes * s.inv_l[p]) >>> 12;
-      return (f > 32767) ? 32767 : f;
+      return (vr * s.vref_scale) >>> 10;
+    endfunction
+
+    function longint rise_slope(int p, longint c);
+      fg_model_set s;
+      longint vin, diff, product;
+      s   = active_at(c - EXP_SLOPE_LAT);
+      vin = 0;
+      for (int i = vin_at.size() - 1; i >= 0; i--) begin
+        if (vin_at[i] <= c - EXP_SLOPE_LAT) begin
+          vin = vin_val[i];
+          break;
+        end
+      end
+      diff = vin - ref_codes(s);
+      if (diff < 0) diff = 0;
+      product = diff * s.inv_l[p];
+      if (product >= (longint'(1) << 27)) return 131071;
+      return (product + 1023) >>> 10;
+    endfunction
+
+    function longint off_slope(int p, longint c);
+      fg_model_set s;
+      longint f;
+      s = active_at(c - EXP_SLOPE_LAT);
+      f = (ref_codes(s) * s.inv_l[p]) >>> 10;
+      return (f > 131071) ? 131071 : f;
     endfunction
 
     function longint diode_term(int p, longint c);
       fg_model_set s;
       s = active_at(c - EXP_SLOPE_LAT);
-      return (longint'(s.diode) * s.dt_lh * s.inv_l[p]) >>> 12;
+      return (longint'(s.diode) * s.dt_lh * s.inv_l[p]) >>> 10;
+    endfunction
+
+    // Every error valid, accepted or not, with the PG_WIN of its clock
+    function void window_sample(ref fg_port_snap_t s);
+      if (!s.verr_valid) return;
+      verr_seen_at[1] = verr_seen_at[0];
+      verr_seen_e[1] = verr_seen_e[0];
+      verr_seen_win[1] = verr_seen_win[0];
+      verr_seen_at[0] = now;
+      verr_seen_e[0] = sext(s.verr_code, 9);
+      verr_seen_win[0] = act.pg_win;
+    endfunction
+
+    // Vout at most PG_WIN below the reference by the newest error valid before
+    // this clock
+    function bit in_window();
+      int i;
+      i = (verr_seen_at[0] >= 0 && verr_seen_at[0] < now) ? 0 : 1;
+      if (verr_seen_at[i] < 0 || verr_seen_at[i] >= now) return 0;
+      return verr_seen_e[i] <= verr_seen_win[i];
     endfunction
 
     // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
     // its lane. The sample must be an off-time sample of the previous cycle,
-    // at most 60 clocks old, with no activation since the previous start. It is
-    // moved down to the rise by the off-time slope, and the pulse keeps the
-    // clocks whose predicted current stays below the limit.
+    // at most 60 clocks old, with no activation since the previous start. In
+    // the window it is moved down to the rise by the off-time fall, and the
+    // pulse keeps the clocks whose predicted current stays below the limit.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
@@ -2054,27 +2111,31 @@ package fg_model_pkg;
         if (lane_at[p] < c.start - 60) continue;
         if (c.prev_start < 0 || c.after_activation) continue;
 
-        // Gap at the rise in 1/64 LSB, and the largest run with B j < G
+        // Gap at the rise in 1/256 LSB, with the sample half an LSB high and,
+        // out of the window, no fall, and the largest run with R j < G
         x   = lane_x[p];
         k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
-        gap = 64 * (longint'(c.knee_limit) - x) + c.off_slope * k + c.diode_term;
+        gap = 256 * (longint'(c.knee_limit) - x) - 128;
+        if (c.in_window) gap += c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
-        else if (c.baseline <= 0) continue;
-        else run = (gap - 1) / c.baseline;
+        else if (c.rise_slope <= 0) continue;
+        else run = (gap - 1) / c.rise_slope;
 
         clock = c.rise - 1 + run;
         if (clock < c.start + precheck_lat) clock = c.start + precheck_lat;
         if (clock > c.rise + c.ton - 2) continue;
 
         note($sformatf(
-             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, F %0d, D %0d, limit %0d, run %0d",
+             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, limit %0d, run %0d",
              p,
              clock,
              x,
              lane_at[p],
              k,
+             c.rise_slope,
              c.off_slope,
              c.diode_term,
+             c.in_window,
              c.knee_limit,
              run
              ));
@@ -2931,6 +2992,7 @@ package fg_model_pkg;
       kill_step();
       loss_step();
       ff_step_update();
+      window_sample(s);
       verr_step(s);
       ff_accumulate();
       nl_request_step();

@@ -827,6 +827,10 @@ package fg_tb_pkg;
     real hist_vout[HISTORY];
     real hist_vin[HISTORY];
 
+    // Newest error valids out of reset, clock and code
+    longint verr_clocks[$];
+    int verr_codes[$];
+
     function new(virtual fg_tb_if vif, int num_phases, int sample_width, int window);
       this.vif = vif;
       this.num_phases = num_phases;
@@ -959,6 +963,14 @@ package fg_tb_pkg;
 
       adc.deliver(clock);
       eadc.clock(clock, int'(vif.vref_code), plant.vout, verr_valid, verr_code);
+      if (verr_valid && !in_reset) begin
+        verr_clocks.push_back(clock);
+        verr_codes.push_back(verr_code);
+        if (verr_clocks.size() > 8) begin
+          void'(verr_clocks.pop_front());
+          void'(verr_codes.pop_front());
+        end
+      end
       vadc.clock(clock, plant.vin, vin_valid, vin_code);
 
       // Random valids while in reset must be ignored

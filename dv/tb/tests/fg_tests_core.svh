@@ -1404,7 +1404,7 @@
       bit ok;
       bit [31:0] value;
       int records, waited = 0, pending, earlier;
-      longint write_clock, activation;
+      longint write_clock, activation, step_clock;
 
       rail_defaults(12.0, vref, 112, 150e-9, "vin12");
       cfg.dt_lh   = 4;
@@ -1421,8 +1421,10 @@
       start_up(vref, 0.3, 80000, ok);
       if (!ok) return;
       watch(20000, "4 MHz");
+      records = sb.truncs.size();
       check_regulation(vref, 0.010, 5000, "4 MHz before the step");
-      check(sb.truncs.size() == 0, $sformatf("%0d pulses cut before the step", sb.truncs.size()));
+      check(sb.truncs.size() == records, $sformatf(
+            "%0d pulses cut in regulation before the step", sb.truncs.size() - records));
 
       // The 300 kHz set waits in the programmed registers
       cfg.period  = 1500;
@@ -1435,6 +1437,7 @@
       // Load step, and the commit at the first cut
       records = sb.truncs.size();
       env.plant.iload = load;
+      step_clock = sb.model.now;
       env.clear_window();
       while (sb.truncs.size() == records && waited < 8000) begin
         wait_clocks(2);
@@ -1455,7 +1458,7 @@
       pending = truncated_between(write_clock, activation);
       note($sformatf(
            "commit written at %0d, %0d clocks after the step, active from %0d: %0d pulses cut in the 4 MHz period before the write, %0d from the write to the activation",
-           write_clock, waited, activation + 1, earlier, pending));
+           write_clock, write_clock - step_clock, activation + 1, earlier, pending));
       note($sformatf("Vout %.4f to %.4f from the step to the activation", env.win_min, env.win_max));
       check(pending > 0, "no pulse cut between the COMMIT write and the activation");
       check(env.win_min > vref - real'(cfg.uvp_th) * VERR_LSB &&

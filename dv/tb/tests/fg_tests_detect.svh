@@ -732,23 +732,30 @@
   // Pre-check placement at 4 MHz with forced off-time samples. The last
   // off-time samples before a start are forced to chosen values, and the pulse
   // of that cycle must be cancelled, cut or left whole as the rule places the
-  // request. The sample is moved down to the rise by the off-time slope over
-  // the clocks from its strobe, taken from the newest valid at least one clock
-  // before the start. With DT_LH 8 the rise comes after start + PRECHECK_LAT,
-  // and with DT_LH 4 before it. The baseline and the off-time slope are
-  // computed here from the Vin code, the reference and INV_L, with BASE_BOUND
-  // zero so the correction stays at zero and DIODE at zero. The commanded
-  // on-time of the cycle is taken from the PWM part of the model.
+  // request. The rise, the off-time fall and the diode's fall are worked out
+  // here in 1/256 LSB from the Vin code, the reference, INV_L and DIODE, with
+  // BASE_BOUND zero so the correction stays at zero. The sample's fall counts
+  // from the strobe of the newest valid at least one clock before the start,
+  // and only when the newest error valid before the start has Vout at most
+  // PG_WIN below the reference. The reference is set once to the rail's own
+  // Vout, which keeps the cycles in that window, and once to 100 mV above it.
+  // With DT_LH 8 the rise comes after start + PRECHECK_LAT,
+  // and with DT_LH 4 before it. The commanded on-time of each cycle is taken
+  // from the PWM part of the model.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
+    int diode = 140;
     int limit;
-    longint baseline;
-    longint off_slope;
+    longint rise;
+    longint fall_rate;
+    longint diode_fall;
     int fall_of[8];
+    int windows;
+    int outside;
 
     function new(string name = "precheck_crossing");
       super.new(name);
-      budget_clocks = 150000;
+      budget_clocks = 200000;
     endfunction
 
     task read_count(int p, output int count);
@@ -758,15 +765,14 @@
     endtask
 
     function void compute_slopes();
-      longint vin, vref, diff;
-      vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
-      vref = longint'(vif.vref_code);
-      diff = vin - ((vref * cfg.vref_scale) >>> 10);
-      if (diff < 0) diff = 0;
-      baseline = (diff * cfg.inv_l[0]) >>> 12;
-      if (baseline > 32767) baseline = 32767;
-      off_slope = (((vref * cfg.vref_scale) >>> 10) * cfg.inv_l[0]) >>> 12;
-      if (off_slope > 32767) off_slope = 32767;
+      longint vin, ref_codes, product;
+      vin = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
+      ref_codes = (longint'(vif.vref_code) * cfg.vref_scale) >>> 10;
+      product = (vin > ref_codes ? vin - ref_codes : 0) * cfg.inv_l[0];
+      rise = (product >= (longint'(1) << 27)) ? 131071 : (product + 1023) / 1024;
+      fall_rate = (ref_codes * cfg.inv_l[0]) / 1024;
+      if (fall_rate > 131071) fall_rate = 131071;
+      diode_fall = (longint'(diode) * cfg.dt_lh * cfg.inv_l[0]) / 1024;
     endfunction
 
     // Clocks from the strobe of the newest sample by start + 2 to the rise:
@@ -781,35 +787,44 @@
       return int'(start - newest) + cfg.dt_lh + cfg.adc_lat;
     endfunction
 
+    // The newest error valid before the start puts Vout within PG_WIN
+    function bit window_at(longint start);
+      for (int i = env.verr_clocks.size() - 1; i >= 0; i--)
+        if (env.verr_clocks[i] < start) return env.verr_codes[i] <= cfg.pg_win;
+      return 0;
+    endfunction
+
     // Clocks the pulse may run, -1 when it is unbounded
-    function int allowed_run(int x, int clocks);
-      longint gap = 64 * longint'(limit - x) + off_slope * clocks;
+    function int allowed_run(int x, int clocks, bit window);
+      longint gap = 256 * longint'(limit - x) - 128;
+      if (window) gap += fall_rate * clocks + diode_fall;
       if (gap <= 0) return 0;
-      if (baseline <= 0) return -1;
-      return int'((gap - 1) / baseline);
+      if (rise <= 0) return -1;
+      return int'((gap - 1) / rise);
     endfunction
 
     // Largest sample that allows exactly this run, -1 when none does
-    function int sample_for(int run, int clocks);
-      for (int x = limit + 100; x >= 0; x--) if (allowed_run(x, clocks) == run) return x;
+    function int sample_for(int run, int clocks, bit window);
+      for (int x = limit + 100; x >= 0; x--) if (allowed_run(x, clocks, window) == run) return x;
       return -1;
     endfunction
 
-    function int expected_width(int x, int clocks, int commanded);
-      int rise, request, run;
+    function int expected_width(int x, int clocks, bit window, int commanded);
+      int rise_offset, request, run;
       if (commanded <= 0) return 0;
-      run = allowed_run(x, clocks);
+      run = allowed_run(x, clocks, window);
       if (run < 0) return commanded;
-      rise = 1 + cfg.dt_lh;
-      request = rise - 1 + run;
+      rise_offset = 1 + cfg.dt_lh;
+      request = rise_offset - 1 + run;
       if (request < PRECHECK_LAT) request = PRECHECK_LAT;
-      if (request > rise + commanded - 2) return commanded;
-      return (request + 1 - rise > 0) ? request + 1 - rise : 0;
+      if (request > rise_offset + commanded - 2) return commanded;
+      return (request + 1 - rise_offset > 0) ? request + 1 - rise_offset : 0;
     endfunction
 
     task trial(int p, int x);
       longint start;
       int first, last, width = 0, pulses = 0, expected, commanded = -1, clocks;
+      bit window;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -821,6 +836,7 @@
       env.mon.pulses.delete();
       wait_until_clock(start + 5);
       env.adc.force_phase = -1;
+      window = window_at(start);
       wait_until_clock(start + cfg.period - 20);
       read_count(p, last);
       if (sb.model.cur[p] != null && sb.model.cur[p].start > start - 4 &&
@@ -836,6 +852,8 @@
       check(clocks == fall_of[p], $sformatf(
             "phase %0d: sample %0d clocks before the rise, %0d in the first cycle", p, clocks,
             fall_of[p]));
+      if (window) windows++;
+      else outside++;
 
       foreach (env.mon.pulses[k])
         if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start &&
@@ -844,56 +862,50 @@
           width = env.mon.pulses[k].width;
         end
 
-      expected = expected_width(x, clocks, commanded);
+      expected = expected_width(x, clocks, window, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d k %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
-           cfg.dt_lh,
-           p,
-           x,
-           clocks,
-           allowed_run(
-               x, clocks
-           ),
-           start,
-           commanded,
-           width,
-           expected,
-           first,
-           last
-           ));
+           "DT_LH %0d phase %0d x %0d k %0d window %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           cfg.dt_lh, p, x, clocks, window, allowed_run(x, clocks, window), start, commanded, width,
+           expected, first, last));
       if (expected == 0)
         check(pulses == 0, $sformatf(
               "DT_LH %0d x %0d: pulse of width %0d, expected a cancel", cfg.dt_lh, x, width));
       else
         check(pulses == 1 && width == expected, $sformatf(
-              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d",
-              cfg.dt_lh,
-              x,
-              pulses,
-              width,
-              expected
-              ));
+              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d", cfg.dt_lh, x, pulses,
+              width, expected));
       check(last - first == (expected < commanded ? 1 : 0), $sformatf(
             "DT_LH %0d x %0d: COUNT moved by %0d", cfg.dt_lh, x, last - first));
     endtask
 
-    task leg(int dt_lh);
+    task leg(int dt_lh, int vref_target);
       int phases[2] = '{0, num_phases - 1};
+      longint stop;
       cfg.dt_lh = dt_lh;
-      apply_settings();
-      wait_clocks(20 * cfg.period);
+      cfg.vref_target = vref_target;
+      program_settings();
+      regs.write_addr(ADDR_PRECHECK, 32'(diode));
+      regs.commit();
+      sync_models();
+      stop = env.clock + 40000;
+      while (vif.vref_code != 12'(vref_target) && env.clock < stop) wait_clocks(64);
+      wait_clocks(40 * cfg.period);
       compute_slopes();
-      check(baseline > 0, "baseline zero, so no run is bounded");
+      check(rise > 0, "rise zero, so no run is bounded");
       foreach (phases[i]) begin
         int p = phases[i];
+        bit window;
         int samples[$];
         fall_of[p] = fall_clocks(p, env.mon.track[p].starts[$]);
-        note($sformatf("DT_LH %0d phase %0d: baseline %0d, off-time slope %0d, %0d clocks of fall, limit %0d",
-                       dt_lh, p, baseline, off_slope, fall_of[p], limit));
+        window = window_at(env.mon.track[p].starts[$]);
+        note($sformatf(
+             "DT_LH %0d reference %0d phase %0d: rise %0d, fall %0d, diode %0d, %0d clocks of fall, window %0d, limit %0d",
+             dt_lh, vref_target, p, rise, fall_rate, diode_fall, fall_of[p], window, limit));
         check(fall_of[p] > 0, $sformatf("phase %0d: no sample before its start", p));
         samples = '{0, limit, limit - 1, limit + 40};
         for (int run = 0; run <= ton; run++)
-          if (sample_for(run, fall_of[p]) >= 0) samples.push_back(sample_for(run, fall_of[p]));
+          if (sample_for(run, fall_of[p], window) >= 0)
+            samples.push_back(sample_for(run, fall_of[p], window));
         check(samples.size() >= 9, $sformatf("only %0d distinct runs reachable", samples.size() - 4));
         for (int round = 0; round < 2; round++) foreach (samples[k]) trial(p, samples[k]);
       end
@@ -901,7 +913,10 @@
 
     task body();
       bit ok;
+      real vout, current, mean, vmin, vmax;
       max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      // Every phase switches, so the tested phases stay in the mask
+      cfg.auto_phase = 0;
       cfg.base_bound = 0;
       limit = current_code(6.0, sample_width);
       for (int p = 0; p < num_phases; p++) begin
@@ -913,13 +928,20 @@
       start_up(0.55, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(5000);
+      measure_vout(4000, mean, vmin, vmax);
+      note($sformatf("rail at %.4f V with a 0.55 V reference", mean));
 
       env.mon.keep_starts = 1;
       env.mon.keep_pulses = 1;
-      leg(8);
-      leg(4);
+      leg(8, dac_code(mean));
+      leg(4, dac_code(mean));
+      leg(8, dac_code(mean + 0.1));
+      leg(4, dac_code(mean + 0.1));
       env.mon.keep_pulses = 0;
       env.mon.keep_starts = 0;
+      note($sformatf("%0d trials in the window, %0d out of it", windows, outside));
+      check(windows >= 20 && outside >= 20, $sformatf(
+            "%0d trials in the window and %0d out of it, 20 of each wanted", windows, outside));
     endtask
   endclass
 
@@ -1115,6 +1137,7 @@
 
       max_hold_rail(vin, vout, period, ton, 150e-9);
       cfg.blank = 127;
+      cfg.auto_phase = 0;
       limit = real'(knee_code) * lsb;
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = knee_code;
@@ -1283,10 +1306,20 @@
       return t;
     endfunction
 
-    // Forced start of phase p at model clock start: whole or cancelled
+    // Commanded on-time of the modelled cycle of phase p that starts in this
+    // model clock, -1 when there is none
+    function int commanded(int p, longint start);
+      for (int k = sb.cycles.size() - 1; k >= 0 && k >= sb.cycles.size() - 64; k--)
+        if (sb.cycles[k].phase == p && sb.cycles[k].start == start) return sb.cycles[k].ton;
+      return -1;
+    endfunction
+
+    // Forced start of phase p at model clock start: the pulse whole, or ended
+    // by a pre-check request with no clock to run, which lands at start +
+    // PRECHECK_LAT and cancels the pulse when the rise comes later
     task forced_cycle(int p, longint start, bit whole, string label);
       longint start_env = start + MODEL_CLOCK_OFFSET;
-      int first, last, pulses = 0, width = 0;
+      int first, last, pulses = 0, width = 0, ton, cut_width;
       read_count(p, first);
       env.adc.force_value = (1 << sample_width) - 1;
       env.adc.force_from  = start_env - 12;
@@ -1304,16 +1337,23 @@
         end
       wait_clocks(40);
       read_count(p, last);
-      note($sformatf("%s phase %0d start %0d: %0d pulses of width %0d, COUNT %0d to %0d", label, p,
-                     start, pulses, width, first, last));
+      ton = commanded(p, start);
+      cut_width = PRECHECK_LAT - cfg.dt_lh;
+      if (cut_width < 0) cut_width = 0;
+      if (cut_width > ton) cut_width = ton;
+      note($sformatf("%s phase %0d start %0d: TON %0d, %0d pulses of width %0d, COUNT %0d to %0d",
+                     label, p, start, ton, pulses, width, first, last));
+      check(ton > cut_width, $sformatf("%s phase %0d: no modelled cycle with a pulse to cut (TON %0d)",
+                                       label, p, ton));
       if (whole)
         check(pulses == 1 && width == ton && last == first, $sformatf(
-              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse",
-              label, p, pulses, width, last - first));
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse of %0d",
+              label, p, pulses, width, last - first, ton));
       else
-        check(pulses == 0 && last == first + 1, $sformatf(
-              "%s phase %0d: %0d pulses, COUNT moved by %0d, expected a cancel", label, p, pulses,
-              last - first));
+        check(pulses == (cut_width > 0 ? 1 : 0) && width == cut_width && last == first + 1,
+              $sformatf(
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected %0d clocks and a cut",
+              label, p, pulses, width, last - first, cut_width));
     endtask
 
     task after_activation(int p, int knee_code);
@@ -1332,7 +1372,7 @@
 
     task old_sample(int p);
       longint start_env;
-      int first, last, pulses = 0, width = 0;
+      int first, last, pulses = 0, width = 0, ton;
       start_env = env.mon.track[p].starts[$];
       while (start_env < env.clock + 120) start_env += cfg.period;
       read_count(p, first);
@@ -1355,17 +1395,23 @@
         end
       wait_clocks(40);
       read_count(p, last);
-      note($sformatf("old sample, phase %0d start %0d: %0d pulses of width %0d, COUNT %0d to %0d", p,
-                     start_env - MODEL_CLOCK_OFFSET, pulses, width, first, last));
+      ton = commanded(p, start_env - MODEL_CLOCK_OFFSET);
+      note($sformatf("old sample, phase %0d start %0d: TON %0d, %0d pulses of width %0d, COUNT %0d to %0d",
+                     p, start_env - MODEL_CLOCK_OFFSET, ton, pulses, width, first, last));
+      check(ton > 0, $sformatf("old sample, phase %0d: no modelled pulse (TON %0d)", p, ton));
       check(pulses == 1 && width == ton && last == first, $sformatf(
-            "old sample, phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse",
-            p, pulses, width, last - first));
+            "old sample, phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse of %0d",
+            p, pulses, width, last - first, ton));
     endtask
 
     task body();
       bit ok;
       int phases[2] = '{0, num_phases - 1};
-      max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      // The reference sits 100 mV above the rail, so the loop stays at
+      // DUTY_MAX and every pulse runs MAX_ON
+      max_hold_rail(12.0, 0.65, 112, ton, 150e-9);
+      // Every phase switches, so the tested phases stay in the mask
+      cfg.auto_phase = 0;
       limit = current_code(6.0, sample_width);
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = limit;
@@ -1373,7 +1419,7 @@
       end
       reset_dut();
       apply_settings();
-      start_up(0.55, 0.0, 60000, ok);
+      start_up(0.65, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(5000);
 
