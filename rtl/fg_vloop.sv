@@ -408,9 +408,9 @@ module fg_vloop
       lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
           pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
       lost_recip[p] <= cycle_recip[p];
-      lost_trim[p]  <= cycle_trim[p];
-      loss[p]       <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
-      loss_trim[p]  <= LOSS_W'(lost_trim[p]) << TRIM_SCALE;
+      lost_trim[p] <= cycle_trim[p];
+      loss[p] <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
+      loss_trim[p] <= LOSS_W'(lost_trim[p]) << TRIM_SCALE;
     end
   end
 
@@ -447,7 +447,7 @@ module fg_vloop
   localparam int CANDIDATE_W = LOSS_W + 1;
 
   function automatic logic [CANDIDATE_W-1:0] least(input logic [CANDIDATE_W-1:0] a,
-                                              input logic [CANDIDATE_W-1:0] b);
+                                                   input logic [CANDIDATE_W-1:0] b);
     return (b < a) ? b : a;
   endfunction
 
@@ -498,8 +498,13 @@ module fg_vloop
   // Pending loss per phase. A newer report replaces the older one, so a long gap in the error
   // samples lowers the history by one cycle of each phase at most. An engaged sample drops
   // them, because part of its command was the nonlinear term, which the history never held.
+  // A sample taken under the sequencer's release brake drops them too, because the pulses
+  // that the brake cut were cut on purpose and the load has not changed the duty it needs.
   logic [LOSS_W-1:0] pending[NUM_PHASES];
   logic [LOSS_W-1:0] taken  [MAX_PHASES];
+  logic              braked;
+
+  assign braked = seq.kill != KILL_NONE;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -513,7 +518,7 @@ module fg_vloop
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < MAX_PHASES; p++) begin
-      if (p >= NUM_PHASES || !start || engage) begin
+      if (p >= NUM_PHASES || !start || engage || braked) begin
         taken[p] <= '0;
       end else begin
         taken[p] <= (count_valid[p] ? counted : pending[p]) >> cfg.active.aw_shift;
