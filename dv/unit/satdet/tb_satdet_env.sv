@@ -1665,7 +1665,8 @@ module tb_satdet_env
         vref_end = 1400;
         vref_step_clocks = 40;
         diode = 60;
-        slope_mismatch = 0.3;
+        slope_mismatch = 0.2;
+        base_shift = 0;
         knee_init_value = 250;
         knee_margin = 20;
         sat_percent = 0;
