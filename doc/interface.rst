@@ -408,7 +408,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned    20 % of R J            either  0.8 (J 28)       10 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. The resistive drop on the rise does not at long on-times: a 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says, so some cuts there come two clocks early. In normal operation such a pulse is in slope mode and makes no pre-check, and a phase that has taught its correction C has the resistive drop and the inductance tolerance in R. What the rule cannot see is a rail below its reference. In the window, 10 mV of error in Vout moves the rise of a 135-clock on-time at 5 V by 0.9 LSB, which can make a cut one clock late. Such long on-times reach peak mode only with a blanking time that leaves no useful sample, and otherwise the slope test and the correction C, which follows the real early slope, take over. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall, about a clock at 12 V in, less what the sag adds to the rise.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. The resistive drop on the rise does not at long on-times: a 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says, so some cuts there come two clocks early. In normal operation such a pulse is in slope mode and makes no pre-check, and a phase that has taught its correction C has the resistive drop and the inductance tolerance in R. What the rule cannot see is a rail below its reference. In the window, 10 mV of error in Vout moves the rise of a 135-clock on-time at 5 V by 0.9 LSB, which can make a cut one clock late. Such long on-times reach peak mode only with a blanking time that leaves no useful sample, and otherwise the slope test and the correction C, which follows the real early slope, take over. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall, less what the sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
