@@ -65,7 +65,9 @@ Figures come from the make target named with them, on the default build unless a
 | knee within 2 samples / false truncations, default build, seeds 1 to 3 | 98% / 0.1% | 99.76% to 100% / 0 false in about 6,150 clean cycles per run, both simulators | `make test`, `make coverage` (`top.detection`, `_seed2`, `_seed3`) |
 | the same at every other build but the 8-bit ones | 98% / 0.1% | 98.71% to 100% / at most 1 false cut (0.05%) | `make test` (`top.detection_*`) |
 | the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 85.43% / 1.229%, p2s8w4 93.58% / 0%, not met | `make test` (`top.detection_s8`, `_p2s8w4`) |
-| peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases | `make test` (`top.peak_fallback*`) |
+| peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases, both simulators | `make test`, `make coverage` (`top.peak_fallback*`) |
+| pre-check cut position against the plant's crossing, DIODE 140, noiseless | at most one clock early, none late | none late anywhere; 12 V: 0 or 1 clock early at 300 kHz, 1 MHz and 4 MHz; 5 V: 4 MHz 1, 1 MHz 0 or 1 in band, 300 kHz up to 2 in band (25 of 232), up to 3 with the rail more than 10 mV low; both simulators | `make test`, `make coverage` (`top.precheck_position_*`) |
+| regulation through pre-check cuts, 18 A step, every knee at 7 A | 0.750 V within 10 mV, `pgood` held | 0.7508 V (450), 0.5537 V (112, 0.55 V out), 0.7525 V (1500), `pgood` held; the two first fail a pre-step check (known issues) | `make test`, `make coverage` (`top.regulate_trunc*`) |
 | current balance, 30% load or more, 200 cycles after a step, inductors spread 20%, 2 to 8 phases, 300 kHz to 4 MHz | within 5% of the mean | worst 3.38% (8 phases, 300 kHz), both simulators; 1 MHz at most 0.31%, 4 MHz at most 0.23% | `make test`, `make coverage` (`top.balance_step*`) |
 | duty averaged over 16 cycles, 1 to 8 phases, PERIOD 112 to 1500 | within 1/16 count | worst 0.0620 of a clock, both simulators | `make test`, `make coverage` (`top.duty_res*`) |
 | fixed-point slope against a NumPy least-squares fit | within 1 LSB | within 1 LSB on every readout | `make test` (`satdet.detect_w*`) |
@@ -101,7 +103,9 @@ About 39,000 of the 47,000 cells that layout adds are hold buffers, because each
 Each failing test below runs in `make check`, is listed in `dv/known_issues.txt` with its figures, and does not fail the check.
 
 - Detection at 8-bit samples misses both figures at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise): 85.43% within 2 samples with 1.229% false at s8, and 93.58% with no false cut at p2s8w4 (96.83% under Verilator). Two design attempts (a noise margin on the ratio test, then the settings rule by window) did not close it. By an estimate the design review gives, even an ideal four-sample ratio test reaches about 93% there (`top.detection_s8`, `top.detection_p2s8w4`).
-- A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, now regulates in both directions, but the test's precondition of a detection pending at the first commit cannot hold, because no pulse is cut at 300 kHz before the knee is committed (`top.freq_change_pending`, kept as written). `top.nl_shortfall` and `top.freq_change_commit` cut one phase only, which the loss rule no longer counts, so they no longer reach their case. `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
+- The peak-mode pre-check cuts up to two clocks before the plant's crossing at 5 V in for a 135-clock rise held in peak mode by a long blanking time (the resistive drop on the rise is not in the prediction), and up to three when the rail sits more than 10 mV below its reference, where it counts no off-time fall on purpose (`top.precheck_position_300k`, `_1m`). With DIODE at its reset value the body diode's share makes cuts up to two clocks early at 5 V (`top.precheck_position_*_diode0`, a measurement of the reset value). No cut lands late.
+- `top.regulate_trunc` and `top.regulate_trunc_4m` regulate through the step with `pgood` held, but fail their check that no pulse was cut before the step: with the recommended phase settings the 6 A rail runs on two phases at the end of soft start, and those pulses reach the 7 A knee.
+- `top.nl_shortfall` and `top.freq_change_commit` cut one phase only, which the loss rule no longer counts, so they no longer reach their case. `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The load-step bounds hold at 5 V, 7.2 V and 12 V with the recommended settings, except the recovery after the step down at 300 kHz: each phase that AUTO_PHASE drops later in the window moves the interleave offsets of the others, and the longer low-side times take about 5.5 A out of the inductors, so Vout dips about 20 mV and the recovery is 50,700 to 60,000 clocks against 25,000.
 - A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
 - `top.balance` was written for the first balance law and is kept as written; under the present law its settings leave 42.8% against 5%. `top.balance_step` measures the target with the specified setting.
