@@ -351,7 +351,7 @@ In peak mode the phase also checks before the pulse, so that it can end the puls
 
 The pre-check works in 1/256 LSB, two bits finer than the baseline, because at long on-times the floor of E_p alone would move a cut by most of a clock. Alongside E_p, each phase has a rise R_p, an off-time fall F_p, both in 1/256 LSB per clock (Q.6 LSB per sample), and a dead-time fall D_p in 1/256 LSB. With ``REF = floor(VREF * VREF_SCALE / 1024)`` and ``P = max(0, VIN - REF) * INV_L_p``,
 
-- ``R_p = 131071`` when P is at least 2^27, and ``ceil(P / 1024)`` otherwise;
+- ``R_p = min(131071, ceil(P / 1024))``;
 - ``F_p = min(131071, floor(REF * INV_L_p / 1024))``;
 - ``D_p = floor(DIODE * DT_LH * INV_L_p / 1024)``.
 
@@ -366,9 +366,11 @@ Let x be the newest sample of the phase on its lane by clock s + 2, drop markers
 - x is an off-time sample;
 - the tag of x carries the previous cycle's id, which is the new id minus one, modulo 16;
 - a is s - 60 or later;
-- no commit activated between the phase's previous start s' and this start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and makes no pre-check.
+- the strobe of x, in clock ``a - 3 - ADC_LAT`` with the cycle's ADC_LAT, is not before the newest clock f up to s + 2 in which ``hs_on[p]`` fell (high in clock f - 1 and low in clock f). The rule holds when ``hs_on[p]`` has not fallen since reset.
 
-A cycle that fails one of these gets no pre-check request, and its peak test during the pulse still acts. The last rule keeps a sample taken under an old period, ADC_LAT, knee or KNEE_MARGIN from acting on a pulse of the new setting. It also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee.
+A cycle that fails one of these gets no pre-check request, and its peak test during the pulse still acts. The last two rules keep a sample that was taken before the phase's last pulse, which shows the current before that pulse's rise, from cutting late.
+
+A commit can also make the sample stale, because it may have been taken under an old period, ADC_LAT, knee or KNEE_MARGIN. A cycle is settled when no commit activated between the phase's previous start s' and its own start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and is not settled. A cycle that is not settled still makes its pre-check, but counts no fall, which can only cut early whatever was in force when x was taken. This also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee. A first version made no pre-check at all in such a cycle, which left a 4 MHz pulse without protection after every commit, a DVFS step included, because at that on-time the peak test cannot act.
 
 The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the end of that clock. Up to the rise ``r = s + 1 + DT_LH`` the current falls for
 
@@ -376,7 +378,7 @@ The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the e
 
 clocks, with the cycle's DT_LH and ADC_LAT. With ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/256 LSB, is
 
-``G = 256 (L - x) - 128 + F k + D`` in the window, and ``G = 256 (L - x) - 128`` out of it.
+``G = 256 (L - x) - 128 + F k + D`` for a settled cycle in the window, and ``G = 256 (L - x) - 128`` otherwise.
 
 The term -128 takes the sample half an LSB above its code, which covers the rounding of the conversion and the trim. The current after j clocks of ``hs_on`` is predicted as ``(256 L - G + R j) / 256``. The pulse may run for J clocks, the largest j >= 0 with ``R j < G``, or zero when G is zero or negative. J is unbounded when R is zero and G is positive. G and J are exact, and every rounding of the rule (the half LSB, R_p rounded up, F_p and D_p rounded down) makes the prediction higher, so the rule itself never cuts late.
 
@@ -390,25 +392,26 @@ The pre-check request counts as raised in clock c. A peak hit whose request fall
 
 For example, take the regulation board at 12 V in and 0.75 V out (Vin code 2400, VREF 1500, VREF_SCALE 102, INV_L 777), so REF = 149, P = 2251 * 777 = 1749027, R_s = 1709 and F = 113. With a correction C = 2 the rise is R = 1717, DT_LH is 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 256 * 179 - 128 + 113 * 14 = 47278. The pulse may run J = 27 clocks (1717 * 27 = 46359 is below G, while 1717 * 28 = 48076 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 1024) = 849, G = 48127 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
 
-The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock R / 256. The table is for cycles in the window. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (R / 256))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.7 LSB per clock at 5 V in.
+The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock R / 256. The table is for cycles in the window. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (R / 256))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.52 LSB per clock at 5 V in.
 
 ==========================================  =====================  ======  ===============  ===============
 term                                        size in LSB            effect  12 V, clocks     5 V, clocks
 ==========================================  =====================  ======  ===============  ===============
 floor in F_p                                below k / 256          early   below 0.01       below 0.03
 floor in D_p                                below 1 / 256          early   0                0
-R_p rounded up                              below J / 256          early   below 0.02       below 0.2
-rounding of x with the half-LSB term        0 to 1                 early   0 to 0.15        0 to 0.37
-sense noise of n LSB                        n                      either  0.15 n           0.37 n
-body diode with DIODE zero                  DT_LH * Vd / L         early   0.5              1.25
+R_p rounded up                              below J / 256          early   below 0.02       below 0.21
+rounding of x with the half-LSB term        0 to 1                 early   0 to 0.15        0 to 0.4
+sense noise of n LSB                        n                      either  0.15 n           0.4 n
+body diode with DIODE zero                  DT_LH * Vd / L         early   0.5              1.3
+DIODE above the diode's real drop by 0.2 V  0.12 DT_LH             late    0.07             0.2
 resistive drop at 7 A, off-time fall        3 % of F k             early   0.03             0.08
-resistive drop on the rise, 5 A to 10 A     0.4 to 0.8 % of R J    early   0.04 (J 28)      0.55 to 1.1 (J 135)
-Vout 10 mV under the reference              0.25 (12 V), 0.9 (5 V) late    0.04             0.35
+resistive drop on the rise, 5 A to 10 A     0.4 to 0.8 % of R J    early   0.04 (J 28)      0.6 to 1.2 (J 135)
+Vout PG_WIN (32 mV) under the reference     0.019 (J + k)          late    0.12 (J 28)      1.1 (J 135)
 inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
-the same on the rise, until C has learned    20 % of R J            either  0.8 (J 28)       10 (J 135)
+the same on the rise, until C has learned    0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. The resistive drop on the rise does not at long on-times: a 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says, so some cuts there come two clocks early. In normal operation such a pulse is in slope mode and makes no pre-check, and a phase that has taught its correction C has the resistive drop and the inductance tolerance in R. What the rule cannot see is a rail below its reference. In the window, 10 mV of error in Vout moves the rise of a 135-clock on-time at 5 V by 0.9 LSB, which can make a cut one clock late. Such long on-times reach peak mode only with a blanking time that leaves no useful sample, and otherwise the slope test and the correction C, which follows the real early slope, take over. The body diode, when DIODE is zero, is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Sense noise can move a cut either way, so a board whose peak limit must never be passed sets KNEE_MARGIN to at least the peak noise when DIODE is set. The one-clock figure therefore holds with DIODE set for the board (140 on the reference board, see the recommended settings). Out of the window the prediction is high by the whole fall, less what the sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must cover the peak sense noise plus ``0.25 (R / 256) J`` for the longest peak-mode run J, which is at least 12 LSB at 4 MHz and 12 V on the reference board with inductors at ±20 %. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Out of the window, or in a cycle that is not settled, the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 

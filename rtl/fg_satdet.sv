@@ -171,7 +171,8 @@ module fg_satdet
       for (int p = 0; p < NUM_PHASES; p++) begin
         expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
         rise_fine[p] <= exp_prod[p][EXP_PROD_W-1] ? '1 : FINE_W'(exp_prod[p] >> PRE_SHIFT);
-        rise_up[p] <= !exp_prod[p][EXP_PROD_W-1] && |exp_prod[p][PRE_SHIFT-1:0];
+        rise_up[p] <= !exp_prod[p][EXP_PROD_W-1] && |exp_prod[p][PRE_SHIFT-1:0]
+            && !(&exp_prod[p][EXP_PROD_W-2:PRE_SHIFT]);
         off_slope[p] <= |off_prod[p][OFF_PROD_W-1:PRE_SHIFT+FINE_W] ? '1
             : FINE_W'(off_prod[p] >> PRE_SHIFT);
         dead_fall[p] <= DEAD_W'(dead_3[p] >> PRE_SHIFT);
@@ -195,6 +196,7 @@ module fg_satdet
   // Lanes
   logic [SLOTS-1:0] start;
   logic [SLOTS-1:0] ton_valid;
+  logic [SLOTS-1:0] hs;
   logic [SLOTS-1:0] knee_load;
   logic [CYC_W-1:0] cyc[SLOTS];
   logic [TON_W-1:0] ton[SLOTS];
@@ -213,6 +215,7 @@ module fg_satdet
     if (p < NUM_PHASES) begin : g_used
       assign start[p] = pwm.start[p];
       assign ton_valid[p] = pwm.ton_valid[p];
+      assign hs[p] = pwm.hs[p];
       assign knee_load[p] = cfg.knee_load[p];
       assign cyc[p] = pwm.cyc[p];
       assign ton[p] = pwm.ton[p];
@@ -220,6 +223,7 @@ module fg_satdet
     end else begin : g_empty
       assign start[p] = 1'b0;
       assign ton_valid[p] = 1'b0;
+      assign hs[p] = 1'b0;
       assign knee_load[p] = 1'b0;
       assign cyc[p] = '0;
       assign ton[p] = '0;
@@ -249,6 +253,7 @@ module fg_satdet
         .expected      (expected[l*LANE_PHASES+:LANE_PHASES]),
         .rise_fine     (rise_fine[l*LANE_PHASES+:LANE_PHASES]),
         .rise_up       (rise_up[l*LANE_PHASES+:LANE_PHASES]),
+        .hs            (hs[l*LANE_PHASES+:LANE_PHASES]),
         .off_slope     (off_slope[l*LANE_PHASES+:LANE_PHASES]),
         .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
         .activate      (cfg.activate),

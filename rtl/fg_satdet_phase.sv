@@ -32,6 +32,7 @@ module fg_satdet_phase
     input logic        [    EXP_W-1:0] expected,
     input logic        [   FINE_W-1:0] rise_fine,
     input logic                        rise_up,
+    input logic                        hs,
     input logic        [   FINE_W-1:0] off_slope,
     input logic        [   DEAD_W-1:0] dead_fall,
     input logic                        activate,
@@ -136,6 +137,7 @@ module fg_satdet_phase
     fresh.dead_fall = dead_fall;
     fresh.fall_clocks = FALL_CLK_W'(1) + FALL_CLK_W'(active.dt_lh) + FALL_CLK_W'(active.adc_lat);
     fresh.settled = !moved_q;
+    fresh.lag = (FALL_CLK_W - 1)'(3) + (FALL_CLK_W - 1)'(active.adc_lat);
     fresh.ratio = active.ratio;
     fresh.margin = active.slope_margin;
     fresh.curv_min = active.curv_min;
@@ -336,7 +338,38 @@ module fg_satdet_phase
     end
   end
 
-  // A commit activation between two starts makes the second cycle's sample stale
+  // Clocks since hs_on last fell, so that a sample taken before the last pulse
+  // is not used
+  localparam int SINCE_W = 7;
+  localparam logic [SINCE_W-1:0] SINCE_OLD = '1;
+
+  logic hs_q;
+  logic [SINCE_W-1:0] since_fall_q;
+  logic [SINCE_W-1:0] since_fall_now;
+  logic after_fall;
+  logic counted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hs_q <= 1'b0;
+      since_fall_q <= SINCE_OLD;
+    end else begin
+      hs_q <= hs;
+      if (hs_q && !hs) begin
+        since_fall_q <= SINCE_W'(1);
+      end else if (since_fall_q != SINCE_OLD) begin
+        since_fall_q <= since_fall_q + 1'b1;
+      end
+    end
+  end
+
+  assign since_fall_now = (hs_q && !hs) ? '0 : since_fall_q;
+
+  // A commit activation between two starts leaves the sample taken under the old
+  // settings, so such a cycle counts no fall, which can only cut early
+  assign counted = newest_q.in_window && newest_q.settled;
+
+  // Commit activations since the previous start
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       moved_q <= 1'b1;
@@ -363,8 +396,10 @@ module fg_satdet_phase
   assign age_now = off_valid ? '0 : off_age_q;
   assign x_cyc_now = off_valid ? off_cyc : off_cyc_q;
   assign x_ok_now = off_valid || (off_ok_q && !on_valid);
+  assign after_fall = since_fall_now == SINCE_OLD
+      || since_fall_now >= SINCE_W'(age_now) + SINCE_W'(newest_q.lag);
   assign usable = x_ok_now && age_now != AGE_OLD && x_cyc_now + 1'b1 == newest_q.cyc
-      && newest_q.settled;
+      && after_fall;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,11 +412,11 @@ module fg_satdet_phase
       gap_q    <= '0;
     end else begin
       if (since[0]) begin
-        dead_q <= (newest_q.in_window ? DM_W'(newest_q.dead_fall) : '0) - HALF_LSB;
+        dead_q <= (counted ? DM_W'(newest_q.dead_fall) : '0) - HALF_LSB;
       end
       if (since[1]) begin
         use_q    <= usable;
-        fall_k_q <= newest_q.in_window ? FALL_K_W'(age_now) + FALL_K_W'(newest_q.fall_clocks) : '0;
+        fall_k_q <= counted ? FALL_K_W'(age_now) + FALL_K_W'(newest_q.fall_clocks) : '0;
         lx_q     <= GAP_W'(newest_q.limit) - GAP_W'(x_now);
       end
       if (since[2]) begin

@@ -19,7 +19,6 @@ module fg_satdet_checker
     input logic [SLOTS-1:0] start,
     input logic [CYC_W-1:0] cyc      [SLOTS],
     input logic [SLOTS-1:0] knee_load,
-    input logic             activate,
 
     input logic        [    SLOTS-1:0] req,
     input logic        [    CYC_W-1:0] req_cyc  [SLOTS],
@@ -35,8 +34,6 @@ module fg_satdet_checker
 
   logic [CYC_W-1:0] cyc_now[NUM_PHASES];
   logic [NUM_PHASES-1:0] pre_open;
-  logic [NUM_PHASES-1:0] commit_seen;
-  logic [NUM_PHASES-1:0] stale_cycle;
   logic [15:0] asked[NUM_PHASES];
   logic [NUM_PHASES-1:0] sample_pb;
   logic [CYC_W-1:0] sample_cyc[NUM_PHASES];
@@ -99,8 +96,6 @@ module fg_satdet_checker
         cyc_now[p] <= '0;
       end
       pre_open <= '0;
-      commit_seen <= '1;
-      stale_cycle <= '1;
     end else begin
       if (vin_valid && since_vin == '0) begin
         since_vin <= 6'd1;
@@ -117,10 +112,6 @@ module fg_satdet_checker
         end
         if (start[p]) begin
           asked[p][cyc[p]+1'b1] <= 1'b0;
-          stale_cycle[p] <= commit_seen[p];
-          commit_seen[p] <= activate;
-        end else if (activate) begin
-          commit_seen[p] <= 1'b1;
         end
         if (req[p]) begin
           asked[p][req_cyc[p]] <= 1'b1;
@@ -146,13 +137,6 @@ module fg_satdet_checker
         req[p] |-> (sample_pb[p] && sample_cyc[p] == req_cyc[p])
         || (pre_open[p] && cyc_now[p] == req_cyc[p]))
     else $error("phase %0d: request for cycle %0d matches no sample", p, req_cyc[p]);
-
-    // No pre-check in the first cycle after reset or after a commit activation,
-    // so any request for such a cycle comes from one of its own samples
-    assert property (@(posedge clk) disable iff (!rst_n)
-        req[p] && pre_open[p] && cyc_now[p] == req_cyc[p] && stale_cycle[p]
-        |-> sample_pb[p] && sample_cyc[p] == req_cyc[p])
-    else $error("phase %0d: pre-check request for cycle %0d on a stale sample", p, req_cyc[p]);
 
     // Slope confirmations only once Vin has armed the tests
     assert property (@(posedge clk) disable iff (!rst_n) confirm[p] |-> since_vin >= 6'(ARM_CLOCKS))
@@ -222,7 +206,6 @@ bind fg_satdet fg_satdet_checker #(
     .start     (start),
     .cyc       (cyc),
     .knee_load (knee_load),
-    .activate  (cfg.activate),
     .req       (req),
     .req_cyc   (req_cyc),
     .confirm   (confirm),

@@ -254,6 +254,9 @@ module tb_satdet_env
   int m_off_cyc[NUM_PHASES];
   bit m_off_ok[NUM_PHASES];
   bit m_moved[NUM_PHASES];
+  bit m_hs_prev[NUM_PHASES];
+  int m_fall_clock[NUM_PHASES];
+  int m_snap_fall[NUM_PHASES];
   int m_snap[NUM_PHASES];
   int m_snap_clock[NUM_PHASES];
   int m_snap_cyc[NUM_PHASES];
@@ -262,7 +265,7 @@ module tb_satdet_env
   int m_dead_fall[NUM_PHASES];
   int m_rise_fine[NUM_PHASES];
   bit m_rise_up[NUM_PHASES];
-  int pre_withheld_stale;
+  int pre_after_commit;
   int pre_withheld_sample;
   bit seen_rise_clamp;
   bit seen_off_clamp;
@@ -389,7 +392,7 @@ module tb_satdet_env
 
   function automatic bit rise_up_of(intake_t entry, int p);
     longint product = rise_product(entry, p);
-    return product < (longint'(1) << 27) && product % 1024 != 0;
+    return product < (longint'(1) << 27) && product % 1024 != 0 && (product >>> 10) != 131071;
   endfunction
 
   function automatic int off_slope_of(intake_t entry, int p);
@@ -444,6 +447,9 @@ module tb_satdet_env
       m_off_cyc[p] = 0;
       m_off_ok[p] = 0;
       m_moved[p] = 1;
+      m_hs_prev[p] = 0;
+      m_fall_clock[p] = -1000;
+      m_snap_fall[p] = -1000;
       m_snap[p] = 0;
       m_snap_clock[p] = -1000;
       m_snap_cyc[p] = 0;
@@ -638,6 +644,11 @@ module tb_satdet_env
     bit pre_fire[NUM_PHASES];
 
     for (int p = 0; p < NUM_PHASES; p++) begin
+      if (m_hs_prev[p] && !pwm_bus.hs[p]) m_fall_clock[p] = now_clock;
+      m_hs_prev[p] = pwm_bus.hs[p];
+    end
+
+    for (int p = 0; p < NUM_PHASES; p++) begin
       exp_req[p] = 0;
       exp_confirm[p] = 0;
       exp_fire_sample[p] = 0;
@@ -664,10 +675,12 @@ module tb_satdet_env
         fall_clocks = m_start_clock[p] + 2 - m_snap_clock[p] + rec[p][0].fall_clocks;
         rise = rec[p][0].rise;
         gap = 256 * (longint'(rec[p][0].limit) - m_snap[p]) - 128;
-        if (rec[p][0].in_window)
+        if (rec[p][0].in_window && rec[p][0].settled)
           gap += longint'(rec[p][0].off_slope) * fall_clocks + rec[p][0].dead_fall;
+        // The sample's strobe must come after the last fall of hs_on
         usable = m_snap_ok[p] && m_snap_clock[p] >= m_start_clock[p] - 60
-            && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc;
+            && (m_snap_cyc[p] + 1) % 16 == rec[p][0].cyc
+            && m_snap_clock[p] - 3 - m_adc_lat[p] >= m_snap_fall[p];
         if (debug_level > 2 && p == 0)
           $display("[%0d] pre-check phase 0: usable %0b window %0b x %0d gap %0d rise %0d ton %0d slope %0b",
                    now_clock, usable, rec[p][0].in_window, m_snap[p], gap, rise, m_ton[p], rec[p][0].slope);
@@ -680,8 +693,8 @@ module tb_satdet_env
           if (c < m_start_clock[p] + PRECHECK_LAT) c = m_start_clock[p] + PRECHECK_LAT;
           if (c <= r + m_ton[p] - 2 && !rec[p][0].slope) begin
             if (!usable) pre_withheld_sample++;
-            else if (!rec[p][0].settled) pre_withheld_stale++;
             else begin
+              if (!rec[p][0].settled) pre_after_commit++;
               m_pre_fire_at[p] = c - 1;
               m_pre_allowed[p] = allowed;
             end
@@ -723,6 +736,7 @@ module tb_satdet_env
         m_ton[p] = pwm_bus.ton[p];
       end
       if (now_clock == m_start_clock[p] + 2) begin
+        m_snap_fall[p] = m_fall_clock[p];
         m_snap[p] = m_off[p];
         m_snap_clock[p] = m_off_clock[p];
         m_snap_cyc[p] = m_off_cyc[p];
@@ -1445,7 +1459,7 @@ module tb_satdet_env
       knee_low[p] = NEVER;
     end
     checked_clocks = 0;
-    pre_withheld_stale = 0;
+    pre_after_commit = 0;
     pre_withheld_sample = 0;
     seen_rise_clamp = 0;
     seen_off_clamp = 0;
@@ -2016,13 +2030,13 @@ module tb_satdet_env
         $display(
             "%s: pre-check %0d cancels, %0d cuts at the allowed on-time, %0d cuts past it, %0d wrong",
             test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
-        $display("%s: off slope %0d, dead-time fall %0d; withheld %0d for a commit, %0d for the sample",
-                 test_name, m_off_slope[0], m_dead_fall[0], pre_withheld_stale, pre_withheld_sample);
+        $display("%s: off slope %0d, dead-time fall %0d; %0d after a commit, %0d withheld for the sample",
+                 test_name, m_off_slope[0], m_dead_fall[0], pre_after_commit, pre_withheld_sample);
         if (pre_wrong != 0) reason = $sformatf("%0d pre-check requests off the rule", pre_wrong);
         else if (pre_cuts < 100) reason = "too few cuts at the allowed on-time";
         else if (scenario == "precheck_cut" && pre_cancels < 20) reason = "too few cancels";
-        else if (scenario == "precheck_stale" && pre_withheld_stale < 20)
-          reason = "too few pre-checks withheld after an activation";
+        else if (scenario == "precheck_stale" && pre_after_commit < 20)
+          reason = "too few pre-checks without the fall after an activation";
         else if (scenario == "precheck_sample" && pre_withheld_sample < 20)
           reason = "too few pre-checks withheld for an old or on-time sample";
         else if (m_off_slope[0] == 0) reason = "no off-time slope";
@@ -2033,7 +2047,7 @@ module tb_satdet_env
       "precheck_clamp": begin
         $display("%s: rise clamp %0b, off-time clamp %0b, rise floored at zero %0b, %0d pre-checks, withheld %0d, %0d",
                  test_name, seen_rise_clamp, seen_off_clamp, seen_rise_floor, pre_requests,
-                 pre_withheld_stale, pre_withheld_sample);
+                 pre_after_commit, pre_withheld_sample);
         if (!seen_rise_clamp || !seen_off_clamp || !seen_rise_floor) reason = "a clamp was not reached";
         else if (pre_requests < 20) reason = "too few pre-check requests";
       end
