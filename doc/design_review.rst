@@ -351,3 +351,43 @@ The prediction from the current at the rise, its window rule and its stale-sampl
      - high
      - No pre-check in the first cycle after reset or after a commit activation, or when the newest sample is an on-time sample, belongs to an older cycle or is more than about 60 clocks old. A checker asserts the first part.
      - Detector tests ``precheck_stale`` and ``precheck_sample``, top-level tests ``precheck_stale``, ``freq_change_pending`` and ``freq_pending_down``.
+
+Review of the pre-check, loss and start changes
+-----------------------------------------------
+
+The changed plan was reviewed by a reviewer who had no part in it and saw only the requirements and the plan. The rows below are those of the pre-check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-70
+     - A commit from PERIOD 1500 to 112 with a low knee. The first 4 MHz cycle of each phase had no pre-check because a commit had activated since its previous start, and its 7-clock pulse is too short for the peak test, so every phase ran one uncut pulse about 34 LSB past the limit. The same followed every commit, a DVFS step included.
+     - high
+     - A cycle that follows a commit activation makes its pre-check without the off-time fall (G = 256 (L - x) - 128 with the new cycle's R and L), which can only cut early. Only a stale sample or a wrong cycle id withholds it.
+     - Detector test ``precheck_stale`` (pre-checks without the fall after each activation, against the model), top-level tests ``precheck_stale``, ``freq_change_pending`` and ``freq_pending_down``.
+   * - DR-71
+     - Out of the window the prediction is high by the whole fall, 4.3 to 5.6 LSB per phase at the recommended settings, so the limited phases carry 0.65 to 0.85 A less over six phases. A load step to a load inside that band undershoots past PG_WIN, and from then on every pulse is cut at the lower limit, so the rail cannot return to the window and falls to UVP.
+     - medium
+     - Not fixed in this round. The cure is to take Vout from the newest error sample, which needs the error LSB in reference codes as a setting and one more pipeline stage in front of the slope multipliers. The window is taken from the raw error sample, one-sided, so the rail is back in it at the first sample within PG_WIN. Listed as an open weakness.
+     - None yet.
+   * - DR-72
+     - PERIOD 112, DT_LH 4, ADC_LAT 12. A deferred start 20 clocks after a 4-clock pulse found as its newest sample one strobed in the previous cycle's DT_LH, off-time and with the right id, so the prediction started from the current before that pulse and cut about 4 clocks late.
+     - medium
+     - A sample is accepted only when its strobe is not before the newest fall of ``hs_on`` up to clock s + 2.
+     - Detector tests ``precheck_sample`` and ``precheck_cut`` against the model.
+   * - DR-73
+     - The budget table counted the inductance tolerance on the fall only (on the rise it is 0.2 J clocks, 5.6 at J = 28), the window at 10 mV instead of PG_WIN, the 5 V rise at 2.7 LSB per clock instead of 2.52, and took DIODE at the nominal drop, so the claim of never late did not hold for a spread inductor.
+     - medium
+     - The table is corrected, the claim is qualified to an inductor at its INV_L, and a KNEE_MARGIN rule for peak mode is stated (the peak noise plus 0.25 (R / 256) J, at least 12 LSB at 4 MHz and 12 V). DIODE is set from the lowest drop.
+     - Top-level tests ``precheck_position_*`` (figures in the known issues).
+   * - DR-74
+     - The rise clamp let ceil(P / 1024) reach 131072 for P = 2^27 - 1, and the architecture did not say in which clock G and the first compare are ready.
+     - low
+     - The rise is min(131071, ceil(P / 1024)). The architecture lays out the pipeline stage by stage, with the first compare five clocks after the start and its request in the sixth.
+     - Detector test ``precheck_clamp`` against the model.
