@@ -349,7 +349,7 @@ The prediction from the current at the rise, its window rule and its stale-sampl
    * - DR-P4
      - A sample taken under an old period, ADC_LAT, knee or KNEE_MARGIN, or before the phase's last pulse, could cancel a pulse of the new setting. After a commit from 300 kHz to 4 MHz with the knee lowered to 5 A, samples of 5.4 A to 9 A from the 300 kHz ripple cancelled the first 4 MHz pulses.
      - high
-     - No pre-check in the first cycle after reset or after a commit activation, or when the newest sample is an on-time sample, belongs to an older cycle or is more than about 60 clocks old. A checker asserts the first part.
+     - No pre-check when the newest sample is an on-time sample, belongs to an older cycle or is more than about 60 clocks old. The first cycle after reset or after a commit activation first made no pre-check either, and now predicts without the fall (DR-70).
      - Detector tests ``precheck_stale`` and ``precheck_sample``, top-level tests ``precheck_stale``, ``freq_change_pending`` and ``freq_pending_down``.
 
 Review of the pre-check, loss and start changes
@@ -390,4 +390,4 @@ The changed plan was reviewed by a reviewer who had no part in it and saw only t
      - The rise clamp let ceil(P / 1024) reach 131072 for P = 2^27 - 1, and the architecture did not say in which clock G and the first compare are ready.
      - low
      - The rise is min(131071, ceil(P / 1024)). The architecture lays out the pipeline stage by stage, with the first compare five clocks after the start and its request in the sixth.
-     - Detector test ``precheck_clamp`` against the model.
+     - Detector test ``precheck_clamp`` against the model, which reaches the clamp but not the exact boundary P = 2^27 - 1.
