@@ -104,6 +104,7 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 
 - Detection at 8-bit samples misses both figures at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise): 85.43% within 2 samples with 1.229% false at s8, and 93.58% with no false cut at p2s8w4 (96.83% under Verilator). Two design attempts (a noise margin on the ratio test, then the settings rule by window) did not close it. By an estimate the design review gives, even an ideal four-sample ratio test reaches about 93% there (`top.detection_s8`, `top.detection_p2s8w4`).
 - The peak-mode pre-check cuts up to two clocks before the plant's crossing at 5 V in for a 135-clock rise held in peak mode by a long blanking time (the resistive drop on the rise is not in the prediction), and up to three when the rail sits more than 10 mV below its reference, where it counts no off-time fall on purpose (`top.precheck_position_300k`, `_1m`). With DIODE at its reset value the body diode's share makes cuts up to two clocks early at 5 V (`top.precheck_position_*_diode0`, a measurement of the reset value). No cut lands late.
+- The pre-check can hold a dipped rail down (design review DR-71, not fixed): out of its window it counts no off-time fall, so the limited phases carry 0.65 to 0.85 A less over six phases at the recommended settings, and a load step into that band that undershoots past PG_WIN can stay below the window until UVP. The cure is a Vout taken from the error sample, which needs the error LSB in reference codes as a setting.
 - `top.regulate_trunc` and `top.regulate_trunc_4m` regulate through the step with `pgood` held, but fail their check that no pulse was cut before the step: with the recommended phase settings the 6 A rail runs on two phases at the end of soft start, and those pulses reach the 7 A knee.
 - `top.nl_shortfall` and `top.freq_change_commit` cut one phase only, which the loss rule no longer counts, so they no longer reach their case. `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The load-step bounds hold at 5 V, 7.2 V and 12 V with the recommended settings, except the recovery after the step down at 300 kHz: each phase that AUTO_PHASE drops later in the window moves the interleave offsets of the others, and the longer low-side times take about 5.5 A out of the inductors, so Vout dips about 20 mV and the recovery is 50,700 to 60,000 clocks against 25,000.
