@@ -11,10 +11,10 @@ module fg_satdet
     parameter int SAMPLE_WIDTH = 10,
     parameter int WINDOW = 6
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             vin_valid,
-    input logic [VIN_W-1:0] vin_code,
+    input logic              clk,
+    input logic              rst_n,
+    input logic              vin_valid,
+    input logic [ VIN_W-1:0] vin_code,
     input logic              verr_valid,
     input logic [VERR_W-1:0] verr_code,
 
@@ -158,10 +158,10 @@ module fg_satdet
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      armed <= 1'b0;
+      armed   <= 1'b0;
       rise_up <= '0;
       for (int p = 0; p < SLOTS; p++) begin
-        expected[p] <= '0;
+        expected[p]  <= '0;
         rise_fine[p] <= '0;
         off_slope[p] <= '0;
         dead_fall[p] <= '0;
@@ -189,7 +189,8 @@ module fg_satdet
     if (!rst_n) begin
       near_ref_q <= 1'b0;
     end else if (verr_valid) begin
-      near_ref_q <= $signed({verr_code[VERR_W-1], verr_code}) <= $signed({2'b00, cfg.active.pg_win});
+      near_ref_q <= $signed({verr_code[VERR_W-1], verr_code}) <=
+          $signed({2'b00, cfg.active.pg_win});
     end
   end
 

@@ -398,8 +398,7 @@ module fg_satdet_phase
   assign x_ok_now = off_valid || (off_ok_q && !on_valid);
   assign after_fall = since_fall_now == SINCE_OLD
       || since_fall_now >= SINCE_W'(age_now) + SINCE_W'(newest_q.lag);
-  assign usable = x_ok_now && age_now != AGE_OLD && x_cyc_now + 1'b1 == newest_q.cyc
-      && after_fall;
+  assign usable = x_ok_now && age_now != AGE_OLD && x_cyc_now + 1'b1 == newest_q.cyc && after_fall;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -17,21 +17,21 @@ package fg_satdet_pkg;
   typedef struct packed {
     logic                      valid;
     logic [CYC_W-1:0]          cyc;
-    logic                      armed;       // a Vin code was seen before the start
-    logic                      slope;       // slope mode
-    logic                      peak;        // peak test enabled
-    logic                      req;         // the cycle raised its request
-    logic                      teach;       // early slope may teach the correction
+    logic                      armed;        // a Vin code was seen before the start
+    logic                      slope;        // slope mode
+    logic                      peak;         // peak test enabled
+    logic                      req;          // the cycle raised its request
+    logic                      teach;        // early slope may teach the correction
     logic signed [LIMIT_W-1:0] limit;
     logic [EXP_W-1:0]          expected;
-    logic [FINE_W-1:0]         rise_fine;   // expected slope for the pre-check, floored
-    logic                      rise_up;     // and whether it was rounded down
-    logic [FINE_W-1:0]         off_slope;   // fall while the low side conducts
-    logic [DEAD_W-1:0]         dead_fall;   // extra fall through the body diode in DT_LH
-    logic [FALL_CLK_W-1:0]     fall_clocks; // strobe-to-rise clocks beyond the sample's age
-    logic                      settled;     // no activation since the previous start
-    logic [FALL_CLK_W-2:0]     lag;         // 3 + ADC_LAT, from a strobe to the lane
-    logic                      in_window;   // pgood at the start
+    logic [FINE_W-1:0]         rise_fine;    // expected slope for the pre-check, floored
+    logic                      rise_up;      // and whether it was rounded down
+    logic [FINE_W-1:0]         off_slope;    // fall while the low side conducts
+    logic [DEAD_W-1:0]         dead_fall;    // extra fall through the body diode in DT_LH
+    logic [FALL_CLK_W-1:0]     fall_clocks;  // strobe-to-rise clocks beyond the sample's age
+    logic                      settled;      // no activation since the previous start
+    logic [FALL_CLK_W-2:0]     lag;          // 3 + ADC_LAT, from a strobe to the lane
+    logic                      in_window;    // pgood at the start
     logic [BASE_W-1:0]         base;
     logic [RB_W-1:0]           ratio_base;
     logic [RATIO_W-1:0]        ratio;
