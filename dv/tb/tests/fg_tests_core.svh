@@ -266,6 +266,8 @@
       int current = 450;
       int bad = 0;
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      // Starts of every enabled phase are the subject, so the mask stays fixed
+      cfg.auto_phase = 0;
       cfg.max_on = 400;
       env.plant.iload = 6.0;
       reset_dut();
@@ -642,6 +644,9 @@
         return;
       end
       max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      // The rail sits far below its reference at DUTY_MAX, where the nonlinear
+      // path would raise an add-all request on every sample and cancel the drop
+      cfg.nl_en = 0;
       cfg.peak_backstop = 1;
       knee_code = current_code(isat, sample_width);
       cfg.knee_init[last] = knee_code;
@@ -851,6 +856,8 @@
       int seen[$];
       int limit;
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      // Faults land on random phases, so every enabled phase keeps switching
+      cfg.auto_phase = 0;
       cfg.vdeb = 2;
       cfg.ocp_deb = 2;
       limit = current_code(20.0, sample_width);
@@ -1352,6 +1359,8 @@
       int all = (1 << num_phases) - 1;
       int periods[3] = '{450, 997, 240};
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      // The offsets of each PHASE_EN mask are the subject, so the mask stays fixed
+      cfg.auto_phase = 0;
       env.plant.iload = 4.0;
       reset_dut();
       apply_settings();
