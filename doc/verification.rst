@@ -549,25 +549,82 @@ Every cut measured took 5 clocks (TRUNC_LAT). Under Verilator, phase 3 of ``late
 
 For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
 
-================  ====  ==========================================================  ==========================================================
-test              seed  simulator                                                   Verilator
-================  ====  ==========================================================  ==========================================================
-peak_fallback     1     6546 of 32143 cut, 0 uncut at the knee, uncut peak 5.950 A  6447 of 32143 cut, 0 uncut at the knee, uncut peak 5.952 A
-peak_fallback_p8  2     8893 of 42857 cut, 0 uncut at the knee, uncut peak 5.957 A  9350 of 42858 cut, 0 uncut at the knee, uncut peak 5.957 A
-================  ====  ==========================================================  ==========================================================
+================  ====  ===========================================================  ===========================================================
+test              seed  simulator                                                    Verilator
+================  ====  ===========================================================  ===========================================================
+peak_fallback     1     20844 of 32142 cut, 0 uncut at the knee, uncut peak 5.977 A  20056 of 32142 cut, 0 uncut at the knee, uncut peak 5.973 A
+peak_fallback_p8  2     26986 of 42852 cut, 0 uncut at the knee, uncut peak 5.977 A  @@PF8_V@@
+================  ====  ===========================================================  ===========================================================
+
+With the prediction from the current at the rise, the rail of this test sags far below its 0.55 V reference at the top of the sweep (to 0.25 V and lower), so most cycles are out of the window and take the sample itself as the current at the rise. About two thirds of the pulses are then cut, against a fifth with the earlier rule, and none reaches the knee.
 
 Pre-check cut position
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The pre-check should end a pulse in the clock in which it would have crossed the limit, or at most one clock before, and never after. ``precheck_position`` measures this at one PERIOD per line, first at 12 V and then at 5 V in. The loop is held at DUTY_MAX so MAX_ON sets the on-time (5 and 12 clocks at PERIOD 112, 21 and 50 at 450, 69 and 135 at 1500), and BLANK 127 leaves no post-blanking sample in the pulse, so only the pre-check can cut. The output is about 0.4 V to 0.55 V. At 300 kHz and 5 V we use 0.45 V, because 0.55 V would leave post-blanking samples after BLANK 127 and put the cycles in slope mode. After start-up the test loads each phase to half an ampere below the limit, moves the reference to the rail's own Vout and takes the ripple from the pulses' own peaks. A resistive load then sweeps the peaks from 1.5 A below the limit to 0.6 A above it and back. The limit is 10 A (13 A at 300 kHz and 12 V, where the ripple is 11.9 A), the plant's inductors saturate at the limit, and the samples carry no noise.
+The pre-check should end a pulse in the clock in which it would have crossed the limit, or at most one clock before, and never after. ``precheck_position`` measures this at one PERIOD per line, first at 12 V and then at 5 V in, with the recommended settings except where this paragraph says otherwise. The loop is held at DUTY_MAX so MAX_ON sets the on-time (5 and 12 clocks at PERIOD 112, 21 and 50 at 450, 69 and 135 at 1500), BLANK 127 leaves no post-blanking sample in the pulse, so only the pre-check can cut, and AUTO_PHASE is off, so every phase switches. The output is about 0.4 V to 0.55 V. At 300 kHz and 5 V we use 0.45 V, because 0.55 V would leave post-blanking samples after BLANK 127 and put the cycles in slope mode. After start-up the test loads each phase to half an ampere below the limit, moves the reference to the rail's own Vout and takes the ripple from the pulses' own peaks. A resistive load then sweeps the peaks from 1.5 A below the limit to 0.6 A above it and back. The limit is 10 A (13 A at 300 kHz and 12 V, where the ripple is 11.9 A), the plant's inductors saturate at the limit, and the samples carry no noise.
 
 Every cut or cancelled pulse is replayed uncut from the plant's current before its rise, with the plant's own L(i), resistance, Vin and Vout, and over the clocks that were high the replay must equal the plant to 1 nA. The position of a cut is the clock in which the replay first reaches the limit minus the first clock with ``hs_on`` low (the rise for a cancelled pulse). Zero ends the pulse in the clock in which it would have crossed, one is a clock early and a negative position is late. A pulse left whole that reaches the limit counts as uncut at the limit. The top of the sweep asks more than the cut phases deliver, so the rail sags there, as it does in overload. Cuts are therefore counted apart by Vout before the rise: within 10 mV of the reference (or above it) and more than 10 mV below it. Each cell below gives both, in that order.
 
 A line passes when no cut is more than one clock early, none is late, no pulse reaches the limit uncut, every cut is one that the model gives to the pre-check, and the leg has at least 20 cuts per phase. The lines without a suffix set DIODE to the board's 0.7 V (140), and the ``_diode0`` lines keep its reset value. The figures were measured with ``make test TESTS=top.precheck_position`` (simulator) and ``make coverage TESTS=top.precheck_position`` (Verilator), seed 1.
 
-@@POSITION_TABLE@@
+======  ====  =====  =========  ========  ========  ======  ==================
+PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
+======  ====  =====  =========  ========  ========  ======  ==================
+1500    12 V  140    simulator  51, 685   1, 1      0, 0    0, 0
+                     Verilator  64, 682   1, 1      0, 0    0, 0
+1500    5 V   140    simulator  232, 766  2, 3      0, 0    0, 0
+                     Verilator  277, 922  2, 2      0, 0    0, 0
+450     12 V  140    simulator  30, 470   1, 1      0, 0    0, 0
+                     Verilator  28, 471   1, 1      0, 0    0, 0
+450     5 V   140    simulator  78, 613   1, 3      0, 0    0, 0
+                     Verilator  73, 621   1, 3      0, 0    0, 0
+112     12 V  140    simulator  35, 422   1, 1      0, 0    0, 0
+                     Verilator  31, 432   1, 1      0, 0    0, 0
+112     5 V   140    simulator  77, 784   1, 1      1, 0    0, 0
+                     Verilator  81, 769   1, 1      1, 0    0, 0
+1500    12 V  0      simulator  59, 671   1, 1      0, 0    0, 0
+                     Verilator  95, 800   1, 1      0, 0    0, 0
+1500    5 V   0      simulator  230, 922  2, 2      1, 0    0, 0
+                     Verilator  244, 927  2, 2      1, 0    0, 0
+450     12 V  0      simulator  30, 476   1, 1      1, 0    0, 0
+                     Verilator  27, 510   1, 1      1, 0    0, 0
+450     5 V   0      simulator  83, 636   2, 3      1, 0    0, 0
+                     Verilator  80, 664   2, 3      1, 0    0, 0
+112     12 V  0      simulator  35, 495   1, 1      1, 0    0, 0
+                     Verilator  37, 504   1, 1      1, 0    0, 0
+112     5 V   0      simulator  82, 855   2, 2      1, 1    0, 0
+                     Verilator  83, 857   2, 2      1, 1    0, 0
+======  ====  =====  =========  ========  ========  ======  ==================
 
-@@POSITION_TEXT@@
+No cut landed after the crossing and no pulse reached the limit uncut in any line, in either simulator, so the rule never cut late. With DIODE 140 every 12 V leg lands each cut in the crossing clock or one clock before it, and so does every 5 V leg at 4 MHz. At 5 V the target is missed in two ways. Out of the specification's window (Vout more than PG_WIN, 32 mV, below the reference) the rule counts no fall by design, and cuts land up to three clocks early at 1 MHz and 300 kHz. At 300 kHz, with Vout within 10 mV of the reference, some cuts land two clocks early (25 of 232 in the simulator, 5 of 277 under Verilator), because over the 135-clock rise the plant's resistive drop makes the real rise about half a percent slower than R, which the budget of the specification counts only on the fall. With DIODE at its reset value every 5 V leg has cuts two clocks early, as the specification says. The failing lines are in the known issues.
+
+The sweep spends most of its cuts at its top, where the rail sags, so the lines have 27 to 277 cuts with Vout within 10 mV of the reference and 422 to 927 below it. Each line takes 30 to 55 s in the simulator and two to three minutes under Verilator.
+
+Regulation through cuts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``regulate_trunc`` starts the 12 V to 0.75 V rail at 1 MHz under 6 A with every knee at 7 A and the peak backstop on, and then steps the load by 18 A. No pulse may be cut before the step and at least one after it, Vout must stay within 120 mV of the reference, and 20,000 clocks after the step the mean must be within 10 mV of 0.75 V with ``pgood`` high and no fault. ``regulate_trunc_4m`` runs the same case at 4 MHz and 0.55 V out, and ``regulate_trunc_300k`` at 300 kHz. Their knees leave six phases the same headroom over the 24 A after the step as 7 A does at 1 MHz, where six phases held at the knee carry 6 (7 A - 2.34 A), half the nominal ripple taken off, which is 28 A. That gives 5.1 A at 4 MHz and 12.5 A at 300 kHz. A 7 A knee at 300 kHz would cut every pulse at any load, because the ripple alone is 15.6 A.
+
+``freq_change_pending`` commits 300 kHz to 4 MHz with a 5 A knee under 22 A while the slope test is cutting a load step, and later 4 MHz back to 300 kHz while the pre-check cuts a step to 36 A. ``freq_pending_down`` starts at 4 MHz under 12 A with a 5 A knee, programs the 300 kHz set with a 13.5 A knee, steps the load to 22.7 A and writes COMMIT in the clock after the first cut. A pulse must be cut between the write and the activation, and at 300 kHz the rail must regulate within 10 mV with ``pgood`` high and no fault.
+
+The figures were measured with ``make test`` and ``make coverage`` on these test names, seed 1. Vout mean is the mean over the window that the test checks, and the range is that of the 20,000 clocks after the step, of the whole run (``freq_change_pending``) or of the 30,000 clocks after the activation (``freq_pending_down``).
+
+===================  =========  =====================================  ============================  =====================================================
+test                 run in     result                                 Vout mean                     Vout range, and highest phase current or cuts pending
+===================  =========  =====================================  ============================  =====================================================
+regulate_trunc       simulator  fail, a pulse was cut before the step  0.7508                        0.6699 to 0.7577 V, 12.169 A
+                     Verilator  fail, a pulse was cut before the step  0.7507                        0.6703 to 0.7565 V, 12.167 A
+regulate_trunc_4m    simulator  fail, a pulse was cut before the step  0.5537                        0.4917 to 0.5679 V, 5.048 A
+                     Verilator  fail, a pulse was cut before the step  0.5533                        0.4931 to 0.5657 V, 5.042 A
+regulate_trunc_300k  simulator  pass                                   0.7526                        0.6450 to 0.7884 V, 16.271 A
+                     Verilator  pass                                   0.7525                        0.6485 to 0.7876 V, 16.266 A
+freq_change_pending  simulator  pass                                   4 MHz 0.7492, 300 kHz 0.7512  0.7013 to 0.7898 V
+                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7511  0.6993 to 0.7908 V
+freq_pending_down    simulator  pass                                   300 kHz 0.7512                3 cut pending, 0.7283 to 0.7912 V
+                     Verilator  pass                                   300 kHz 0.7516                1 cut pending, 0.7253 to 0.7907 V
+===================  =========  =====================================  ============================  =====================================================
+
+After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. ``regulate_trunc`` and ``regulate_trunc_4m`` still fail their first check. The bench's rail settings start with MIN_PHASES 2 and SS_INTERVAL 48 without the taper, so soft start runs on two phases whose currents pass the knee, and the pre-check cuts them before the step (107 cuts in ``regulate_trunc``, the first at clock 62,351). The specification recommends MIN_PHASES 3, which the bench does not use yet. The highest phase current after the step is 12.2 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
 
 Cover points
 ------------
