@@ -1437,6 +1437,96 @@
     endtask
   endclass
 
+  // The first pulse of every phase after a commit from 300 kHz to 4 MHz
+  // that lowers the knee to 5 A, under 22.7 A. At the activation the phase
+  // currents lie anywhere on the 15.6 A ripple of the 300 kHz cycle, so many
+  // first 4 MHz pulses start near or above the new knee. Each phase's first
+  // 4 MHz pulse whose plant current reaches the knee must have been cut, and
+  // the rail must then regulate at 4 MHz.
+  class fg_test_precheck_commit extends fg_test_base;
+    real vref = 0.75;
+    real knee = 5.0;
+
+    function new(string name = "precheck_commit");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] value;
+      int waited = 0, first_pulses = 0, reached = 0, uncut = 0, knee_code;
+      longint activation;
+      real limit;
+      bit seen[8];
+
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      cfg.peak_backstop = 1;
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = 10.0;
+      env.plant.iload = 22.7;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(30000);
+
+      // 4 MHz timing and the 5 A knee, committed together
+      knee_code = current_code(knee, sample_width);
+      limit = real'(knee_code) * isense_lsb(sample_width);
+      cfg.period  = 112;
+      cfg.max_on  = 112;
+      cfg.blank   = 4;
+      cfg.adc_lat = 1;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = knee_code;
+      program_settings();
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      regs.write("COMMIT", 1);
+      do begin
+        regs.read("COMMIT", value);
+        waited += 3;
+      end while (value[0] && waited < 4000);
+      check(!value[0], "commit still in flight at its timeout");
+      sync_models();
+      activation = sb.model.act_from[$] - 1;
+      wait_clocks(3 * 112);
+
+      // First pulse of each phase that starts after the activation
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        longint rise = c.rise + MODEL_CLOCK_OFFSET;
+        if (c.phase >= num_phases || c.start <= activation || seen[c.phase]) continue;
+        seen[c.phase] = 1;
+        if (c.skipped || c.ton <= 0) continue;
+        first_pulses++;
+        foreach (env.mon.pulses[i]) begin
+          fg_pulse_t pulse = env.mon.pulses[i];
+          if (pulse.phase != c.phase || pulse.rise != rise) continue;
+          if (pulse.peak >= limit) begin
+            reached++;
+            if (!pulse.truncated) begin
+              uncut++;
+              fail($sformatf(
+                   "phase %0d: first 4 MHz pulse %0d to %0d uncut, from %.2f A to %.2f A against the %.2f A knee",
+                   c.phase, pulse.rise, pulse.fall, pulse.rise_current, pulse.peak, limit));
+            end
+          end
+        end
+      end
+      env.mon.keep_pulses = 0;
+      note($sformatf(
+           "activation at %0d: %0d first 4 MHz pulses, %0d of them reached the %.2f A knee, %0d uncut",
+           activation, first_pulses, reached, limit, uncut));
+      check(first_pulses >= num_phases - 1, $sformatf("only %0d first 4 MHz pulses", first_pulses));
+      check(uncut == 0, $sformatf("%0d first 4 MHz pulses reached the knee uncut", uncut));
+
+      wait_clocks(30000);
+      check_regulation(vref, 0.010, 10000, "4 MHz");
+      check(vif.pgood === 1'b1, "pgood low at 4 MHz");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "latency": begin
@@ -1465,6 +1555,10 @@
       end
       "precheck_crossing": begin
         fg_test_precheck_crossing t = new();
+        return t;
+      end
+      "precheck_commit": begin
+        fg_test_precheck_commit t = new();
         return t;
       end
       "precheck_stale": begin
