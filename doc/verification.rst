@@ -554,7 +554,7 @@ For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-
 test              seed  simulator                                                    Verilator
 ================  ====  ===========================================================  ===========================================================
 peak_fallback     1     20844 of 32142 cut, 0 uncut at the knee, uncut peak 5.977 A  20056 of 32142 cut, 0 uncut at the knee, uncut peak 5.973 A
-peak_fallback_p8  2     26986 of 42852 cut, 0 uncut at the knee, uncut peak 5.977 A  @@PF8_V@@
+peak_fallback_p8  2     26986 of 42852 cut, 0 uncut at the knee, uncut peak 5.977 A  28310 of 42851 cut, 0 uncut at the knee, uncut peak 5.981 A
 ================  ====  ===========================================================  ===========================================================
 
 With the prediction from the current at the rise, the rail of this test sags far below its 0.55 V reference at the top of the sweep (to 0.25 V and lower), so most cycles are out of the window and take the sample itself as the current at the rise. About two thirds of the pulses are then cut, against a fifth with the earlier rule, and none reaches the knee.
@@ -625,7 +625,7 @@ freq_pending_down    simulator  pass                                   300 kHz 0
                      Verilator  pass                                   300 kHz 0.7516                1 cut pending, 0.7253 to 0.7907 V
 ===================  =========  =====================================  ============================  =====================================================
 
-After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. ``regulate_trunc`` and ``regulate_trunc_4m`` still fail their first check. The bench's rail settings start with MIN_PHASES 2 and SS_INTERVAL 48 without the taper, so soft start runs on two phases whose currents pass the knee, and the pre-check cuts them before the step (107 cuts in ``regulate_trunc``, the first at clock 62,351). The specification recommends MIN_PHASES 3, which the bench does not use yet. The highest phase current after the step is 12.2 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
+After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. ``regulate_trunc`` and ``regulate_trunc_4m`` still fail their first check. The bench's rail settings start with MIN_PHASES 2 and SS_INTERVAL 48 without the taper, so soft start runs on two phases whose currents pass the knee, and the pre-check cuts them before the step. The specification recommends MIN_PHASES 3, which the bench does not use yet. The highest phase current after the step is 12.2 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
 
 Cover points
 ------------
