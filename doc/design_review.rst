@@ -351,3 +351,28 @@ The prediction from the current at the rise, its window rule and its stale-sampl
      - high
      - No pre-check in the first cycle after reset or after a commit activation, or when the newest sample is an on-time sample, belongs to an older cycle or is more than about 60 clocks old. A checker asserts the first part.
      - Detector tests ``precheck_stale`` and ``precheck_sample``, top-level tests ``precheck_stale``, ``freq_change_pending`` and ``freq_pending_down``.
+
+Review of the pre-check, loss and start changes
+-----------------------------------------------
+
+The pre-check prediction, the loss rule with the recommended settings, and the start and release changes were reviewed once by a reviewer who had no part in them and had only the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-79
+     - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step misses it. Each phase that AUTO_PHASE drops after the step moves the interleave offsets of the others later, their longer low-side times take about 5.5 A out of the inductors, and Vout dips by about 20 mV from about 36,000 clocks on. The 5 V step up at PERIOD 1500 also missed its 12,000 clocks once (17,032 under Verilator on one seed).
+     - medium
+     - Not fixed. The bound stays, because both steps must recover, and each miss is listed with its figure. The cause lies in phase management, which would have to keep the remaining phases' starts across a mask change, for example by moving the offsets over several frames. With MIN_PHASES at half the phases the 5 V step up at PERIOD 1500 recovers in 8,439 clocks (9,450 under Verilator), and the 12 V step up misses on one seed of three (14,188 clocks in the simulator, 10,441 under Verilator), where the rail sits 5 to 6 mV low on the integral gain of the set after the phases join.
+     - Top-level tests ``step_5v_300k``, ``step_7v_300k`` and ``step_12v_300k`` on three seeds, listed as known issues.
+   * - DR-80
+     - The two input ranges leave cases out. Neither set was measured at the 8.5 V boundary. No hysteresis is given for the switch, so a drifting Vin would make software toggle COEF_SEL with a commit each time. ADC_LAT was given as following PERIOD, although it is the converter's latency. The claim that the reset values are safe does not hold for a large load release with the brake off.
+     - low
+     - Recommended settings now give a switch band: software moves to the low range below 8.3 V and back above 8.7 V. ADC_LAT is the converter's own latency and a board setting. The reset-value claim now excludes a large load release. The compensator design script checks both sets at both ends of their ranges (phase margin 51.7 to 58.9 degrees, crossover 68 to 111 kHz), and the load steps at 8.5 V were run with both sets.
+     - Compensator design script, top-level load-step runs at 8.5 V with either set.

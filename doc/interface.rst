@@ -678,7 +678,7 @@ A debounce count of zero acts as one. Debounce counters are cleared outside the 
 Recommended settings
 --------------------
 
-One setting of every loop, phase and protection field serves a rail like the reference board of the load-step section over each of two input ranges, 5 V to 8.5 V and 8.5 V to 12 V. The two compensator sets cover the two ranges. COEF_A holds the set for the high range and COEF_B the set for the low range, both are written in either range, and COEF_SEL picks the one in use, so a board whose input crosses 8.5 V changes only COEF_SEL. Every top-level test uses these settings unless it tests a setting.
+One setting of every loop, phase and protection field serves a rail like the reference board of the load-step section over each of two input ranges, 5 V to 8.5 V and 8.5 V to 12 V. The two compensator sets cover the two ranges. COEF_A holds the set for the high range and COEF_B the set for the low range, both are written in either range, and COEF_SEL picks the one in use, so a board whose input crosses 8.5 V changes only COEF_SEL. Software moves to the low range when Vin falls below 8.3 V and back to the high range when it rises above 8.7 V, so that a drifting input does not commit at every sample of telemetry. Every top-level test uses these settings unless it tests a setting.
 
 ==============  ======================================  ======================================
 field           5 V to 8.5 V                            8.5 V to 12 V
@@ -714,7 +714,7 @@ SS_INTERVAL     192                                     192
 DVFS_INTERVAL   48                                      48
 OVP_TH, UVP_TH  64, 64 (128 mV)                         64, 64
 VDEB            4                                       4
-RELEASE_TH      20 (40 mV)                              20
+RELEASE_TH      18 (36 mV)                              18
 SS_TAPER        1                                       1
 OCP_LIMIT       the board's limit                       the board's limit
 OCP_DEB         4                                       4
@@ -728,9 +728,11 @@ MIN_PHASES is half the built phases because the compensator sets are designed fo
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 and ADC_LAT 4 at PERIOD 225 and above, and BLANK 4 and ADC_LAT 1 below it, where a 12-clock blanking would cover most of the on-time. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
-Every field not named here keeps its reset value. The reset values are safe to leave alone. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall.
+Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
+
+NL_THRESH must lie above RELEASE_TH. A release whose peak stays below NL_THRESH is then handled by the brake alone, and the nonlinear path, which would drive the command to zero while the output comes down from the peak, does not engage.
 
 Release brake
 ~~~~~~~~~~~~~
