@@ -260,7 +260,7 @@ plant_step            the plant's differential-mode step against the hand figure
 detection             detection within two samples and false truncations (see below)
 peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 precheck_crossing     placement of pre-check requests from forced off-time samples at DT_LH 8 and 4, with Vout in the window and 100 mV below the reference
-precheck_stale        no pre-check in a phase's first cycle after an activation or from a sample older than 60 clocks
+precheck_stale        a full-scale sample still cuts a phase's first pulse after an activation, and one older than 60 clocks cuts nothing
 precheck_commit       300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
 precheck_position     where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
 ====================  =======================================================================================

@@ -728,6 +728,8 @@ package fg_model_pkg;
     longint verr_seen_e[2];
     int verr_seen_win[2];
     longint last_start[8];
+    longint last_fall[8];
+    bit hs_before[8];
     bit activated[8];
     bit lane_seen[8];
     longint lane_x[8];
@@ -966,6 +968,8 @@ package fg_model_pkg;
         precheck_at[p] = -1;
         precheck_cycle[p] = null;
         last_start[p] = -1;
+        last_fall[p] = -1;
+        hs_before[p] = 0;
         activated[p] = 0;
         lane_seen[p] = 0;
         lane_x[p] = 0;
@@ -2052,9 +2056,8 @@ package fg_model_pkg;
       end
       diff = vin - ref_codes(s);
       if (diff < 0) diff = 0;
-      product = diff * s.inv_l[p];
-      if (product >= (longint'(1) << 27)) return 131071;
-      return (product + 1023) >>> 10;
+      product = (diff * s.inv_l[p] + 1023) >>> 10;
+      return (product > 131071) ? 131071 : product;
     endfunction
 
     function longint off_slope(int p, longint c);
@@ -2082,6 +2085,14 @@ package fg_model_pkg;
       verr_seen_win[0] = act.pg_win;
     endfunction
 
+    // Newest clock in which each hs_on fell
+    function void track_falls();
+      for (int p = 0; p < 8; p++) begin
+        if (hs_before[p] && !hs_now[p]) last_fall[p] = now;
+        hs_before[p] = hs_now[p];
+      end
+    endfunction
+
     // Vout at most PG_WIN below the reference by the newest error valid before
     // this clock
     function bit in_window();
@@ -2093,9 +2104,10 @@ package fg_model_pkg;
 
     // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
     // its lane. The sample must be an off-time sample of the previous cycle,
-    // at most 60 clocks old, with no activation since the previous start. In
-    // the window it is moved down to the rise by the off-time fall, and the
-    // pulse keeps the clocks whose predicted current stays below the limit.
+    // at most 60 clocks old and taken after the last pulse. In the window and
+    // with no activation since the previous start it is moved down to the
+    // rise by the off-time fall, and the pulse keeps the clocks whose
+    // predicted current stays below the limit.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
@@ -2105,18 +2117,21 @@ package fg_model_pkg;
         c = precheck_cycle[p];
         if (c == null || c.raised || c.ton <= 0) continue;
 
-        // Stale samples and settings
+        // Stale samples: an on-time sample, one of an older cycle, one over 60
+        // clocks old, or one strobed before the phase's last fall of hs_on
         if (!lane_seen[p] || lane_on[p]) continue;
         if (lane_cyc[p] != (c.cyc + 15) % 16) continue;
         if (lane_at[p] < c.start - 60) continue;
-        if (c.prev_start < 0 || c.after_activation) continue;
+        if (last_fall[p] >= 0 && lane_at[p] - 3 - c.adc_lat < last_fall[p]) continue;
 
-        // Gap at the rise in 1/256 LSB, with the sample half an LSB high and,
-        // out of the window, no fall, and the largest run with R j < G
+        // Gap at the rise in 1/256 LSB, with the sample half an LSB high, and
+        // the fall counted only in a settled cycle in the window; then the
+        // largest run with R j < G
         x   = lane_x[p];
         k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
         gap = 256 * (longint'(c.knee_limit) - x) - 128;
-        if (c.in_window) gap += c.off_slope * k + c.diode_term;
+        if (c.in_window && c.prev_start >= 0 && !c.after_activation)
+          gap += c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
         else if (c.rise_slope <= 0) continue;
         else run = (gap - 1) / c.rise_slope;
@@ -2972,6 +2987,7 @@ package fg_model_pkg;
       duty_step();
       preload_take();
       eval_outputs();
+      track_falls();
       vref_hist.push_back(vref);
       if (vref_hist.size() > 8) void'(vref_hist.pop_front());
     endfunction

@@ -1273,12 +1273,13 @@
     endtask
   endclass
 
-  // The pre-check ignores stale samples at 4 MHz in peak mode. A phase's
-  // samples are forced to full scale before a start, which cancels the pulse
-  // in an ordinary cycle. The pulse must run whole when that start is the
-  // phase's first after a commit activation (a new knee each time), and when
-  // every sample from 72 clocks before the start on is dropped, so that the
-  // newest sample is older than 60 clocks.
+  // Stale samples at 4 MHz in peak mode. A phase's samples are forced to full
+  // scale before a start, which ends the pulse at the earliest request in an
+  // ordinary cycle. The phase's first start after a commit activation (a new
+  // knee each time) still makes its pre-check, without the off-time fall, so
+  // it must end the same way. When every sample from 72 clocks before the
+  // start on is dropped, the newest sample is older than 60 clocks, and the
+  // pulse must run whole.
   class fg_test_precheck_stale extends fg_test_base;
     int ton = 5;
     int limit;
@@ -1366,7 +1367,7 @@
       activation = next_activation();
       start = activation + 1 + sb.model.offset[p];
       check(start > sb.model.now + 20, "commit written too late for the forced samples");
-      forced_cycle(p, start, 1, "first cycle after an activation");
+      forced_cycle(p, start, 0, "first cycle after an activation");
       forced_cycle(p, start + cfg.period, 0, "second cycle after an activation");
     endtask
 
