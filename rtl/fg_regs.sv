@@ -78,6 +78,7 @@ module fg_regs
   localparam logic [WORD_W-1:0] W_HICCUP = ADDR_HICCUP[7:2];
   localparam logic [WORD_W-1:0] W_PGOOD = ADDR_PGOOD[7:2];
   localparam logic [WORD_W-1:0] W_SAT_MARGIN = ADDR_SAT_MARGIN[7:2];
+  localparam logic [WORD_W-1:0] W_PRECHECK = ADDR_PRECHECK[7:2];
   localparam logic [WORD_W-1:0] W_CNT_FIRST = ADDR_CNT_SAMPLE_ERR[7:2];
   localparam logic [WORD_W-1:0] W_COEF_A = ADDR_COEF_A[7:2];
   localparam logic [WORD_W-1:0] W_COEF_B = ADDR_COEF_B[7:2];
@@ -109,6 +110,7 @@ module fg_regs
     if (word <= W_DUTY) return 1'b1;
     if (word >= W_PERIOD && word <= W_PGOOD) return 1'b1;
     if (word == W_SAT_MARGIN) return 1'b1;
+    if (word == W_PRECHECK) return 1'b1;
     if (word >= W_CNT_FIRST && word <= W_CNT_LAST) return 1'b1;
     if (word >= W_COEF_A && word <= W_COEF_A_LAST) return 1'b1;
     if (word >= W_COEF_B && word <= W_COEF_B_LAST) return 1'b1;
@@ -359,6 +361,8 @@ module fg_regs
           prog_d.ovp_th = word[PROT_TH_W-1:0];
           prog_d.uvp_th = word[8+:PROT_TH_W];
           prog_d.vdeb = word[16+:DEB_W];
+          prog_d.release_th = word[20+:PROT_TH_W];
+          prog_d.ss_taper = word[28];
         end
         W_OCP: begin
           word = merge(global_view[W_OCP], pwdata, byte_mask);
@@ -382,6 +386,10 @@ module fg_regs
         W_SAT_MARGIN: begin
           word = merge(global_view[W_SAT_MARGIN], pwdata, byte_mask);
           prog_d.slope_margin = word[MARGIN_W-1:0];
+        end
+        W_PRECHECK: begin
+          word = merge(global_view[W_PRECHECK], pwdata, byte_mask);
+          prog_d.diode = word[VIN_W-1:0];
         end
         default: begin
           for (int k = 0; k < COEF_WORDS; k++) begin
@@ -614,7 +622,8 @@ module fg_regs
       stat.retry_count,
       MAX_PHASES'(phases.shed),
       MAX_PHASES'(phases.mask),
-      5'h0,
+      4'h0,
+      stat.brake,
       seq.state
     };
     global_view[W_FAULT_LOG] = log_head;
@@ -664,12 +673,15 @@ module fg_regs
     global_view[W_PHASE_TIMING] = {16'h0, prog_q.shed_count, prog_q.dwell};
     global_view[W_VREF_TARGET] = 32'(prog_q.vref_target);
     global_view[W_SLEW] = {prog_q.dvfs_interval, prog_q.ss_interval};
-    global_view[W_VPROT] = {12'h0, prog_q.vdeb, prog_q.uvp_th, prog_q.ovp_th};
+    global_view[W_VPROT] = {
+      3'h0, prog_q.ss_taper, prog_q.release_th, prog_q.vdeb, prog_q.uvp_th, prog_q.ovp_th
+    };
     global_view[W_OCP] = {12'h0, prog_q.ocp_deb, 2'h0, prog_q.ocp_limit};
     global_view[W_HICCUP] = {12'h0, prog_q.retry_max, prog_q.hiccup_time};
     global_view[W_PGOOD] = {16'h0, prog_q.pg_deb, prog_q.pg_win};
     global_view[W_BAL_KI] = 32'(prog_q.bal_ki);
     global_view[W_SAT_MARGIN] = 32'(prog_q.slope_margin);
+    global_view[W_PRECHECK] = 32'(prog_q.diode);
 
     for (int k = 0; k < NUM_COUNTERS; k++) global_view[W_CNT_FIRST+WORD_W'(k)] = 32'(count_q[k]);
     global_view[W_COEF_A+0] = 32'($unsigned(prog_q.coef_a.b0));

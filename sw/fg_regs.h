@@ -41,6 +41,7 @@
 #define FG_HICCUP               0x094u
 #define FG_PGOOD                0x098u
 #define FG_SAT_MARGIN           0x09Cu
+#define FG_PRECHECK             0x0BCu
 
 /* Event counters; any write clears */
 #define FG_CNT_SAMPLE_ERR       0x0A0u
@@ -118,6 +119,7 @@
 /* STATE */
 #define FG_STATE_SEQ_SHIFT      0
 #define FG_STATE_SEQ_MASK       0x7u
+#define FG_STATE_BRAKE          (1u << 3)
 #define FG_STATE_MASK_SHIFT     8
 #define FG_STATE_MASK_MASK      0xFFu
 #define FG_STATE_SHED_SHIFT     16
@@ -203,6 +205,10 @@
 #define FG_SLOPE_MARGIN_SHIFT   0
 #define FG_SLOPE_MARGIN_MASK    0xFFu
 
+/* PRECHECK: body-diode drop through DT_LH, Vin codes */
+#define FG_DIODE_SHIFT          0
+#define FG_DIODE_MASK           0xFFFu
+
 /* Currents are 14-bit fields, sign-extended from the trimmed-current width */
 #define FG_CURRENT_MASK         0x3FFFu
 
@@ -261,6 +267,9 @@
 #define FG_UVP_TH_MASK          0xFFu
 #define FG_VDEB_SHIFT           16
 #define FG_VDEB_MASK            0xFu
+#define FG_RELEASE_TH_SHIFT     20
+#define FG_RELEASE_TH_MASK      0xFFu
+#define FG_SS_TAPER             (1u << 28)
 
 /* OCP */
 #define FG_OCP_LIMIT_SHIFT      0
@@ -304,7 +313,7 @@
 #define FG_KNEE_MARGIN_RESET    0x00000000u
 #define FG_BASE_BOUND_RESET     0x00000100u
 #define FG_VREF_SCALE_RESET     0x00000400u
-#define FG_VLOOP_CFG_RESET      0x00004000u
+#define FG_VLOOP_CFG_RESET      0x00034000u
 #define FG_NL_GAIN_RESET        0x00000000u
 #define FG_DUTY_MAX_RESET       0x0000E000u
 #define FG_ADD_TH_RESET         0x00001FFFu
@@ -319,6 +328,7 @@
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
 #define FG_SAT_MARGIN_RESET     0x00000018u
+#define FG_PRECHECK_RESET       0x00000000u
 #define FG_GAIN_RESET           0x00000800u
 #define FG_OFFSET_RESET         0x00000000u
 #define FG_INV_L_RESET          0x00000000u

@@ -97,6 +97,7 @@ package fg_model_pkg;
     int knee_margin = 0;
     int base_bound = 'h100;
     int slope_margin = 'h18;
+    int diode = 0;
     int vref_scale = 'h400;
     bit coef_sel = 0;
     bit nl_en = 0;
@@ -104,7 +105,7 @@ package fg_model_pkg;
     int nl_thresh = 64;
     int nl_gain = 0;
     int duty_max = 'hE000;
-    int aw_shift = 0;
+    int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
     int err_avg = 0;
@@ -124,6 +125,8 @@ package fg_model_pkg;
     int ovp_th = 64;
     int uvp_th = 64;
     int vdeb = 4;
+    int release_th = 0;
+    bit ss_taper = 0;
     int ocp_limit = 'h1FFF;
     int ocp_deb = 4;
     int hiccup_time = 1024;
@@ -169,6 +172,7 @@ package fg_model_pkg;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
       c.slope_margin = slope_margin;
+      c.diode = diode;
       c.vref_scale = vref_scale;
       c.coef_sel = coef_sel;
       c.nl_en = nl_en;
@@ -196,6 +200,8 @@ package fg_model_pkg;
       c.ovp_th = ovp_th;
       c.uvp_th = uvp_th;
       c.vdeb = vdeb;
+      c.release_th = release_th;
+      c.ss_taper = ss_taper;
       c.ocp_limit = ocp_limit;
       c.ocp_deb = ocp_deb;
       c.hiccup_time = hiccup_time;
@@ -233,7 +239,7 @@ package fg_model_pkg;
       word[ADDR_KNEE_MARGIN] = 0;
       word[ADDR_BASE_BOUND] = 'h100;
       word[ADDR_VREF_SCALE] = 'h400;
-      word[ADDR_VLOOP_CFG] = 64 << 8;
+      word[ADDR_VLOOP_CFG] = (3 << 16) | (64 << 8);
       word[ADDR_NL_GAIN] = 0;
       word[ADDR_DUTY_MAX] = 'hE000;
       word[ADDR_ADD_TH] = 'h1FFF;
@@ -248,6 +254,7 @@ package fg_model_pkg;
       word[ADDR_HICCUP] = (3 << 16) | 1024;
       word[ADDR_PGOOD] = (16 << 8) | 16;
       word[ADDR_SAT_MARGIN] = 'h18;
+      word[ADDR_PRECHECK] = 0;
       for (int i = 0; i < 6; i++) begin
         word[ADDR_COEF_A+4*i] = 0;
         word[ADDR_COEF_B+4*i] = 0;
@@ -298,11 +305,12 @@ package fg_model_pkg;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
-        ADDR_VPROT: return 32'h000F_FFFF;
+        ADDR_VPROT: return 32'h1FFF_FFFF;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
         ADDR_SAT_MARGIN: return 32'h00FF;
+        ADDR_PRECHECK: return 32'h0FFF;
         default: return 0;
       endcase
     endfunction
@@ -454,6 +462,8 @@ package fg_model_pkg;
       s.ovp_th = w[7:0];
       s.uvp_th = w[15:8];
       s.vdeb = w[19:16];
+      s.release_th = w[27:20];
+      s.ss_taper = w[28];
       w = get(ADDR_OCP);
       s.ocp_limit = int'(sext(w[13:0], 14));
       s.ocp_deb = w[19:16];
@@ -464,6 +474,7 @@ package fg_model_pkg;
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
       s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
+      s.diode = get(ADDR_PRECHECK) & 'hFFF;
 
       for (int p = 0; p < num_phases; p++) begin
         int base;
@@ -543,6 +554,16 @@ package fg_model_pkg;
     int base_bound;
     int slope_margin;
 
+    // Pre-check context in 1/256 LSB: rise R, off-time fall F, dead-time fall
+    // D, whether Vout was in its window at the start, the phase's previous
+    // start and whether a commit activated since it
+    longint rise_slope;
+    longint off_slope;
+    longint diode_term;
+    bit in_window;
+    longint prev_start = -1;
+    bit after_activation;
+
     // First request of the cycle
     bit raised;
     longint precheck_clock = -1;
@@ -590,6 +611,17 @@ package fg_model_pkg;
     bit blanked;
     int idx;
   } fg_due_t;
+
+  // Loss of one report on its way to the pending loss: the report clock, the
+  // phase, the loss in 2^-24 duty and, for the new-period probe, the clocks
+  // lost and the trim
+  typedef struct {
+    longint report;
+    int phase;
+    longint value;
+    longint clocks;
+    longint trim;
+  } fg_loss_t;
 
   // Shed event
   typedef struct {
@@ -655,7 +687,6 @@ package fg_model_pkg;
     bit bal_live;
     int phase_avg_lat = 7;
     int precheck_lat = PRECHECK_LAT;
-    int ton_valid_lat = 3;
     int prot_lat = 2;
     int sat_fault_lat = 10;
     int mask_load_lead = 4;
@@ -713,6 +744,19 @@ package fg_model_pkg;
     int on_strobes[8];
     longint precheck_at[8];
     fg_cycle precheck_cycle[8];
+    int precheck_sample_lat = 2;
+    longint verr_seen_at[2];
+    longint verr_seen_e[2];
+    int verr_seen_win[2];
+    longint last_start[8];
+    longint last_fall[8];
+    bit hs_before[8];
+    bit activated[8];
+    bit lane_seen[8];
+    longint lane_x[8];
+    bit lane_on[8];
+    int lane_cyc[8];
+    longint lane_at[8];
     bit hs_now[8];
     bit ls_now[8];
     int cyc_now[8];
@@ -756,10 +800,12 @@ package fg_model_pkg;
     longint duty_at_q[$];
     int duty_val_q[$];
     longint loss[8];
-    longint loss_at_q[$];
-    longint loss_report_q[$];
-    int loss_phase_q[$];
-    longint loss_value_q[$];
+    longint newest_loss[8];
+    longint newest_clocks[8];
+    longint newest_trim[8];
+    fg_loss_t loss_write_q[$];
+    fg_loss_t loss_least_q[$];
+    fg_loss_t loss_take_q[$];
     longint nl_req_q[$];
     longint ff_sum;
     longint ff_step;
@@ -790,7 +836,7 @@ package fg_model_pkg;
     bit probe_sum_losses;
     bit probe_duty_max_bound;
     longint loss_clocks[8];
-    longint loss_clocks_q[$];
+    longint loss_trim[8];
 
     // Soft-start preload
     int seq_last;
@@ -852,6 +898,13 @@ package fg_model_pkg;
     int seq;
     int vref;
     int ramp_count;
+    int taper;
+    bit brake;
+    bit brake_armed;
+    longint brake_low;
+    bit brake_pending;
+    longint brake_e;
+    longint brake_samples;
     longint hiccup_count;
     int retries;
     int ovp_count;
@@ -939,6 +992,15 @@ package fg_model_pkg;
         on_strobes[p] = 0;
         precheck_at[p] = -1;
         precheck_cycle[p] = null;
+        last_start[p] = -1;
+        last_fall[p] = -1;
+        hs_before[p] = 0;
+        activated[p] = 0;
+        lane_seen[p] = 0;
+        lane_x[p] = 0;
+        lane_on[p] = 0;
+        lane_cyc[p] = 0;
+        lane_at[p] = -1;
         due_q[p].delete();
         win_x[p].delete();
         win_open[p] = 0;
@@ -980,11 +1042,19 @@ package fg_model_pkg;
       preload_at = -1;
       preload_duty = 0;
       clear_loop();
-      loss_at_q.delete();
-      loss_report_q.delete();
-      loss_phase_q.delete();
-      loss_value_q.delete();
-      loss_clocks_q.delete();
+      loss_write_q.delete();
+      loss_least_q.delete();
+      loss_take_q.delete();
+      foreach (verr_seen_at[i]) begin
+        verr_seen_at[i] = -1;
+        verr_seen_e[i] = 0;
+        verr_seen_win[i] = 0;
+      end
+      foreach (newest_loss[p]) begin
+        newest_loss[p] = 0;
+        newest_clocks[p] = 0;
+        newest_trim[p] = 0;
+      end
       last_stop = -1;
       nl_req_q.delete();
       ff_step = 0;
@@ -1002,6 +1072,11 @@ package fg_model_pkg;
       seq = SEQ_OFF;
       vref = 0;
       ramp_count = 0;
+      taper = 0;
+      brake = 0;
+      brake_armed = 0;
+      brake_low = 0;
+      brake_pending = 0;
       hiccup_count = 0;
       retries = 0;
       ovp_count = 0;
@@ -1026,6 +1101,7 @@ package fg_model_pkg;
       duty_val_q.delete();
       foreach (loss[p]) loss[p] = 0;
       foreach (loss_clocks[p]) loss_clocks[p] = 0;
+      foreach (loss_trim[p]) loss_trim[p] = 0;
       ff_sum = 0;
       preload_pending = 0;
       first_after_preload = 0;
@@ -1063,7 +1139,7 @@ package fg_model_pkg;
     endfunction
 
     function bit kill_on();
-      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED;
+      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED || brake;
     endfunction
 
     function void bump(int which);
@@ -1153,6 +1229,7 @@ package fg_model_pkg;
       if (a <= ADDR_DUTY) return 1;
       if (a >= ADDR_PERIOD && a <= ADDR_PGOOD) return 1;
       if (a == ADDR_SAT_MARGIN) return 1;
+      if (a == ADDR_PRECHECK) return 1;
       if (a >= ADDR_CNT_SAMPLE_ERR && a <= ADDR_CNT_VERR_EARLY) return 1;
       if (a >= ADDR_COEF_A && a < ADDR_COEF_A + 24) return 1;
       if (a >= ADDR_COEF_B && a < ADDR_COEF_B + 24) return 1;
@@ -1176,13 +1253,14 @@ package fg_model_pkg;
       value = 0;
       if (a == ADDR_STATE) begin
         value[2:0] = 3'(seq);
+        value[3] = brake;
         value[15:8] = 8'(mask);
         value[23:16] = 8'(shed_bits);
         value[27:24] = 4'(retries);
         value[28] = pgood_q;
         value[30] = vin_first >= 0;
         value[31] = commit_busy;
-        return 32'hDFFF_FF07;
+        return 32'hDFFF_FF0F;
       end
       known = read_known(a, value);
       return known ? 32'hFFFF_FFFF : 32'h0;
@@ -1430,6 +1508,13 @@ package fg_model_pkg;
 
       average_item(it);
       if (!it.drop && !it.on) last_off_x[p] = it.x;
+      if (!it.drop) begin
+        lane_seen[p] = 1;
+        lane_x[p] = it.x;
+        lane_on[p] = it.on;
+        lane_cyc[p] = it.cyc;
+        lane_at[p] = it.lane_clock;
+      end
 
       // Overcurrent
       if (!running()) ocp_count[p] = 0;
@@ -1758,13 +1843,18 @@ package fg_model_pkg;
         c.reported = 1;
         c.report_clock = now;
         c.delivered = (c.fall <= c.rise) ? 0 : int'(c.fall - c.rise);
+        // The part of the on-time that a positive trim asked for is not the
+        // loop's loss
         if (mask[p]) begin
-          loss_at_q.push_back(now + 2);
-          loss_report_q.push_back(now);
-          loss_phase_q.push_back(p);
-          loss_value_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0) *
-                                 (((longint'(1) << 32) / c.period) >>> 8));
-          loss_clocks_q.push_back(longint'(c.ton > c.delivered ? c.ton - c.delivered : 0));
+          fg_loss_t r;
+          r.report = now;
+          r.phase = p;
+          r.clocks = longint'(c.ton > c.delivered ? c.ton - c.delivered : 0);
+          r.trim = c.trim > 0 ? c.trim : 0;
+          r.value = r.clocks * (((longint'(1) << 32) / c.period) >>> 8) - 256 * r.trim;
+          if (r.value < 0) r.value = 0;
+          loss_write_q.push_back(r);
+          loss_least_q.push_back(r);
         end
         if (c.ton != c.delivered)
           note($sformatf("phase %0d report, shortfall %0d", p, c.ton - c.delivered));
@@ -1931,9 +2021,18 @@ package fg_model_pkg;
       c.slope_margin = act.slope_margin;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
+      c.rise_slope = rise_slope(p, now) + 4 * corr[p];
+      if (c.rise_slope < 0) c.rise_slope = 0;
+      c.off_slope = off_slope(p, now);
+      c.diode_term = diode_term(p, now);
+      c.in_window = in_window();
+      c.prev_start = last_start[p];
+      c.after_activation = activated[p];
+      last_start[p] = now;
+      activated[p] = 0;
 
       if (!c.slope_mode && !c.skipped) begin
-        precheck_at[p] = now + (ton_valid_lat < 0 ? 0 : ton_valid_lat);
+        precheck_at[p] = now + precheck_sample_lat;
         precheck_cycle[p] = c;
       end
 
@@ -1960,35 +2059,125 @@ package fg_model_pkg;
       if (keep_cycles) done_cycles.push_back(c);
     endfunction
 
-    // Peak-mode pre-check on the newest off-time sample on the lane by the end
-    // of the cycle's ton_valid clock. The pulse keeps the clocks whose
-    // predicted current stays below the limit, and only a shortened pulse gets
-    // a request.
+    // Rise R_p, off-time fall F_p and dead-time fall D_p of phase p as seen
+    // in clock c, in 1/256 LSB, from the Vin code, reference and settings of
+    // clock c - EXP_SLOPE_LAT
+    function longint ref_codes(fg_model_set s);
+      longint vr;
+      int idx;
+      idx = vref_hist.size() - 1 - EXP_SLOPE_LAT;
+      vr  = (idx >= 0) ? vref_hist[idx] : 0;
+      return (vr * s.vref_scale) >>> 10;
+    endfunction
+
+    function longint rise_slope(int p, longint c);
+      fg_model_set s;
+      longint vin, diff, product;
+      s   = active_at(c - EXP_SLOPE_LAT);
+      vin = 0;
+      for (int i = vin_at.size() - 1; i >= 0; i--) begin
+        if (vin_at[i] <= c - EXP_SLOPE_LAT) begin
+          vin = vin_val[i];
+          break;
+        end
+      end
+      diff = vin - ref_codes(s);
+      if (diff < 0) diff = 0;
+      product = (diff * s.inv_l[p] + 1023) >>> 10;
+      return (product > 131071) ? 131071 : product;
+    endfunction
+
+    function longint off_slope(int p, longint c);
+      fg_model_set s;
+      longint f;
+      s = active_at(c - EXP_SLOPE_LAT);
+      f = (ref_codes(s) * s.inv_l[p]) >>> 10;
+      return (f > 131071) ? 131071 : f;
+    endfunction
+
+    function longint diode_term(int p, longint c);
+      fg_model_set s;
+      s = active_at(c - EXP_SLOPE_LAT);
+      return (longint'(s.diode) * s.dt_lh * s.inv_l[p]) >>> 10;
+    endfunction
+
+    // Every error valid, accepted or not, with the PG_WIN of its clock
+    function void window_sample(ref fg_port_snap_t s);
+      if (!s.verr_valid) return;
+      verr_seen_at[1] = verr_seen_at[0];
+      verr_seen_e[1] = verr_seen_e[0];
+      verr_seen_win[1] = verr_seen_win[0];
+      verr_seen_at[0] = now;
+      verr_seen_e[0] = sext(s.verr_code, 9);
+      verr_seen_win[0] = act.pg_win;
+    endfunction
+
+    // Newest clock in which each hs_on fell
+    function void track_falls();
+      for (int p = 0; p < 8; p++) begin
+        if (hs_before[p] && !hs_now[p]) last_fall[p] = now;
+        hs_before[p] = hs_now[p];
+      end
+    endfunction
+
+    // Vout at most PG_WIN below the reference by the newest error valid before
+    // this clock
+    function bit in_window();
+      int i;
+      i = (verr_seen_at[0] >= 0 && verr_seen_at[0] < now) ? 0 : 1;
+      if (verr_seen_at[i] < 0 || verr_seen_at[i] >= now) return 0;
+      return verr_seen_e[i] <= verr_seen_win[i];
+    endfunction
+
+    // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
+    // its lane. The sample must be an off-time sample of the previous cycle,
+    // at most 60 clocks old and taken after the last pulse. In the window and
+    // with no activation since the previous start it is moved down to the
+    // rise by the off-time fall, and the pulse keeps the clocks whose
+    // predicted current stays below the limit.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
-        longint x, gap, run, clock;
+        longint x, k, gap, run, clock;
         if (precheck_at[p] != now) continue;
         precheck_at[p] = -1;
         c = precheck_cycle[p];
         if (c == null || c.raised || c.ton <= 0) continue;
 
-        // Largest run with 64 x + B j < 64 L
-        x   = last_off_x[p];
-        gap = 64 * (longint'(c.knee_limit) - x);
+        // Stale samples: an on-time sample, one of an older cycle, one over 60
+        // clocks old, or one strobed before the phase's last fall of hs_on
+        if (!lane_seen[p] || lane_on[p]) continue;
+        if (lane_cyc[p] != (c.cyc + 15) % 16) continue;
+        if (lane_at[p] < c.start - 60) continue;
+        if (last_fall[p] >= 0 && lane_at[p] - 3 - c.adc_lat < last_fall[p]) continue;
+
+        // Gap at the rise in 1/256 LSB, with the sample half an LSB high, and
+        // the fall counted only in a settled cycle in the window; then the
+        // largest run with R j < G
+        x   = lane_x[p];
+        k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
+        gap = 256 * (longint'(c.knee_limit) - x) - 128;
+        if (c.in_window && c.prev_start >= 0 && !c.after_activation)
+          gap += c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
-        else if (c.baseline <= 0) continue;
-        else run = (gap - 1) / c.baseline;
+        else if (c.rise_slope <= 0) continue;
+        else run = (gap - 1) / c.rise_slope;
 
         clock = c.rise - 1 + run;
         if (clock < c.start + precheck_lat) clock = c.start + precheck_lat;
         if (clock > c.rise + c.ton - 2) continue;
 
         note($sformatf(
-             "phase %0d pre-check request in %0d, off-time x %0d, limit %0d, run %0d",
+             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, limit %0d, run %0d",
              p,
              clock,
              x,
+             lane_at[p],
+             k,
+             c.rise_slope,
+             c.off_slope,
+             c.diode_term,
+             c.in_window,
              c.knee_limit,
              run
              ));
@@ -2097,12 +2286,15 @@ package fg_model_pkg;
         // Pending losses of every phase, taken and cleared
         losses = 0;
         for (int p = 0; p < 8; p++) begin
-          if (probe_new_period)
-            losses += (loss_clocks[p] * (((longint'(1) << 32) / act.period) >>> 8)) >>> act.aw_shift;
-          else losses += loss[p] >>> act.aw_shift;
+          if (probe_new_period && loss[p] > 0) begin
+            longint value;
+            value = loss_clocks[p] * (((longint'(1) << 32) / act.period) >>> 8) - 256 * loss_trim[p];
+            if (value > 0) losses += value >>> act.aw_shift;
+          end else losses += loss[p] >>> act.aw_shift;
           if (loss[p] > 0) lossy = 1;
           loss[p] = 0;
           loss_clocks[p] = 0;
+          loss_trim[p] = 0;
         end
         cr = count_recip_int(popcount8(mask));
         sf = (losses * cr) >>> 8;
@@ -2115,6 +2307,9 @@ package fg_model_pkg;
           if (lossy) nl_discards++;
           if (!nl_keep_shortfall) sf = 0;
         end
+
+        // The brake cuts pulses on purpose, so its samples drop the losses too
+        if (kill_on()) sf = 0;
 
         // History bound: the highest duty the PWM can deliver
         recip = (longint'(1) << 32) / act.period;
@@ -2171,25 +2366,63 @@ package fg_model_pkg;
       coef_prev = act.coef;
     endfunction
 
-    // A report in clock F sets its phase's pending loss for the samples from
-    // F + 2 on, if the loop ran in all of F to F + 2
+    // A report in clock F writes its phase's newest loss N_p on the edge that
+    // ends F + 2, takes the least N over the phases active in F + 3, and sets
+    // its pending loss to it for the samples from F + 6 on, if the loop ran
+    // in all of F to F + 6
     function void loss_step();
+      bit written[8];
       if (!run_clock) last_stop = now;
-      while (loss_at_q.size() > 0 && loss_at_q[0] <= now) begin
-        longint report = loss_report_q.pop_front();
-        int p = loss_phase_q.pop_front();
-        longint value = loss_value_q.pop_front();
-        longint clocks = loss_clocks_q.pop_front();
-        void'(loss_at_q.pop_front());
-        if (last_stop < report) begin
-          if (probe_sum_losses) begin
-            loss[p] += value;
-            loss_clocks[p] += clocks;
-          end else begin
-            loss[p] = value;
-            loss_clocks[p] = clocks;
+
+      // Least newest loss over the active phases, as held in this clock
+      while (loss_least_q.size() > 0 && loss_least_q[0].report + 3 <= now) begin
+        fg_loss_t r;
+        bit any;
+        r = loss_least_q.pop_front();
+        any = 0;
+        for (int q = 0; q < num_phases; q++) begin
+          if (!mask[q]) continue;
+          if (!any || newest_loss[q] < r.value) begin
+            r.value  = newest_loss[q];
+            r.clocks = newest_clocks[q];
+            r.trim   = newest_trim[q];
           end
+          any = 1;
         end
+        if (!any) r.value = 0;
+        loss_take_q.push_back(r);
+      end
+
+      while (loss_take_q.size() > 0 && loss_take_q[0].report + 6 <= now) begin
+        fg_loss_t r;
+        r = loss_take_q.pop_front();
+        if (last_stop >= r.report) continue;
+        if (probe_sum_losses) begin
+          loss[r.phase] += r.value;
+          loss_clocks[r.phase] += r.clocks;
+        end else begin
+          loss[r.phase] = r.value;
+          loss_clocks[r.phase] = r.clocks;
+          loss_trim[r.phase] = r.trim;
+        end
+      end
+
+      // Edge of this clock: new losses, and clears while the loop stops or
+      // the phase is out of the mask
+      foreach (written[p]) written[p] = 0;
+      while (loss_write_q.size() > 0 && loss_write_q[0].report + 2 <= now) begin
+        fg_loss_t r;
+        r = loss_write_q.pop_front();
+        newest_loss[r.phase] = r.value;
+        newest_clocks[r.phase] = r.clocks;
+        newest_trim[r.phase] = r.trim;
+        written[r.phase] = 1;
+      end
+      for (int p = 0; p < 8; p++) begin
+        if (written[p] || (run_clock && mask[p])) continue;
+        newest_loss[p] = 0;
+        newest_clocks[p] = 0;
+        newest_trim[p] = 0;
       end
     endfunction
 
@@ -2300,6 +2533,8 @@ package fg_model_pkg;
     // Sequencer
     function void seq_sample(longint e);
       if (seq == SEQ_PREBIAS && e >= 0) seq_to_soft = 1;
+      brake_pending = seq == SEQ_RUN;
+      brake_e = e;
       if (running()) begin
         if (e <= -act.ovp_th) ovp_count++;
         else ovp_count = 0;
@@ -2338,10 +2573,48 @@ package fg_model_pkg;
 
     function void seq_step();
       int state_before;
+      int taper_next;
+      longint distance;
       state_before = seq;
+
+      // Taper of this clock, used for the interval of the next one
+      distance = act.vref_target - vref;
+      if (distance < 0) distance = -distance;
+      taper_next = !act.ss_taper ? 0 : distance <= 16 ? 4 : distance <= 32 ? 3 :
+          distance <= 64 ? 2 : distance <= 128 ? 1 : 0;
+      brake_pending = 0;
       seq_update();
+      taper = taper_next;
+      brake_step(state_before);
       if (seq != state_before)
         note($sformatf("sequencer %0d -> %0d, vref %0d", state_before, seq, vref));
+    endfunction
+
+    // Release brake: a sample acts on it only if the state is RUN in the clock
+    // it acts in and in the next one, and any other state clears it
+    function void brake_step(int state_before);
+      if (seq != SEQ_RUN) begin
+        if (brake) kill_kind = (seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED) ? kill_kind : KILL_NONE;
+        brake = 0;
+        brake_armed = 0;
+        return;
+      end
+      if (!brake_pending || state_before != SEQ_RUN) return;
+      if (brake_e > -act.release_th) brake_armed = 1;
+      if (brake) begin
+        if (brake_e >= brake_low + 2) begin
+          brake = 0;
+          kill_kind = KILL_NONE;
+          note($sformatf("release brake off at e %0d", brake_e));
+        end else if (brake_e < brake_low) brake_low = brake_e;
+      end else if (act.release_th != 0 && brake_e <= -act.release_th && brake_armed) begin
+        brake = 1;
+        brake_armed = 0;
+        brake_low = brake_e;
+        brake_samples++;
+        kill_kind = KILL_LS_TIME;
+        note($sformatf("release brake on at e %0d", brake_e));
+      end
     endfunction
 
     function void seq_update();
@@ -2400,7 +2673,8 @@ package fg_model_pkg;
         return;
       end
 
-      ss = act.ss_interval == 0 ? 1 : act.ss_interval;
+      ss = act.ss_interval << taper;
+      if (ss == 0) ss = 1;
       case (seq)
         SEQ_OFF: begin
           seq = SEQ_PREBIAS;
@@ -2761,6 +3035,7 @@ package fg_model_pkg;
           void'(act_from.pop_front());
         end
         commit_busy = 0;
+        foreach (activated[p]) activated[p] = 1;
         for (int p = 0; p < num_phases; p++) begin
           knee_load[p] = knee_mark_pend[p];
           knee_mark_pend[p] = 0;
@@ -2823,6 +3098,7 @@ package fg_model_pkg;
       duty_step();
       preload_take();
       eval_outputs();
+      track_falls();
       vref_hist.push_back(vref);
       if (vref_hist.size() > 8) void'(vref_hist.pop_front());
     endfunction
@@ -2844,6 +3120,7 @@ package fg_model_pkg;
       kill_step();
       loss_step();
       ff_step_update();
+      window_sample(s);
       verr_step(s);
       ff_accumulate();
       nl_request_step();
@@ -2966,7 +3243,7 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PRECHECK_LAT=%d", value)) model.precheck_lat = value;
       if ($value$plusargs("FG_PROT_LAT=%d", value)) model.prot_lat = value;
       if ($value$plusargs("FG_SHED_AT_REPORT=%d", value)) model.shed_at_report = value;
-      if ($value$plusargs("FG_TON_VALID_LAT=%d", value)) model.ton_valid_lat = value;
+      if ($value$plusargs("FG_PRECHECK_SAMPLE_LAT=%d", value)) model.precheck_sample_lat = value;
       if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
@@ -3239,7 +3516,7 @@ package fg_model_pkg;
       $display(
           "  not modelled: the fault log, and the timing of STATUS bits other than the counters' events");
       $display("  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
-               model.phase_avg_lat, model.ton_valid_lat);
+               model.phase_avg_lat, model.precheck_sample_lat);
       $display(
           "  OCP fault state 1 clock after the sample is on the lane, mask reload %0d clocks before the wrap",
           model.mask_load_lead + 1);

@@ -732,18 +732,30 @@
   // Pre-check placement at 4 MHz with forced off-time samples. The last
   // off-time samples before a start are forced to chosen values, and the pulse
   // of that cycle must be cancelled, cut or left whole as the rule places the
-  // request. With DT_LH 8 the rise comes after start + PRECHECK_LAT, and with
-  // DT_LH 4 before it. The baseline is computed here from the Vin code, the
-  // reference and INV_L, with BASE_BOUND zero so the correction stays at zero.
-  // The commanded on-time of the cycle is taken from the PWM part of the model.
+  // request. The rise, the off-time fall and the diode's fall are worked out
+  // here in 1/256 LSB from the Vin code, the reference, INV_L and DIODE, with
+  // BASE_BOUND zero so the correction stays at zero. The sample's fall counts
+  // from the strobe of the newest valid at least one clock before the start,
+  // and only when the newest error valid before the start has Vout at most
+  // PG_WIN below the reference. The reference is set once to the rail's own
+  // Vout, which keeps the cycles in that window, and once to 100 mV above it.
+  // With DT_LH 8 the rise comes after start + PRECHECK_LAT,
+  // and with DT_LH 4 before it. The commanded on-time of each cycle is taken
+  // from the PWM part of the model.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
+    int diode = 140;
     int limit;
-    longint baseline;
+    longint rise;
+    longint fall_rate;
+    longint diode_fall;
+    int fall_of[8];
+    int windows;
+    int outside;
 
     function new(string name = "precheck_crossing");
       super.new(name);
-      budget_clocks = 150000;
+      budget_clocks = 200000;
     endfunction
 
     task read_count(int p, output int count);
@@ -752,45 +764,67 @@
       count = int'(raw[15:0]);
     endtask
 
-    function void compute_baseline();
-      longint vin, vref, diff;
-      vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
-      vref = longint'(vif.vref_code);
-      diff = vin - ((vref * cfg.vref_scale) >>> 10);
-      if (diff < 0) diff = 0;
-      baseline = (diff * cfg.inv_l[0]) >>> 12;
-      if (baseline > 32767) baseline = 32767;
+    function void compute_slopes();
+      longint vin, ref_codes, product;
+      vin = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
+      ref_codes = (longint'(vif.vref_code) * cfg.vref_scale) >>> 10;
+      product = (vin > ref_codes ? vin - ref_codes : 0) * cfg.inv_l[0];
+      rise = (product >= (longint'(1) << 27)) ? 131071 : (product + 1023) / 1024;
+      fall_rate = (ref_codes * cfg.inv_l[0]) / 1024;
+      if (fall_rate > 131071) fall_rate = 131071;
+      diode_fall = (longint'(diode) * cfg.dt_lh * cfg.inv_l[0]) / 1024;
+    endfunction
+
+    // Clocks from the strobe of the newest sample by start + 2 to the rise:
+    // the valid of that sample came at least one clock before the start
+    function int fall_clocks(int p, longint start);
+      longint newest = -1;
+      foreach (env.mon.track[p].valids[i])
+        if (env.mon.track[p].valids[i].clock <= start - 1 &&
+            env.mon.track[p].valids[i].clock > newest)
+          newest = env.mon.track[p].valids[i].clock;
+      if (newest < 0) return -1;
+      return int'(start - newest) + cfg.dt_lh + cfg.adc_lat;
+    endfunction
+
+    // The newest error valid before the start puts Vout within PG_WIN
+    function bit window_at(longint start);
+      for (int i = env.verr_clocks.size() - 1; i >= 0; i--)
+        if (env.verr_clocks[i] < start) return env.verr_codes[i] <= cfg.pg_win;
+      return 0;
     endfunction
 
     // Clocks the pulse may run, -1 when it is unbounded
-    function int allowed_run(int x);
-      longint gap = 64 * longint'(limit - x);
+    function int allowed_run(int x, int clocks, bit window);
+      longint gap = 256 * longint'(limit - x) - 128;
+      if (window) gap += fall_rate * clocks + diode_fall;
       if (gap <= 0) return 0;
-      if (baseline <= 0) return -1;
-      return int'((gap - 1) / baseline);
+      if (rise <= 0) return -1;
+      return int'((gap - 1) / rise);
     endfunction
 
     // Largest sample that allows exactly this run, -1 when none does
-    function int sample_for(int run);
-      for (int x = limit; x >= 0; x--) if (allowed_run(x) == run) return x;
+    function int sample_for(int run, int clocks, bit window);
+      for (int x = limit + 100; x >= 0; x--) if (allowed_run(x, clocks, window) == run) return x;
       return -1;
     endfunction
 
-    function int expected_width(int x, int commanded);
-      int rise, request, run;
+    function int expected_width(int x, int clocks, bit window, int commanded);
+      int rise_offset, request, run;
       if (commanded <= 0) return 0;
-      run = allowed_run(x);
+      run = allowed_run(x, clocks, window);
       if (run < 0) return commanded;
-      rise = 1 + cfg.dt_lh;
-      request = rise - 1 + run;
+      rise_offset = 1 + cfg.dt_lh;
+      request = rise_offset - 1 + run;
       if (request < PRECHECK_LAT) request = PRECHECK_LAT;
-      if (request > rise + commanded - 2) return commanded;
-      return (request + 1 - rise > 0) ? request + 1 - rise : 0;
+      if (request > rise_offset + commanded - 2) return commanded;
+      return (request + 1 - rise_offset > 0) ? request + 1 - rise_offset : 0;
     endfunction
 
     task trial(int p, int x);
       longint start;
-      int first, last, width = 0, pulses = 0, expected, commanded = -1;
+      int first, last, width = 0, pulses = 0, expected, commanded = -1, clocks;
+      bit window;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -802,6 +836,7 @@
       env.mon.pulses.delete();
       wait_until_clock(start + 5);
       env.adc.force_phase = -1;
+      window = window_at(start);
       wait_until_clock(start + cfg.period - 20);
       read_count(p, last);
       if (sb.model.cur[p] != null && sb.model.cur[p].start > start - 4 &&
@@ -813,6 +848,12 @@
             start,
             sb.model.cur[p] == null ? -1 : sb.model.cur[p].start
             ));
+      clocks = fall_clocks(p, start);
+      check(clocks == fall_of[p], $sformatf(
+            "phase %0d: sample %0d clocks before the rise, %0d in the first cycle", p, clocks,
+            fall_of[p]));
+      if (window) windows++;
+      else outside++;
 
       foreach (env.mon.pulses[k])
         if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start &&
@@ -821,57 +862,61 @@
           width = env.mon.pulses[k].width;
         end
 
-      expected = expected_width(x, commanded);
+      expected = expected_width(x, clocks, window, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
-           cfg.dt_lh,
-           p,
-           x,
-           allowed_run(x),
-           start,
-           commanded,
-           width,
-           expected,
-           first,
-           last
-           ));
+           "DT_LH %0d phase %0d x %0d k %0d window %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           cfg.dt_lh, p, x, clocks, window, allowed_run(x, clocks, window), start, commanded, width,
+           expected, first, last));
       if (expected == 0)
         check(pulses == 0, $sformatf(
               "DT_LH %0d x %0d: pulse of width %0d, expected a cancel", cfg.dt_lh, x, width));
       else
         check(pulses == 1 && width == expected, $sformatf(
-              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d",
-              cfg.dt_lh,
-              x,
-              pulses,
-              width,
-              expected
-              ));
+              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d", cfg.dt_lh, x, pulses,
+              width, expected));
       check(last - first == (expected < commanded ? 1 : 0), $sformatf(
             "DT_LH %0d x %0d: COUNT moved by %0d", cfg.dt_lh, x, last - first));
     endtask
 
-    task leg(int dt_lh);
-      int samples[$];
+    task leg(int dt_lh, int vref_target);
+      int phases[2] = '{0, num_phases - 1};
+      longint stop;
       cfg.dt_lh = dt_lh;
-      apply_settings();
-      wait_clocks(20 * cfg.period);
-      compute_baseline();
-      note($sformatf("DT_LH %0d: baseline %0d, limit %0d", dt_lh, baseline, limit));
-      check(baseline > 0, "baseline zero, so no run is bounded");
-      samples = '{0, limit, limit - 1};
-      for (int run = 1; run <= ton; run++) if (sample_for(run) >= 0) samples.push_back(sample_for(run));
-      check(samples.size() >= 6, $sformatf("only %0d distinct runs reachable", samples.size() - 3));
-      for (int round = 0; round < 2; round++)
-        foreach (samples[k]) begin
-          trial(0, samples[k]);
-          trial(num_phases - 1, samples[k]);
-        end
+      cfg.vref_target = vref_target;
+      program_settings();
+      regs.write_addr(ADDR_PRECHECK, 32'(diode));
+      regs.commit();
+      sync_models();
+      stop = env.clock + 40000;
+      while (vif.vref_code != 12'(vref_target) && env.clock < stop) wait_clocks(64);
+      wait_clocks(40 * cfg.period);
+      compute_slopes();
+      check(rise > 0, "rise zero, so no run is bounded");
+      foreach (phases[i]) begin
+        int p = phases[i];
+        bit window;
+        int samples[$];
+        fall_of[p] = fall_clocks(p, env.mon.track[p].starts[$]);
+        window = window_at(env.mon.track[p].starts[$]);
+        note($sformatf(
+             "DT_LH %0d reference %0d phase %0d: rise %0d, fall %0d, diode %0d, %0d clocks of fall, window %0d, limit %0d",
+             dt_lh, vref_target, p, rise, fall_rate, diode_fall, fall_of[p], window, limit));
+        check(fall_of[p] > 0, $sformatf("phase %0d: no sample before its start", p));
+        samples = '{0, limit, limit - 1, limit + 40};
+        for (int run = 0; run <= ton; run++)
+          if (sample_for(run, fall_of[p], window) >= 0)
+            samples.push_back(sample_for(run, fall_of[p], window));
+        check(samples.size() >= 9, $sformatf("only %0d distinct runs reachable", samples.size() - 4));
+        for (int round = 0; round < 2; round++) foreach (samples[k]) trial(p, samples[k]);
+      end
     endtask
 
     task body();
       bit ok;
+      real vout, current, mean, vmin, vmax;
       max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      // Every phase switches, so the tested phases stay in the mask
+      cfg.auto_phase = 0;
       cfg.base_bound = 0;
       limit = current_code(6.0, sample_width);
       for (int p = 0; p < num_phases; p++) begin
@@ -883,13 +928,603 @@
       start_up(0.55, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(5000);
+      measure_vout(4000, mean, vmin, vmax);
+      note($sformatf("rail at %.4f V with a 0.55 V reference", mean));
 
       env.mon.keep_starts = 1;
       env.mon.keep_pulses = 1;
-      leg(8);
-      leg(4);
+      leg(8, dac_code(mean));
+      leg(4, dac_code(mean));
+      leg(8, dac_code(mean + 0.1));
+      leg(4, dac_code(mean + 0.1));
       env.mon.keep_pulses = 0;
       env.mon.keep_starts = 0;
+      note($sformatf("%0d trials in the window, %0d out of it", windows, outside));
+      check(windows >= 20 && outside >= 20, $sformatf(
+            "%0d trials in the window and %0d out of it, 20 of each wanted", windows, outside));
+    endtask
+  endclass
+
+  // Where the pre-check cuts land against the plant's own crossing of the
+  // limit, in peak mode at one PERIOD and at 5 V and 12 V in. The loop is held
+  // at DUTY_MAX so MAX_ON sets every on-time, and BLANK 127 leaves no
+  // post-blanking sample in the pulse, so only the pre-check can cut. A
+  // resistive load sweeps each phase's peak current from 1.5 A below the limit
+  // to 0.6 A above it and back. DIODE comes from the test line. Every cut or cancelled pulse is replayed
+  // uncut from the plant's current before its rise, with the plant's own L(i),
+  // resistance, Vin and Vout, and its position is the clock in which the
+  // replay first reaches the limit minus the first clock with hs_on low (the
+  // rise for a cancelled pulse). Zero ends the pulse in the clock in which it
+  // would have crossed, one is a clock early and a negative position is late.
+  class fg_test_precheck_position extends fg_test_base;
+    localparam int SPAN = 64;
+    localparam int NO_CROSSING = 1000;
+    int period = 450;
+    int noise = 0;
+    int diode = 0;
+    int next_cycle;
+    longint lost;
+    int replay_errors;
+    int slope_cycles;
+    int short_commands;
+    int other_cuts;
+    int cuts;
+    int cancels;
+    int uncut;
+    int uncut_at_limit;
+    int sag_uncut_at_limit;
+    int near;
+    int histogram[int];
+    int sag_histogram[int];
+    longint fall_at[8][longint];
+    string table_rows[$];
+
+    function new(string name = "precheck_position");
+      super.new(name);
+      void'($value$plusargs("PERIOD=%d", period));
+      void'($value$plusargs("SENSE_NOISE=%d", noise));
+      void'($value$plusargs("DIODE=%d", diode));
+      budget_clocks = 160000 + 2 * (120000 + ((240 * period > 150000) ? 240 * period : 150000));
+    endfunction
+
+    // Replay of the uncut pulse of phase p from its rise: the first clock in
+    // which it reaches the limit (-1 when it does not within its on-time and
+    // SPAN more) and its current at the end of the on-time. Over the clocks in
+    // which the real pulse was high the replay must equal the plant.
+    function longint crossing(int p, longint rise, int ton, longint fall, real limit,
+                              output real at_end);
+      real current = env.hist_il[p][(rise-1)%HISTORY];
+      real resistance = env.plant.dcr[p] + env.plant.rds_on * env.plant.rds_scale[p];
+      longint found = -1;
+      at_end = current;
+      for (longint k = rise; k < rise + ton + SPAN; k++) begin
+        real vin = env.hist_vin[k%HISTORY];
+        real vout = env.hist_vout[(k-1)%HISTORY];
+        current = current + (vin - vout - current * resistance) * TCLK /
+            env.plant.inductance(p, current);
+        if (k < fall) begin
+          real diff = current - env.hist_il[p][k%HISTORY];
+          if (diff > 1.0e-9 || diff < -1.0e-9) begin
+            replay_errors++;
+            if (replay_errors <= 3)
+              fail($sformatf("phase %0d clock %0d: replay %.6f A, plant %.6f A", p, k, current,
+                             env.hist_il[p][k%HISTORY]));
+          end
+        end
+        if (k == rise + ton - 1) at_end = current;
+        if (found < 0 && current >= limit) found = k;
+        if (found >= 0 && k >= rise + ton - 1) break;
+      end
+      return found;
+    endfunction
+
+    // Vout more than 10 mV below the reference before the rise
+    function bit sagging(longint rise);
+      return real'(cfg.vref_target) * DAC_LSB - env.hist_vout[(rise-1)%HISTORY] > 0.010;
+    endfunction
+
+    // One histogram of positions as text, with its extremes and its cuts
+    // that would never have crossed
+    function string spread_of(ref int counts[int], output int earliest, output int latest,
+                              output int total, output int none);
+      string text = "";
+      earliest = -1000;
+      latest = 1000;
+      total = 0;
+      none = 0;
+      foreach (counts[position]) begin
+        text = {text, (position == NO_CROSSING) ? "none" : $sformatf("%0d", position),
+                $sformatf(":%0d ", counts[position])};
+        total += counts[position];
+        if (position == NO_CROSSING) none += counts[position];
+        else begin
+          if (position > earliest) earliest = position;
+          if (position < latest) latest = position;
+        end
+      end
+      return text;
+    endfunction
+
+    // Cycles whose replay span has passed. The rise and the commanded on-time
+    // come from the model, the fall from the ports: a cycle with no pulse at
+    // its rise was cancelled, and one shorter than its on-time was cut.
+    function void harvest(real limit, real rise_per_clock, bit flush);
+      foreach (env.mon.pulses[k]) fall_at[env.mon.pulses[k].phase][env.mon.pulses[k].rise] =
+          env.mon.pulses[k].fall;
+      env.mon.pulses.delete();
+      while (next_cycle < sb.cycles.size()) begin
+        fg_cycle c = sb.cycles[next_cycle];
+        longint rise = c.rise + MODEL_CLOCK_OFFSET;
+        longint fall;
+        longint crossed;
+        real at_end;
+        if (!flush && rise + c.ton + SPAN >= env.clock) break;
+        next_cycle++;
+        if (c.phase >= num_phases || c.skipped || c.ton <= 0) continue;
+        if (rise + c.ton + SPAN >= env.clock) continue;
+        if (rise - 1 <= env.clock - HISTORY) begin
+          lost++;
+          continue;
+        end
+        if (c.slope_mode) slope_cycles++;
+        if (c.ton != cfg.max_on) short_commands++;
+        if (c.killed) continue;
+        fall = rise;
+        if (fall_at[c.phase].exists(rise)) begin
+          fall = fall_at[c.phase][rise];
+          fall_at[c.phase].delete(rise);
+        end
+        crossed = crossing(c.phase, rise, c.ton, fall, limit, at_end);
+        if (fall < rise + c.ton) begin
+          int position = (crossed < 0) ? NO_CROSSING : int'(crossed - fall);
+          cuts++;
+          if (fall == rise) cancels++;
+          if (!(c.truncated && c.trig_kind == "precheck")) other_cuts++;
+          if (sagging(rise)) begin
+            if (sag_histogram.exists(position)) sag_histogram[position]++;
+            else sag_histogram[position] = 1;
+          end else if (histogram.exists(position)) histogram[position]++;
+          else histogram[position] = 1;
+        end else begin
+          uncut++;
+          if (crossed >= 0 && crossed < rise + c.ton) begin
+            uncut_at_limit++;
+            if (sagging(rise)) sag_uncut_at_limit++;
+            if (uncut_at_limit <= 3)
+              fail($sformatf("phase %0d pulse %0d to %0d uncut, reached the limit in clock %0d",
+                             c.phase, rise, rise + c.ton, crossed));
+          end else if (at_end >= limit - rise_per_clock) near++;
+        end
+      end
+      for (int p = 0; p < num_phases; p++)
+        foreach (fall_at[p][r]) if (r < env.clock - HISTORY) fall_at[p].delete(r);
+    endfunction
+
+    // Mean Vout, mean phase current and mean pulse peak over a window
+    task settle(int clocks, output real vout, output real current, output real peak);
+      int count = 0;
+      peak = 0.0;
+      current = 0.0;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      env.clear_window();
+      wait_clocks(clocks);
+      vout = env.win_mean();
+      for (int p = 0; p < num_phases; p++) current += env.phase_mean(p) / real'(num_phases);
+      foreach (env.mon.pulses[k]) begin
+        peak += env.mon.pulses[k].peak;
+        count++;
+      end
+      if (count > 0) peak /= real'(count);
+      env.mon.keep_pulses = 0;
+      env.mon.pulses.delete();
+    endtask
+
+    task leg(real vin, int ton);
+      bit ok;
+      real vout = vin * real'(ton) / real'(period);
+      real ripple = (vin - vout) * real'(ton) * TCLK / 150e-9;
+      real rise_per_clock;
+      real knee_amps = (ripple + 0.5 > 10.0) ? $ceil(ripple + 0.5) : 10.0;
+      real lsb = isense_lsb(sample_width);
+      real limit, mean, low, high, current, peak, half_ripple;
+      int knee_code = current_code(knee_amps, sample_width);
+      int clocks = (240 * period > 150000) ? 240 * period : 150000;
+      int earliest, latest, no_crossing, regulated;
+      int sag_earliest, sag_latest, sag_none, sagged;
+      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d", period, vin, diode);
+      string spread, sag_spread;
+
+      max_hold_rail(vin, vout, period, ton, 150e-9);
+      cfg.blank = 127;
+      cfg.auto_phase = 0;
+      limit = real'(knee_code) * lsb;
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = limit;
+      end
+      env.adc.noise_lsb = noise;
+      env.plant.iload = 0.0;
+      env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
+      reset_dut();
+      regs.write_addr(ADDR_PRECHECK, 32'(diode));
+      apply_settings();
+      start_up(vout, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+
+      // The dead times and the resistance lower Vout below Vin TON / PERIOD.
+      // With the peaks half an ampere below the limit, the reference is moved
+      // to the rail's own Vout, which the loop then holds by shortening pulses
+      // while it can, and the ripple is taken from the pulses' own peaks.
+      half_ripple = ripple / 2.0;
+      for (int round = 0; round < 3; round++) begin
+        env.plant.gload = real'(num_phases) * (limit - half_ripple - 0.5) / vout;
+        settle(8000, vout, current, peak);
+        half_ripple = peak - current;
+      end
+      cfg.vref_target = dac_code(vout);
+      program_settings();
+      regs.commit();
+      wait_clocks(6000);
+      settle(8000, vout, current, peak);
+      half_ripple = peak - current;
+      rise_per_clock = (vin - vout) * TCLK / 150e-9;
+      note($sformatf(
+           "%s: reference %.4f V, Vout %.4f V, phase current %.3f A, pulse peak %.3f A",
+           label, real'(cfg.vref_target) * DAC_LSB, vout, current, peak));
+
+      lost = 0;
+      slope_cycles = 0;
+      short_commands = 0;
+      other_cuts = 0;
+      cuts = 0;
+      cancels = 0;
+      uncut = 0;
+      uncut_at_limit = 0;
+      sag_uncut_at_limit = 0;
+      near = 0;
+      histogram.delete();
+      sag_histogram.delete();
+      env.keep_history = 1;
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      for (int p = 0; p < 8; p++) fall_at[p].delete();
+      wait_clocks(2);
+      next_cycle = sb.cycles.size();
+      env.clear_window();
+
+      // Triangle sweep of the peak current, up and back
+      for (int t = 0; t < clocks; t += 64) begin
+        real phase = real'(t) / real'(clocks);
+        real excess = (phase < 0.5) ? -1.5 + 4.2 * phase : 0.6 - 4.2 * (phase - 0.5);
+        env.plant.gload = real'(num_phases) * (limit - half_ripple + excess) / vout;
+        wait_clocks(64);
+        if (t % 256 == 0) harvest(limit, rise_per_clock, 0);
+      end
+      mean = env.win_mean();
+      low  = env.win_min;
+      high = env.win_max;
+      env.plant.gload = real'(num_phases) * (limit - half_ripple - 1.5) / vout;
+      wait_clocks(ton + SPAN + period + 8);
+      harvest(limit, rise_per_clock, 1);
+      env.keep_history = 0;
+      env.mon.keep_pulses = 0;
+
+      spread = spread_of(histogram, earliest, latest, regulated, no_crossing);
+      sag_spread = spread_of(sag_histogram, sag_earliest, sag_latest, sagged, sag_none);
+      no_crossing += sag_none;
+      note($sformatf(
+           "%s: TON %0d, limit %0d (%.3f A), ripple %.2f A, Vout %.4f to %.4f (mean %.4f, reference %.4f)",
+           label, ton, knee_code, limit, 2.0 * half_ripple, low, high, mean,
+           real'(cfg.vref_target) * DAC_LSB));
+      note($sformatf(
+           "%s: %0d pre-check cuts (%0d cancelled), %0d uncut pulses (%0d within one clock of the limit), %0d uncut at the limit, %0d other cuts, %0d commands below MAX_ON",
+           label, cuts, cancels, uncut, near, uncut_at_limit, other_cuts, short_commands));
+      note($sformatf("%s: Vout within 10 mV of the reference: positions %s", label, spread));
+      note($sformatf("%s: Vout more than 10 mV below it: positions %s", label, sag_spread));
+      table_rows.push_back($sformatf(
+                           "position PERIOD %0d Vin %0.0f DIODE %0d: within 10 mV: cuts %0d, earliest %0d, latest %0d, uncut at the limit %0d; sagging: cuts %0d, earliest %0d, latest %0d, uncut at the limit %0d",
+                           period, vin, diode, regulated, regulated > 0 ? earliest : 0,
+                           regulated > 0 ? latest : 0, uncut_at_limit - sag_uncut_at_limit, sagged,
+                           sagged > 0 ? sag_earliest : 0, sagged > 0 ? sag_latest : 0,
+                           sag_uncut_at_limit));
+      if (sagged > 0 && sag_earliest > earliest) earliest = sag_earliest;
+      if (sagged > 0 && sag_latest < latest) latest = sag_latest;
+
+      check(lost == 0, $sformatf("%s: %0d cycles fell out of the plant history", label, lost));
+      check(slope_cycles == 0, $sformatf("%s: %0d cycles in slope mode", label, slope_cycles));
+      check(other_cuts == 0, $sformatf(
+            "%s: %0d cuts that the model does not give to the pre-check", label, other_cuts));
+      check(cuts >= 20 * num_phases, $sformatf("%s: only %0d pre-check cuts", label, cuts));
+      check(no_crossing == 0, $sformatf(
+            "%s: %0d cut pulses would not have reached the limit within %0d clocks after their on-time",
+            label, no_crossing, SPAN));
+      check(cuts == no_crossing || earliest <= 1, $sformatf(
+            "%s: a cut landed %0d clocks before the crossing", label, earliest));
+      check(cuts == no_crossing || latest >= 0, $sformatf(
+            "%s: a cut landed %0d clocks after the crossing", label, -latest));
+      check(uncut_at_limit == 0, $sformatf(
+            "%s: %0d uncut pulses reached the limit", label, uncut_at_limit));
+      check_no_faults(label);
+    endtask
+
+    task body();
+      int ton5, ton12;
+      // On-times for about 0.55 V out; at 300 kHz and 5 V that would leave
+      // post-blanking samples after BLANK 127, so that leg runs at 0.45 V
+      case (period)
+        1500: begin
+          ton12 = 69;
+          ton5  = 135;
+        end
+        450: begin
+          ton12 = 21;
+          ton5  = 50;
+        end
+        default: begin
+          ton12 = 5;
+          ton5  = 12;
+        end
+      endcase
+      leg(12.0, ton12);
+      leg(5.0, ton5);
+      foreach (table_rows[k]) note(table_rows[k]);
+    endtask
+  endclass
+
+  // Stale samples at 4 MHz in peak mode. A phase's samples are forced to full
+  // scale before a start, which ends the pulse at the earliest request in an
+  // ordinary cycle. The phase's first start after a commit activation (a new
+  // knee each time) still makes its pre-check, without the off-time fall, so
+  // it must end the same way. When every sample from 72 clocks before the
+  // start on is dropped, the newest sample is older than 60 clocks, and the
+  // pulse must run whole.
+  class fg_test_precheck_stale extends fg_test_base;
+    int ton = 5;
+    int limit;
+
+    function new(string name = "precheck_stale");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task read_count(int p, output int count);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_COUNT, raw);
+      count = int'(raw[15:0]);
+    endtask
+
+    // Activation clock of a commit copied in the clock just modelled
+    function longint next_activation();
+      longint t = sb.model.now + 1;
+      int m = sb.model.master;
+      int period = sb.model.act.period;
+      while (!(m == period - 1 && t - sb.model.copy_clock >= PREP_CLOCKS)) begin
+        t++;
+        m = (m == period - 1) ? 0 : m + 1;
+      end
+      return t;
+    endfunction
+
+    // Commanded on-time of the modelled cycle of phase p that starts in this
+    // model clock, -1 when there is none
+    function int commanded(int p, longint start);
+      for (int k = sb.cycles.size() - 1; k >= 0 && k >= sb.cycles.size() - 64; k--)
+        if (sb.cycles[k].phase == p && sb.cycles[k].start == start) return sb.cycles[k].ton;
+      return -1;
+    endfunction
+
+    // Forced start of phase p at model clock start: the pulse whole, or ended
+    // by a pre-check request with no clock to run, which lands at start +
+    // PRECHECK_LAT and cancels the pulse when the rise comes later
+    task forced_cycle(int p, longint start, bit whole, string label);
+      longint start_env = start + MODEL_CLOCK_OFFSET;
+      int first, last, pulses = 0, width = 0, ton, cut_width;
+      read_count(p, first);
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start_env - 12;
+      env.adc.force_until = start_env + 4;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start_env + 5);
+      env.adc.force_phase = -1;
+      wait_until_clock(start_env + 30);
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start_env &&
+            env.mon.pulses[k].rise < start_env + 30) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+        end
+      wait_clocks(40);
+      read_count(p, last);
+      ton = commanded(p, start);
+      cut_width = PRECHECK_LAT - cfg.dt_lh;
+      if (cut_width < 0) cut_width = 0;
+      if (cut_width > ton) cut_width = ton;
+      note($sformatf("%s phase %0d start %0d: TON %0d, %0d pulses of width %0d, COUNT %0d to %0d",
+                     label, p, start, ton, pulses, width, first, last));
+      check(ton > cut_width, $sformatf("%s phase %0d: no modelled cycle with a pulse to cut (TON %0d)",
+                                       label, p, ton));
+      if (whole)
+        check(pulses == 1 && width == ton && last == first, $sformatf(
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse of %0d",
+              label, p, pulses, width, last - first, ton));
+      else
+        check(pulses == (cut_width > 0 ? 1 : 0) && width == cut_width && last == first + 1,
+              $sformatf(
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected %0d clocks and a cut",
+              label, p, pulses, width, last - first, cut_width));
+    endtask
+
+    task after_activation(int p, int knee_code);
+      longint activation, start;
+      for (int q = 0; q < num_phases; q++) begin
+        cfg.knee_init[q] = knee_code;
+        regs.write_phase(q, PH_KNEE_INIT, 32'(knee_code));
+      end
+      regs.write("COMMIT", 1);
+      activation = next_activation();
+      start = activation + 1 + sb.model.offset[p];
+      check(start > sb.model.now + 20, "commit written too late for the forced samples");
+      forced_cycle(p, start, 0, "first cycle after an activation");
+      forced_cycle(p, start + cfg.period, 0, "second cycle after an activation");
+    endtask
+
+    task old_sample(int p);
+      longint start_env;
+      int first, last, pulses = 0, width = 0, ton;
+      start_env = env.mon.track[p].starts[$];
+      while (start_env < env.clock + 120) start_env += cfg.period;
+      read_count(p, first);
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start_env - 100;
+      env.adc.force_until = start_env - 73;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start_env - 73);
+      env.adc.force_phase = -1;
+      env.adc.gap_permille = 1000;
+      wait_until_clock(start_env + 4);
+      env.adc.gap_permille = 0;
+      wait_until_clock(start_env + 30);
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start_env &&
+            env.mon.pulses[k].rise < start_env + 30) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+        end
+      wait_clocks(40);
+      read_count(p, last);
+      ton = commanded(p, start_env - MODEL_CLOCK_OFFSET);
+      note($sformatf("old sample, phase %0d start %0d: TON %0d, %0d pulses of width %0d, COUNT %0d to %0d",
+                     p, start_env - MODEL_CLOCK_OFFSET, ton, pulses, width, first, last));
+      check(ton > 0, $sformatf("old sample, phase %0d: no modelled pulse (TON %0d)", p, ton));
+      check(pulses == 1 && width == ton && last == first, $sformatf(
+            "old sample, phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse of %0d",
+            p, pulses, width, last - first, ton));
+    endtask
+
+    task body();
+      bit ok;
+      int phases[2] = '{0, num_phases - 1};
+      // The reference sits 100 mV above the rail, so the loop stays at
+      // DUTY_MAX and every pulse runs MAX_ON
+      max_hold_rail(12.0, 0.65, 112, ton, 150e-9);
+      // Every phase switches, so the tested phases stay in the mask
+      cfg.auto_phase = 0;
+      limit = current_code(6.0, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = limit;
+        env.plant.isat_nominal[p] = 8.0;
+      end
+      reset_dut();
+      apply_settings();
+      start_up(0.65, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+
+      env.mon.keep_starts = 1;
+      env.mon.keep_pulses = 1;
+      for (int round = 0; round < 2; round++)
+        foreach (phases[i]) begin
+          after_activation(phases[i], limit + 8 * ((round + i) % 2));
+          wait_clocks(3 * cfg.period);
+          old_sample(phases[i]);
+          wait_clocks(3 * cfg.period);
+        end
+      env.mon.keep_pulses = 0;
+      env.mon.keep_starts = 0;
+    endtask
+  endclass
+
+  // The first pulse of every phase after a commit from 300 kHz to 4 MHz
+  // that lowers the knee to 5 A, under 22.7 A. At the activation the phase
+  // currents lie anywhere on the 15.6 A ripple of the 300 kHz cycle, so many
+  // first 4 MHz pulses start near or above the new knee. Each phase's first
+  // 4 MHz pulse whose plant current reaches the knee must have been cut, and
+  // the rail must then regulate at 4 MHz.
+  class fg_test_precheck_commit extends fg_test_base;
+    real vref = 0.75;
+    real knee = 5.0;
+
+    function new(string name = "precheck_commit");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] value;
+      int waited = 0, first_pulses = 0, reached = 0, uncut = 0, knee_code;
+      longint activation;
+      real limit;
+      bit seen[8];
+
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      cfg.peak_backstop = 1;
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = 10.0;
+      env.plant.iload = 22.7;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(30000);
+
+      // 4 MHz timing and the 5 A knee, committed together
+      knee_code = current_code(knee, sample_width);
+      limit = real'(knee_code) * isense_lsb(sample_width);
+      cfg.period  = 112;
+      cfg.max_on  = 112;
+      cfg.blank   = 4;
+      cfg.adc_lat = 1;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = knee_code;
+      program_settings();
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      regs.write("COMMIT", 1);
+      do begin
+        regs.read("COMMIT", value);
+        waited += 3;
+      end while (value[0] && waited < 4000);
+      check(!value[0], "commit still in flight at its timeout");
+      sync_models();
+      activation = sb.model.act_from[$] - 1;
+      wait_clocks(3 * 112);
+
+      // First pulse of each phase that starts after the activation
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        longint rise = c.rise + MODEL_CLOCK_OFFSET;
+        if (c.phase >= num_phases || c.start <= activation || seen[c.phase]) continue;
+        seen[c.phase] = 1;
+        if (c.skipped || c.ton <= 0) continue;
+        first_pulses++;
+        foreach (env.mon.pulses[i]) begin
+          fg_pulse_t pulse = env.mon.pulses[i];
+          if (pulse.phase != c.phase || pulse.rise != rise) continue;
+          if (pulse.peak >= limit) begin
+            reached++;
+            if (!pulse.truncated) begin
+              uncut++;
+              fail($sformatf(
+                   "phase %0d: first 4 MHz pulse %0d to %0d uncut, from %.2f A to %.2f A against the %.2f A knee",
+                   c.phase, pulse.rise, pulse.fall, pulse.rise_current, pulse.peak, limit));
+            end
+          end
+        end
+      end
+      env.mon.keep_pulses = 0;
+      note($sformatf(
+           "activation at %0d: %0d first 4 MHz pulses, %0d of them reached the %.2f A knee, %0d uncut",
+           activation, first_pulses, reached, limit, uncut));
+      check(first_pulses >= num_phases - 1, $sformatf("only %0d first 4 MHz pulses", first_pulses));
+      check(uncut == 0, $sformatf("%0d first 4 MHz pulses reached the knee uncut", uncut));
+
+      wait_clocks(30000);
+      check_regulation(vref, 0.010, 10000, "4 MHz");
+      check(vif.pgood === 1'b1, "pgood low at 4 MHz");
+      check_no_faults("end of run");
     endtask
   endclass
 
@@ -921,6 +1556,18 @@
       end
       "precheck_crossing": begin
         fg_test_precheck_crossing t = new();
+        return t;
+      end
+      "precheck_commit": begin
+        fg_test_precheck_commit t = new();
+        return t;
+      end
+      "precheck_stale": begin
+        fg_test_precheck_stale t = new();
+        return t;
+      end
+      "precheck_position": begin
+        fg_test_precheck_position t = new();
         return t;
       end
       default: return null;

@@ -387,7 +387,7 @@ module tb_regs;
     expected[ADDR_SAT_CFG] = 'h0322_0418;
     expected[ADDR_BASE_BOUND] = 'h100;
     expected[ADDR_VREF_SCALE] = 'h400;
-    expected[ADDR_VLOOP_CFG] = 'h4000;
+    expected[ADDR_VLOOP_CFG] = 'h34000;
     expected[ADDR_DUTY_MAX] = 'hE000;
     expected[ADDR_ADD_TH] = 'h1FFF;
     expected[ADDR_BALANCE] = 'h0100_0400;
@@ -398,6 +398,7 @@ module tb_regs;
     expected[ADDR_HICCUP] = 'h3_0400;
     expected[ADDR_PGOOD] = 'h1010;
     expected[ADDR_SAT_MARGIN] = 'h18;
+    expected[ADDR_PRECHECK] = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       expected[phase_reg(p, PH_GAIN)] = 'h800;
       expected[phase_reg(p, PH_KNEE_INIT)] = 'h1FFF;
