@@ -374,5 +374,5 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-80
      - The two input ranges leave cases out. Neither set was measured at the 8.5 V boundary. No hysteresis is given for the switch, so a drifting Vin would make software toggle COEF_SEL with a commit each time. ADC_LAT was given as following PERIOD, although it is the converter's latency. The claim that the reset values are safe does not hold for a large load release with the brake off.
      - low
-     - Recommended settings now give a switch band: software moves to the low range below 8.3 V and back above 8.7 V. ADC_LAT is the converter's own latency and a board setting. The reset-value claim now excludes a large load release. The compensator design script checks both sets at both ends of their ranges (phase margin 51.7 to 58.9 degrees, crossover 68 to 111 kHz), and the load steps at 8.5 V were run with both sets.
-     - Compensator design script, top-level load-step runs at 8.5 V with either set.
+     - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
+     - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).

@@ -678,10 +678,10 @@ A debounce count of zero acts as one. Debounce counters are cleared outside the 
 Recommended settings
 --------------------
 
-One setting of every loop, phase and protection field serves a rail like the reference board of the load-step section over each of two input ranges, 5 V to 8.5 V and 8.5 V to 12 V. The two compensator sets cover the two ranges. COEF_A holds the set for the high range and COEF_B the set for the low range, both are written in either range, and COEF_SEL picks the one in use, so a board whose input crosses 8.5 V changes only COEF_SEL. Software moves to the low range when Vin falls below 8.3 V and back to the high range when it rises above 8.7 V, so that a drifting input does not commit at every sample of telemetry. Every top-level test uses these settings unless it tests a setting.
+One setting of every loop, phase and protection field serves a rail like the reference board of the load-step section over each of two input ranges, 5 V to 10.6 V and 10.6 V to 12 V. The two compensator sets cover the two ranges. COEF_A holds the set for the high range and COEF_B the set for the low range, both are written in either range, and COEF_SEL picks the one in use, so a board whose input crosses 10.6 V changes only COEF_SEL. Software moves to the low range when Vin falls below 10.4 V and back to the high range when it rises above 10.8 V, so that a drifting input does not commit at every sample of telemetry. The boundary lies high because the vin5 set keeps its margin up to about 11 V (phase margin 61 degrees at a crossover of 138 kHz at 11.2 V on the model of the compensator design script), while the vin12 set, whose crossover falls with the input, recovered too slowly below about 10 V. For example, at 9.8 V and PERIOD 1500 the step from 3 A to 21 A recovered in 16,687 clocks with the vin12 set and in 9,730 at 10.2 V with the vin5 set (top-level test ``step_range`` at those inputs, ``make test``). Every top-level test uses these settings unless it tests a setting.
 
 ==============  ======================================  ======================================
-field           5 V to 8.5 V                            8.5 V to 12 V
+field           5 V to 10.6 V                           10.6 V to 12 V
 ==============  ======================================  ======================================
 COEF_A          B0 1087463, B1 -2161988, B2 1074562,    as in the low range
                 A1 8262779, A2 -4667556, A3 599081

@@ -39,8 +39,8 @@ SETS = [
 
 # Recommended set of each input range and the range's ends
 RANGES = [
-    ("vin5", 5.0, 8.5),
-    ("vin12", 8.5, 12.0),
+    ("vin5", 5.0, 11.2),
+    ("vin12", 10.0, 12.0),
 ]
 
 
