@@ -574,7 +574,7 @@ PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
 1500    12 V  140    simulator  51, 685   1, 1      0, 0    0, 0
                      Verilator  64, 682   1, 1      0, 0    0, 0
 1500    5 V   140    simulator  232, 766  2, 3      0, 0    0, 0
-                     Verilator  277, 922  2, 2      0, 0    0, 0
+                     Verilator  235, 958  2, 2      0, -1   0, 0
 450     12 V  140    simulator  30, 470   1, 1      0, 0    0, 0
                      Verilator  28, 471   1, 1      0, 0    0, 0
 450     5 V   140    simulator  78, 613   1, 3      0, 0    0, 0
@@ -585,8 +585,8 @@ PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
                      Verilator  81, 769   1, 1      1, 0    0, 0
 1500    12 V  0      simulator  59, 671   1, 1      0, 0    0, 0
                      Verilator  95, 800   1, 1      0, 0    0, 0
-1500    5 V   0      simulator  230, 922  2, 2      1, 0    0, 0
-                     Verilator  244, 927  2, 2      1, 0    0, 0
+1500    5 V   0      simulator  267, 870  2, 2      1, 0    0, 0
+                     Verilator  240, 861  2, 2      1, 0    0, 0
 450     12 V  0      simulator  30, 476   1, 1      1, 0    0, 0
                      Verilator  27, 510   1, 1      1, 0    0, 0
 450     5 V   0      simulator  83, 636   2, 3      1, 0    0, 0
@@ -597,7 +597,7 @@ PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
                      Verilator  83, 857   2, 2      1, 1    0, 0
 ======  ====  =====  =========  ========  ========  ======  ==================
 
-No cut landed after the crossing and no pulse reached the limit uncut in any line, in either simulator, so the rule never cut late. With DIODE 140 every 12 V leg lands each cut in the crossing clock or one clock before it, and so does every 5 V leg at 4 MHz. At 5 V the target is missed in two ways. Out of the specification's window (Vout more than PG_WIN, 32 mV, below the reference) the rule counts no fall by design, and cuts land up to three clocks early at 1 MHz and 300 kHz. At 300 kHz, with Vout within 10 mV of the reference, some cuts land two clocks early (25 of 232 in the simulator, 5 of 277 under Verilator), because over the 135-clock rise the plant's resistive drop makes the real rise about half a percent slower than R, which the budget of the specification counts only on the fall. With DIODE at its reset value every 5 V leg has cuts two clocks early, as the specification says. The failing lines are in the known issues.
+No pulse reached the limit uncut in any line, and only one cut landed after the crossing: under Verilator, at 300 kHz and 5 V with DIODE 140, one of 958 cuts with Vout more than 10 mV below the reference came a clock late, which the specification's budget allows for a rail up to PG_WIN below its reference at a 135-clock rise. With DIODE 140 every 12 V leg lands each cut in the crossing clock or one clock before it, and so does every 5 V leg at 4 MHz. At 5 V the target is missed in two ways. Out of the specification's window (Vout more than PG_WIN, 32 mV, below the reference) the rule counts no fall by design, and cuts land up to three clocks early at 1 MHz and 300 kHz. At 300 kHz, with Vout within 10 mV of the reference, some cuts land two clocks early (25 of 232 in the simulator, 11 of 235 under Verilator), because over the 135-clock rise the plant's resistive drop makes the real rise about half a percent slower than R, which the budget of the specification counts only on the fall. With DIODE at its reset value every 5 V leg has cuts two clocks early, as the specification says. The failing lines are in the known issues.
 
 The sweep spends most of its cuts at its top, where the rail sags, so the lines have 27 to 277 cuts with Vout within 10 mV of the reference and 422 to 927 below it. Each line takes 30 to 55 s in the simulator and two to three minutes under Verilator.
 
@@ -619,8 +619,8 @@ regulate_trunc_4m    simulator  fail, a pulse was cut before the step  0.5537   
                      Verilator  fail, a pulse was cut before the step  0.5533                        0.4931 to 0.5657 V, 5.042 A
 regulate_trunc_300k  simulator  pass                                   0.7526                        0.6450 to 0.7884 V, 16.271 A
                      Verilator  pass                                   0.7525                        0.6485 to 0.7876 V, 16.266 A
-freq_change_pending  simulator  pass                                   4 MHz 0.7492, 300 kHz 0.7512  0.7013 to 0.7898 V
-                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7511  0.6993 to 0.7908 V
+freq_change_pending  simulator  pass                                   4 MHz 0.7492, 300 kHz 0.7508  0.6995 to 0.7850 V
+                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7511  0.6969 to 0.7901 V
 freq_pending_down    simulator  pass                                   300 kHz 0.7512                3 cut pending, 0.7283 to 0.7912 V
                      Verilator  pass                                   300 kHz 0.7516                1 cut pending, 0.7253 to 0.7907 V
 ===================  =========  =====================================  ============================  =====================================================
