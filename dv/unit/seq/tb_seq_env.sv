@@ -167,12 +167,17 @@ module tb_seq_env
   int                   m_ocp       [ NUM_PHASES];
   bit [FAULT_KINDS-1:0] m_fault;
   int                   m_ocp_phase;
+  int                   m_taper;
+  bit m_brake, m_armed;
+  int m_peak;
 
   // What the tests look at
   int                   fault_count [FAULT_KINDS];
   int                   state_visits[          8];
   int                   restarts;
   int                   pgood_rises;
+  int                   brakes;
+  int                   brake_releases;
 
   function automatic int debounce(input int count);
     return (count == 0) ? 1 : count;
@@ -198,7 +203,19 @@ module tb_seq_env
     for (int p = 0; p < NUM_PHASES; p++) m_ocp[p] = 0;
     m_fault = '0;
     m_ocp_phase = 0;
+    m_taper = 0;
+    m_brake = 1'b0;
+    m_armed = 1'b0;
   endtask
+
+  // Taper exponent of a distance from the target, in codes
+  function automatic int taper_of(input int distance);
+    if (distance <= 16) return 4;
+    if (distance <= 32) return 3;
+    if (distance <= 64) return 2;
+    if (distance <= 128) return 1;
+    return 0;
+  endfunction
 
   function automatic void report_error(input string text);
     errors++;
@@ -222,11 +239,14 @@ module tb_seq_env
       report_error($sformatf("retries %0d expected %0d", stat.retry_count, m_retry));
     if (m_fault[FAULT_OCP] && stat.ocp_phase !== PHASE_IDX_W'(m_ocp_phase))
       report_error($sformatf("ocp phase %0d expected %0d", stat.ocp_phase, m_ocp_phase));
+    if (stat.brake !== m_brake) report_error($sformatf("brake %0d expected %0d", stat.brake, m_brake));
   endtask
 
   task automatic model_step();
     cfg_t c;
     bit en, protect, in_run, err_valid, ovp_hit, uvp_hit, in_window, start_ok, wait_done;
+    bit release_hit, brake_next;
+    int taper_next;
     bit [FAULT_KINDS-1:0] faults;
     bit ocp_trip[NUM_PHASES];
     bit ocp_seen[NUM_PHASES];
@@ -289,9 +309,25 @@ module tb_seq_env
       else if (ocp_seen[p]) m_ocp[p] = ocp_over[p] ? ((m_ocp[p] < 15) ? m_ocp[p] + 1 : 15) : 0;
     end
 
+    // Release brake: armed by a sample above the threshold in run, engaged by
+    // the next one at or below it, released two codes past the lowest error
+    release_hit = (c.release_th != 0) && (err <= -int'(c.release_th));
+    brake_next = m_brake;
+    if (next != SEQ_RUN) brake_next = 1'b0;
+    else if (err_valid) brake_next = m_brake ? (err < m_peak + 2) : (m_armed && release_hit);
+    if (brake_next && !m_brake) brakes++;
+    if (!brake_next && m_brake && next == SEQ_RUN) brake_releases++;
+    if (next != SEQ_RUN) m_armed = 1'b0;
+    else if (err_valid) m_armed = in_run && !release_hit;
+    if (err_valid && (!m_brake || err < m_peak)) m_peak = err;
+
     // Kill, retries and hiccup timer
-    if (next != SEQ_FAULT_WAIT && next != SEQ_LATCHED) m_kill = KILL_NONE;
-    else if (m_kill == KILL_NONE) m_kill = faults[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
+    if (next != SEQ_FAULT_WAIT && next != SEQ_LATCHED) begin
+      m_kill = brake_next ? KILL_LS_TIME : KILL_NONE;
+    end else if (m_state != SEQ_FAULT_WAIT && m_state != SEQ_LATCHED) begin
+      m_kill = faults[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
+    end
+    m_brake = brake_next;
     if (next == SEQ_OFF) m_retry = 0;
     else if (next == SEQ_FAULT_WAIT && m_state != SEQ_FAULT_WAIT) m_retry++;
     m_wait  = (m_state == SEQ_FAULT_WAIT) ? m_wait + 1 : 0;
@@ -299,7 +335,13 @@ module tb_seq_env
     if (en && first_ocp >= 0) m_ocp_phase = first_ocp;
     for (int k = 0; k < FAULT_KINDS; k++) fault_count[k] += int'(m_fault[k]);
 
-    // Reference ramp
+    // Reference ramp, with the taper of the previous clock
+    begin
+      int distance;
+      distance = int'(c.vref_target) - m_vref;
+      if (distance < 0) distance = -distance;
+      taper_next = c.ss_taper ? taper_of(distance) : 0;
+    end
     if (!(ramp_state(m_state) && ramp_state(next))) begin
       m_vref = 0;
       m_ramp = 0;
@@ -307,7 +349,7 @@ module tb_seq_env
       m_ramp = 0;
     end else begin
       int interval;
-      interval = in_run ? int'(c.dvfs_interval) : int'(c.ss_interval);
+      interval = in_run ? int'(c.dvfs_interval) : int'(c.ss_interval) << m_taper;
       if (m_ramp + 1 >= interval) begin
         m_ramp = 0;
         m_vref = (m_vref < int'(c.vref_target)) ? m_vref + 1 : m_vref - 1;
@@ -333,6 +375,7 @@ module tb_seq_env
       end
     end
 
+    m_taper = taper_next;
     m_restart = (next == SEQ_PREBIAS) && (m_state != SEQ_PREBIAS);
     if (m_restart) restarts++;
     m_run = (next == SEQ_SOFT_START) || (next == SEQ_RUN);
@@ -390,7 +433,7 @@ module tb_seq_env
     set_cfg(c);
     vout = 0;
     cfg.enable = 1'b1;
-    wait_state(SEQ_RUN, 20 * target * (int'(c.ss_interval) + 1) + 100);
+    wait_state(SEQ_RUN, 20 * (target + 512) * (int'(c.ss_interval) + 1) + 100);
   endtask
 
   task automatic do_reset(input int length);
@@ -723,6 +766,127 @@ module tb_seq_env
     end
   endtask
 
+  // One error sample of the given value, then a few clocks
+  task automatic send_error(input int value);
+    err_value = value;
+    err_force = 1;
+    while (err_force > 0) @(negedge clk);
+    clocks(2);
+  endtask
+
+  // Brake engaged by a crossing, held to the turn, never by an output that
+  // enters run above the threshold, and handed over to faults and stops
+  task automatic t_brake();
+    cfg_t c;
+    int engaged;
+    budget = 200000;
+    c = cfg.active;
+    c.ss_interval = 16'd2;
+    c.release_th = 8'd20;
+    c.ovp_th = 8'd60;
+    c.vdeb = 4'd2;
+    c.hiccup_time = 16'd1;
+    c.retry_max = 4'd8;
+    set_cfg(c);
+    err_gap = 16;
+    err_noise = 0;
+    track = 1'b1;
+    start_up(200);
+
+    // Crossing, deeper, turn by two
+    send_error(-5);
+    send_error(-20);
+    expect_true(seq.kill == KILL_LS_TIME && m_brake, "brake not engaged at the threshold");
+    send_error(-30);
+    send_error(-35);
+    send_error(-34);
+    expect_true(m_brake, "brake released one code past the peak");
+    send_error(-33);
+    expect_true(!m_brake && seq.kill == KILL_NONE, "brake held two codes past the peak");
+    // Below the threshold after a release: not armed again until above it
+    send_error(-40);
+    expect_true(!m_brake, "brake engaged without a crossing");
+    send_error(-10);
+    send_error(-21);
+    expect_true(m_brake, "brake not engaged after re-arming");
+    send_error(0);
+    expect_true(!m_brake, "brake held after the error came back");
+
+    // OVP while braked takes the kill over
+    send_error(-1);
+    send_error(-25);
+    engaged = brakes;
+    send_error(-60);
+    send_error(-62);
+    expect_true(m_state == SEQ_FAULT_WAIT && m_kill == KILL_LS_TIME && !m_brake,
+                "OVP did not take over from the brake");
+    wait_state(SEQ_RUN, 20000);
+
+    // An output above the threshold at run does not brake
+    cfg.enable = 1'b0;
+    clocks(3);
+    err_offset = -30;
+    start_up(200);
+    clocks(200);
+    expect_true(!m_brake && m_state == SEQ_RUN, "brake engaged on entering run above the threshold");
+    err_offset = 0;
+
+    // EN low while braked
+    send_error(-5);
+    send_error(-22);
+    expect_true(m_brake, "brake not engaged before the stop");
+    cfg.enable = 1'b0;
+    clocks(3);
+    expect_true(!m_brake && seq.kill == KILL_NONE, "brake held after EN fell");
+
+    // Zero threshold never brakes
+    c.release_th = 8'd0;
+    set_cfg(c);
+    start_up(200);
+    send_error(-5);
+    send_error(-50);
+    expect_true(!m_brake, "brake with RELEASE_TH zero");
+    expect_true(brakes >= 4 && brake_releases >= 2, "brake cases not reached");
+  endtask
+
+  // The taper adds exactly 512 intervals to a ramp of more than 128 codes
+  task automatic t_taper();
+    cfg_t c;
+    longint plain, tapered, begin_clock;
+    budget = 200000;
+    err_on = 1'b0;
+    c = cfg.active;
+    c.ss_interval = 16'd5;
+    set_cfg(c);
+    begin_clock = cycle;
+    start_up(300);
+    plain = cycle - begin_clock;
+    cfg.enable = 1'b0;
+    clocks(3);
+    c.ss_taper = 1'b1;
+    set_cfg(c);
+    begin_clock = cycle;
+    start_up(300);
+    tapered = cycle - begin_clock;
+    expect_true(tapered - plain == 512 * 5, $sformatf(
+                "taper added %0d clocks, expected %0d", tapered - plain, 512 * 5));
+    // Down from above the target, and short ramps inside the taper
+    c.dvfs_interval = 16'd1;
+    c.vref_target = 12'd600;
+    set_cfg(c);
+    clocks(400);
+    cfg.enable = 1'b0;
+    clocks(3);
+    for (int round = 0; round < 6; round++) begin
+      c.vref_target = 12'($urandom_range(1, 140));
+      c.ss_interval = 16'($urandom_range(0, 3));
+      set_cfg(c);
+      start_up(int'(c.vref_target));
+      cfg.enable = 1'b0;
+      clocks(3);
+    end
+  endtask
+
   task automatic t_random_rounds(input int rounds);
     cfg_t c;
     for (int round = 0; round < rounds; round++) begin
@@ -739,6 +903,8 @@ module tb_seq_env
       c.retry_max = 4'($urandom);
       c.pg_win = 8'($urandom_range(0, 60));
       c.pg_deb = 8'($urandom_range(0, 20));
+      c.release_th = ($urandom_range(3) == 0) ? 8'd0 : 8'($urandom_range(1, 60));
+      c.ss_taper = 1'($urandom);
       set_cfg(c);
       for (int p = 0; p < NUM_PHASES; p++) level[p] = int'($urandom_range(0, CUR_HI));
       vout = int'($urandom_range(0, 400));
@@ -765,7 +931,7 @@ module tb_seq_env
     if ($isunknown(
             {seq.state, seq.run, seq.kill, seq.vref, seq.restart, vref_code, pgood}
         ) || $isunknown(
-            {stat.fault, stat.ocp_phase, stat.pgood, stat.retry_count}
+            {stat.fault, stat.ocp_phase, stat.pgood, stat.retry_count, stat.brake}
         ))
       report_error("outputs unknown after reset");
     t_random_rounds(10);
@@ -801,6 +967,8 @@ module tb_seq_env
     for (int s = 0; s < 8; s++) state_visits[s] = 0;
     restarts = 0;
     pgood_rises = 0;
+    brakes = 0;
+    brake_releases = 0;
     do_reset(4);
     clocks(5);
 
@@ -815,6 +983,8 @@ module tb_seq_env
       "pgood_hold":  t_pgood_hold();
       "reset":       t_reset();
       "random":      t_random();
+      "brake":       t_brake();
+      "taper":       t_taper();
       "rand_init":   t_rand_init();
       default:       report_error($sformatf("unknown test %s", test_name));
     endcase
