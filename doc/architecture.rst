@@ -104,6 +104,8 @@ fg_phase averages each phase's current over whole switching cycles, adds and dro
 
 fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code, takes off the share of DT_LH in the period when LEAD_EN is set, and writes that duty into its history, and no phase starts until the loop has its first command. The DT_LH share is there because soft start normally runs unloaded. The valley current is then negative, and the high side's body diode conducts through DT_LH, so the rail would otherwise climb by about Vin * DT_LH / PERIOD above the reference (55 mV in our 0.72 V start) before the slow integrator could pull it back. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
 
+Two parts of fg_seq are there for the edges of the range. At PERIOD 112 the four clocks of DT_LH are a large share of the period, and the ramp's own charging current is enough to keep the valley current near zero, so the loop ends soft start at a duty well above the one that holds an unloaded rail. With SS_TAPER the ramp interval doubles at 128, 64, 32 and 16 codes from the target, and the loop follows the current down instead of meeting the whole step at once. The second part is the release brake. A large load release at 300 kHz leaves every phase firing for several samples, because the type III set answers a steady error only through its integrator. When the error crosses RELEASE_TH, fg_seq raises the OVP kind of kill without leaving run, and it drops it again two codes past the lowest error, near the peak. A running minimum and one compare per sample are all it needs. The taper's exponent is registered from the previous clock's reference, so the distance subtract stays off the ramp's compare.
+
 Current balance
 ---------------
 

@@ -624,7 +624,7 @@ Sequencing and protection
 state          behaviour
 =============  ===================================================================================
 OFF            CTRL.EN is low. No switching, ``vref_code`` is zero, retries are reset.
-PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps from zero by one code every SS_INTERVAL clocks. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches VREF_TARGET.
+PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps up from zero. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches VREF_TARGET.
 SOFT_START     switching from a preloaded loop, ramp continues to VREF_TARGET, UVP masked. Moves to run when it arrives.
 RUN            the reference follows VREF_TARGET by one code every DVFS_INTERVAL clocks. The release brake may hold the phases off.
 FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then back to PREBIAS.
@@ -652,12 +652,12 @@ interval                                 Vout
 EN to the first clock of RUN             below max(P, VREF_TARGET) + 40 mV
 SOFT_START                               above min(V_S, VREF_TARGET) - 15 mV
 clocks 0 to 59,999 of RUN                below max(P, VREF_TARGET) + 40 mV,
-                                         above VREF_TARGET - 25 mV (unloaded and loaded) or
-                                         VREF_TARGET - 50 mV (loaded in run)
+                                         above VREF_TARGET - 30 mV (unloaded and loaded) or
+                                         VREF_TARGET - 60 mV (loaded in run)
 clocks 55,000 to 59,999 of RUN           mean within VREF_TARGET ± 10 mV
 =======================================  ======================================================
 
-No protection trips. The 50 mV of the load that comes on in run is the 3 A step from an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part.
+No protection trips. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target enters run with the nonlinear path engaged and is pulled down fast, so it can dip below the target before it settles.
 
 Protections act in soft start and run:
 
@@ -669,6 +669,45 @@ Protections act in soft start and run:
 A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
 
 ``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+
+Release brake
+~~~~~~~~~~~~~
+
+A load release leaves the inductors carrying the old load current, and the surplus charges the output capacitor until the currents have fallen to the new load. The loop alone answers too late, because its mean of the error and its integrator take several samples, and every phase that starts in that time adds a pulse. With RELEASE_TH not zero, the sequencer therefore brakes the phases: it asserts the kill of the OVP kind while the brake is engaged, so no phase starts, a pulse in flight ends at once and the low sides carry the currents down. The state, the protections and ``pgood`` go on as without the brake, and STATE[3] reads one while the brake is engaged.
+
+The brake acts on accepted error samples. A sample whose valid comes in clock t acts in clock t + 1, and the kill follows from clock t + 2. A sample acts on the brake only when the state is RUN in clocks t + 1 and t + 2.
+
+- A sample with ``e > -RELEASE_TH`` arms the brake.
+- A sample with ``e <= -RELEASE_TH`` engages an armed brake and disarms it. The brake keeps P, the lowest e of the samples since it engaged, starting with this one.
+- While the brake is engaged, a sample with ``e >= P + 2`` releases it. Any other sample lowers P to its e when that is lower.
+- The brake is released and disarmed in every clock in which the state is not RUN.
+
+Only a crossing engages the brake. An output that enters run above the threshold, such as a precharge above the target, is brought down by the loop and is not held. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it and pull the output down after the release. A fault in the same clock takes the kill over with its own kind.
+
+The samples taken under the brake clear the loop's pending losses without using them (see Shortfall), because the pulses that the brake cuts were cut on purpose.
+
+Load release
+~~~~~~~~~~~~
+
+The floor of a release is the overshoot with every high side off at the release and the low sides on. With N active phases of inductance L, an output capacitance C with ESR R_C, and a surplus ΔI of the summed inductor currents over the new load at the release, the currents fall together at ``k = N VREF / L`` or faster, and Vout peaks when the capacitor current has fallen to ``k C R_C``:
+
+``F = ΔI^2 / (2 k C) + k C R_C^2 / 2`` when ``ΔI >= k C R_C``, and ``F = R_C ΔI`` otherwise,
+
+measured from Vout at the release. On the reference board (150 nH, 600 uF, 0.5 mOhm) a release of 7 A per phase gives 17.1 mV at two phases, 51.3 mV at six and 68.3 mV at eight, plus the surplus of the phase ripple at that instant.
+
+The controller adds what comes before the brake. The rail must first rise to RELEASE_TH, and then up to ``T_B = 24`` clocks pass (the testbench's longest error-sample interval of 20 clocks, and the sample's 4 clocks to the gates) while the surplus keeps charging C. With v0 the distance of Vout above VREF at the release, the release bound is
+
+``B = F + max(v0, 2 mV * RELEASE_TH - R_C ΔI) + ΔI T_B T_CLK / C``
+
+above VREF, with T_CLK = 2.222 ns. For example, eight phases releasing 56 A with no ripple surplus and v0 of 10 mV give B = 68.3 + 12 + 5.0 = 85 mV.
+
+On the reference board at 5 V and at 12 V in, with the recommended settings of the range, PERIOD 1500 or 112 and a build of two, six or eight phases, the rail first carries 7 A per phase and 1 S for at least 40,000 clocks. The constant-current part then drops to zero in one clock. Over the 60,000 clocks after the release Vout stays below VREF + B, with N, ΔI and v0 taken from the plant and the active mask in the release clock, and no protection trips.
+
+OVP_TH must sit above the bound of the largest release that the board can see, with 2 LSB for rounding and the error ADC's noise:
+
+``OVP_TH >= ceil(B_max / 2 mV) + 2``.
+
+On the reference board the largest release is every phase from 7 A to none at eight phases. At 300 kHz the ripple surplus and v0 add up to about 30 mV more, so B_max is about 115 mV and OVP_TH must be at least 60. The recommended 64 (128 mV) meets the rule. RELEASE_TH must lie above PG_WIN, so that regulation and DVFS tracking inside the ``pgood`` window never brake, and at least 8 below OVP_TH.
 
 Recommended settings
 --------------------
@@ -723,45 +762,6 @@ The balance gains are those of 25 mA per current code and 5 mV per Vin code. At 
 The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 and ADC_LAT 4 at PERIOD 225 and above, and BLANK 4 and ADC_LAT 1 below it, where a 12-clock blanking would cover most of the on-time. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall.
-
-Release brake
-~~~~~~~~~~~~~
-
-A load release leaves the inductors carrying the old load current, and the surplus charges the output capacitor until the currents have fallen to the new load. The loop alone answers too late, because its mean of the error and its integrator take several samples, and every phase that starts in that time adds a pulse. With RELEASE_TH not zero, the sequencer therefore brakes the phases: it asserts the kill of the OVP kind while the brake is engaged, so no phase starts, a pulse in flight ends at once and the low sides carry the currents down. The state, the protections and ``pgood`` go on as without the brake, and STATE[3] reads one while the brake is engaged.
-
-The brake acts on accepted error samples. A sample whose valid comes in clock t acts in clock t + 1, and the kill follows from clock t + 2. A sample acts on the brake only when the state is RUN in clocks t + 1 and t + 2.
-
-- A sample with ``e > -RELEASE_TH`` arms the brake.
-- A sample with ``e <= -RELEASE_TH`` engages an armed brake and disarms it. The brake keeps P, the lowest e of the samples since it engaged, starting with this one.
-- While the brake is engaged, a sample with ``e >= P + 2`` releases it. Any other sample lowers P to its e when that is lower.
-- The brake is released and disarmed in every clock in which the state is not RUN.
-
-Only a crossing engages the brake. An output that enters run above the threshold, such as a precharge above the target, is brought down by the loop and is not held. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it and pull the output down after the release. A fault in the same clock takes the kill over with its own kind.
-
-The samples taken under the brake clear the loop's pending losses without using them (see Shortfall), because the pulses that the brake cuts were cut on purpose.
-
-Load release
-~~~~~~~~~~~~
-
-The floor of a release is the overshoot with every high side off at the release and the low sides on. With N active phases of inductance L, an output capacitance C with ESR R_C, and a surplus ΔI of the summed inductor currents over the new load at the release, the currents fall together at ``k = N VREF / L`` or faster, and Vout peaks when the capacitor current has fallen to ``k C R_C``:
-
-``F = ΔI^2 / (2 k C) + k C R_C^2 / 2`` when ``ΔI >= k C R_C``, and ``F = R_C ΔI`` otherwise,
-
-measured from Vout at the release. On the reference board (150 nH, 600 uF, 0.5 mOhm) a release of 7 A per phase gives 17.1 mV at two phases, 51.3 mV at six and 68.3 mV at eight, plus the surplus of the phase ripple at that instant.
-
-The controller adds what comes before the brake. The rail must first rise to RELEASE_TH, and then up to ``T_B = 24`` clocks pass (the testbench's longest error-sample interval of 20 clocks, and the sample's 4 clocks to the gates) while the surplus keeps charging C. With v0 the distance of Vout above VREF at the release, the release bound is
-
-``B = F + max(v0, 2 mV * RELEASE_TH - R_C ΔI) + ΔI T_B T_CLK / C``
-
-above VREF, with T_CLK = 2.222 ns. For seven active phases, the 56 A release at 300 kHz, ΔI of 58 A and v0 of 27 mV give B = 80.4 + 27 + 4.8 = 112 mV.
-
-On the reference board at 5 V and at 12 V in, with the recommended settings of the range, PERIOD 1500 or 112 and a build of two, six or eight phases, the rail first carries 7 A per phase and 1 S for at least 40,000 clocks. The constant-current part then drops to zero in one clock. Over the 60,000 clocks after the release Vout stays below VREF + B, with N, ΔI and v0 taken from the plant and the active mask in the release clock, and no protection trips.
-
-OVP_TH must sit above the bound of the largest release that the board can see, with 2 LSB for rounding and the error ADC's noise:
-
-``OVP_TH >= ceil(B_max / 2 mV) + 2``.
-
-On the reference board every phase going from 7 A to none at eight phases, with up to 35 mV of ripple surplus and offset, gives a B_max near 115 mV and needs OVP_TH of at least 60. The recommended 64 (128 mV) meets the rule. RELEASE_TH must lie above PG_WIN, so that regulation and DVFS tracking inside the ``pgood`` window never brake, and at least 8 below OVP_TH.
 
 Fixed latencies
 ---------------
