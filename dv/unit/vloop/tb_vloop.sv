@@ -64,6 +64,8 @@ module tb_vloop;
   int edge_pct;
   bit nl_mix;
   int lost_max;
+  int brake_per_10k;
+  int brake_left;
   int start_per_10k;
   bit aw_random;
   bit ff_mode;
@@ -362,8 +364,12 @@ module tb_vloop;
         restart_pending = 1'b1;
       end
     end
+    seq_bus.kill = KILL_NONE;
     if (stop_left > 0) begin
       seq_bus.state   = stop_state;
+      if (stop_state == SEQ_FAULT_WAIT || stop_state == SEQ_LATCHED) begin
+        seq_bus.kill = (stop_state == SEQ_FAULT_WAIT) ? KILL_LS_TIME : KILL_LS_OFF;
+      end
       seq_bus.restart = restart_pending;
       restart_pending = 1'b0;
       stop_left--;
@@ -376,7 +382,15 @@ module tb_vloop;
       soft_left--;
     end else begin
       seq_bus.state = SEQ_RUN;
+      // Release brake of the sequencer, a kill in run for a few samples
+      // Drawn only when asked for, so the other tests keep their random streams
+      if (brake_left == 0 && brake_per_10k > 0 && chance(brake_per_10k)) brake_left = pick(20, 300);
+      if (brake_left > 0) begin
+        seq_bus.kill = KILL_LS_TIME;
+        brake_left--;
+      end
     end
+    if (seq_bus.state != SEQ_RUN) brake_left = 0;
     if ($urandom_range(99) < vref_change_pct) begin
       // Ramps move one code at a time; a few jumps check the sign of larger moves
       if (chance(200)) ramp_down = !ramp_down;
@@ -446,6 +460,7 @@ module tb_vloop;
     in.valid = verr_valid;
     in.code = int'($signed(verr_code));
     in.running = (seq_bus.state == SEQ_SOFT_START || seq_bus.state == SEQ_RUN) && !seq_bus.restart;
+    in.braked = seq_bus.kill != KILL_NONE;
     in.state = seq_bus.state;
     in.vref = int'(seq_bus.vref);
     in.vref_scale = int'(active.vref_scale);
@@ -635,6 +650,8 @@ module tb_vloop;
     edge_pct = 0;
     nl_mix = 0;
     lost_max = 0;
+    brake_per_10k = 0;
+    brake_left = 0;
     start_per_10k = 50;
     aw_random = 0;
     ff_mode = 0;
@@ -770,6 +787,19 @@ module tb_vloop;
         gap_max = 200;
         report_pct = 25;
         cfg_change_per_10k = 30;
+      end
+      "brake_shortfall": begin
+        // Pulses cut while the sequencer brakes in run, with stops in between
+        budget = 400_000;
+        want_samples = 3000;
+        gap_max = 60;
+        report_pct = 3;
+        lost_max = 40;
+        start_per_10k = 200;
+        brake_per_10k = 30;
+        stop_per_10k = 5;
+        restart_per_10k = 3;
+        nl_random = 1;
       end
       "early_valid": begin
         budget = 150_000;
@@ -916,6 +946,12 @@ module tb_vloop;
           );
         end
       end
+      "brake_shortfall": begin
+        if (model.sf_braked < 50 || model.sf_used < 100) begin
+          return $sformatf("shortfall dropped under the brake %0d times, used %0d times",
+                           model.sf_braked, model.sf_used);
+        end
+      end
       "early_valid": if (model.early == 0) return "no early valid";
       "preload": begin
         if (resets < 5) return "too few resets";
@@ -968,6 +1004,8 @@ module tb_vloop;
     verr_valid = 1'b0;
     seq_bus.state = SEQ_PREBIAS;
     seq_bus.restart = 1'b0;
+    seq_bus.kill = KILL_NONE;
+    brake_left = 0;
     repeat (hold) begin
       vin_valid = 1'($urandom);
       vin_code  = VIN_W'($urandom);
@@ -1032,6 +1070,7 @@ module tb_vloop;
     vin_code = '0;
     seq_bus.state = SEQ_PREBIAS;
     seq_bus.restart = 1'b0;
+    seq_bus.kill = KILL_NONE;
     seq_bus.vref = VREF_W'($urandom);
     pwm_bus.report_valid = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin

@@ -20,6 +20,7 @@ package vloop_ref_pkg;
     bit         valid;
     int         code;
     bit         running;
+    bit         braked;
     seq_state_e state;
     int         vref;
     int         vref_scale;
@@ -196,6 +197,7 @@ package vloop_ref_pkg;
     int        ff_sat;
     int        ff_clamped;
     int        sf_dropped;
+    int        sf_braked;
     int        sf_after_drop;
     bit        dropped_last;
     int        ready_rises;
@@ -552,8 +554,10 @@ package vloop_ref_pkg;
         sf_limited++;
       end
 
-      // An engaged sample throws P away instead of lowering the history with it
-      if (engage) begin
+      // An engaged sample, or one under the sequencer's release brake, throws P away instead
+      // of lowering the history with it
+      if (engage || in.braked) begin
+        if (sf != 0 && !engage) sf_braked++;
         if (sf != 0) sf_dropped++;
         dropped_last = sf != 0;
         sf = 0;
