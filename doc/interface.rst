@@ -159,8 +159,8 @@ offset   name          fields                                                   
 0x080    PHASE_TIMING  [7:0] DWELL, frames; [15:8] SHED_COUNT, cycles              8, 0
 0x084    VREF_TARGET   [11:0] DAC code                                             0
 0x088    SLEW          [15:0] SS_INTERVAL, [31:16] DVFS_INTERVAL, clocks per code  64, 64
-0x08C    VPROT         [7:0] OVP_TH, [15:8] UVP_TH, [19:16] VDEB,                  64, 64, 4, 0, 0
-                       [27:20] RELEASE_TH, [28] SS_TAPER
+0x08C    VPROT         [7:0] OVP_TH, [15:8] UVP_TH, [19:16] VDEB,                  64, 64, 4, 0, 0, 0
+                       [27:20] RELEASE_TH, [28] SS_TAPER, [29] PRE_TRACK
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
@@ -542,6 +542,7 @@ The history, the error samples and the pending losses are cleared in every clock
 
 where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. The recommended settings set LEAD_EN for every start, loaded ones included. Under load a preload low by LEAD makes the loop catch up from below, and with SS_INTERVAL 48, no feed-forward and no taper a start from 0.4 V with 6 A on during pre-bias overshot into OVP that way. With the recommended ramp and FF_EN the catch-up stays inside the start bounds. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame that takes it is given under "Phase management". For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
+
 Load steps with the nonlinear path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -624,16 +625,16 @@ Sequencing and protection
 state          behaviour
 =============  ===================================================================================
 OFF            CTRL.EN is low. No switching, ``vref_code`` is zero, retries are reset.
-PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps up from zero. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches VREF_TARGET.
-SOFT_START     switching from a preloaded loop, ramp continues to VREF_TARGET, UVP masked. Moves to run when it arrives.
+PREBIAS        entered when EN is set. Gates stay off and OVP and UVP are masked while the reference ramps up from zero towards the pre-bias top. Moves to soft start at the first accepted error sample that is not negative, or when the ramp reaches the top.
+SOFT_START     switching from a preloaded loop, ramp continues to VREF_TARGET, up or down, UVP masked. Moves to run when it arrives.
 RUN            the reference follows VREF_TARGET by one code every DVFS_INTERVAL clocks. The release brake may hold the phases off.
 FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then back to PREBIAS.
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
-A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). An output above VREF_TARGET (but below the OVP threshold) keeps the gates off until the ramp reaches the target, passes through soft start in one clock, and is brought down to the target by the loop in run. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
+A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). The pre-bias top is VREF_TARGET when PRE_TRACK is clear. With PRE_TRACK set it is ``min(4095, VREF_TARGET + 4 * OVP_TH)``, the OVP level in reference codes. An output above VREF_TARGET but below the top then keeps the gates off until the reference has climbed to it, and soft start ramps it down to the target. Without PRE_TRACK such an output passes through soft start in one clock and is brought down by the loop in run, where the nonlinear path sees the whole difference at once. An output above the top starts soft start at the top and trips OVP. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
-The reference steps by one code towards VREF_TARGET, up or down, whenever the ramp timer reaches the interval I. The timer starts at zero in the first PREBIAS clock E, counts every clock, and restarts at each step, so without the taper below the reference reaches code k in clock E + k I. The timer carries over from PREBIAS into SOFT_START. In run I is DVFS_INTERVAL and the timer rests while the reference equals the target, so the first step comes DVFS_INTERVAL clocks after the target moves. In PREBIAS and SOFT_START I is ``SS_INTERVAL * 2^s``, where s is the taper of the previous clock. With SS_TAPER set it is taken from D = ``|VREF_TARGET - vref_code|`` of that clock: 4 for D up to 16, 3 up to 32, 2 up to 64, 1 up to 128 and 0 above. It is zero when SS_TAPER was clear in that clock and in the first clock after reset. An interval of zero acts as one. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
+The reference steps by one code towards its aim, up or down, whenever the ramp timer reaches the interval I. The aim is the pre-bias top in PREBIAS and VREF_TARGET otherwise. The timer starts at zero in the first PREBIAS clock E, counts every clock, and restarts at each step, so without the taper below the reference reaches code k in clock E + k I. The timer carries over from PREBIAS into SOFT_START. In run I is DVFS_INTERVAL, the timer rests while the reference equals the target, and the first step comes DVFS_INTERVAL clocks after the target moves. In PREBIAS I is SS_INTERVAL, and the timer rests while the reference equals the top. In SOFT_START I is ``SS_INTERVAL * 2^s``, where s is the taper of the previous clock. With SS_TAPER set it is taken from D = ``|VREF_TARGET - vref_code|`` of that clock: 4 for D up to 16, 3 up to 32, 2 up to 64, 1 up to 128 and 0 above. It is zero when SS_TAPER was clear in that clock and in the first clock after reset. An interval of zero acts as one. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
 
 The taper is there for short periods. The ramp charges the output capacitor with a current of ``C dV/dt`` (0.7 A on the reference board at SS_INTERVAL 192), and at PERIOD 112 the dead times decide how much duty an unloaded rail needs. With that current flowing, the valley current stays near zero, and when the ramp stops it goes negative and the high side's body diode adds most of DT_LH to every pulse. The duty that holds 0.75 V at 12 V in falls from about 0.052 to 0.030, and the integrator takes tens of thousands of clocks to follow. A ramp that stopped at once left the rail 36 mV above the target 20,000 clocks into run. The taper halves the current four times over the last 64 mV, so the loop follows it down. It adds 512 intervals to a start, about 98,000 clocks at SS_INTERVAL 192.
 
@@ -750,6 +751,7 @@ OVP_TH, UVP_TH  64, 64 (128 mV)                         64, 64
 VDEB            4                                       4
 RELEASE_TH      20 (40 mV)                              20
 SS_TAPER        1                                       1
+PRE_TRACK       1                                       1
 OCP_LIMIT       the board's limit                       the board's limit
 OCP_DEB         4                                       4
 HICCUP_TIME     1024                                    1024

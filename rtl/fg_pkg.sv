@@ -285,6 +285,7 @@ package fg_pkg;
     logic [DEB_W-1:0]      vdeb;
     logic [PROT_TH_W-1:0]  release_th;
     logic                  ss_taper;
+    logic                  pre_track;
     logic [CUR_MAX_W-1:0]  ocp_limit;
     logic [DEB_W-1:0]      ocp_deb;
     logic [HICCUP_W-1:0]   hiccup_time;

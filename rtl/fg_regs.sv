@@ -361,6 +361,7 @@ module fg_regs
           prog_d.vdeb = word[16+:DEB_W];
           prog_d.release_th = word[20+:PROT_TH_W];
           prog_d.ss_taper = word[28];
+          prog_d.pre_track = word[29];
         end
         W_OCP: begin
           word = merge(global_view[W_OCP], pwdata, byte_mask);
@@ -668,7 +669,13 @@ module fg_regs
     global_view[W_VREF_TARGET] = 32'(prog_q.vref_target);
     global_view[W_SLEW] = {prog_q.dvfs_interval, prog_q.ss_interval};
     global_view[W_VPROT] = {
-      3'h0, prog_q.ss_taper, prog_q.release_th, prog_q.vdeb, prog_q.uvp_th, prog_q.ovp_th
+      2'h0,
+      prog_q.pre_track,
+      prog_q.ss_taper,
+      prog_q.release_th,
+      prog_q.vdeb,
+      prog_q.uvp_th,
+      prog_q.ovp_th
     };
     global_view[W_OCP] = {12'h0, prog_q.ocp_deb, 2'h0, prog_q.ocp_limit};
     global_view[W_HICCUP] = {12'h0, prog_q.retry_max, prog_q.hiccup_time};

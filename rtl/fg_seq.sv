@@ -228,8 +228,23 @@ module fg_seq
   assign fault_now[FAULT_SAT] = protect && phases.sat_fault;
   assign any_fault = |fault_now;
 
+  // Pre-bias ramps towards its own top. With PRE_TRACK it climbs past the target up to the OVP
+  // level, so an output precharged above the target starts switching at its own level and soft
+  // start brings it down along the ramp instead of the loop doing it in one step in run.
+  logic [  VREF_W:0] prebias_sum;
+  logic [VREF_W-1:0] prebias_top;
+  logic [VREF_W-1:0] ramp_aim;
+  logic              at_aim;
+
+  assign prebias_sum = {1'b0, cfg.active.vref_target} + {{(VREF_W - PROT_TH_W - 1) {1'b0}},
+                                                         cfg.active.ovp_th, 2'b00};
+  assign prebias_top = !cfg.active.pre_track ? cfg.active.vref_target
+                     : prebias_sum[VREF_W] ? '1 : prebias_sum[VREF_W-1:0];
+  assign ramp_aim = (state_q == SEQ_PREBIAS) ? prebias_top : cfg.active.vref_target;
+  assign at_aim = vref_q == ramp_aim;
+
   assign ramp_done = vref_q == cfg.active.vref_target;
-  assign start_ok = ramp_done || (loop.err_valid && !loop.err[VERR_W-1]);
+  assign start_ok = (vref_q == prebias_top) || (loop.err_valid && !loop.err[VERR_W-1]);
   assign wait_done = (cfg.active.hiccup_time == '0)
                   || (wait_count + 1'b1 == {cfg.active.hiccup_time, 8'h00});
 
@@ -347,20 +362,26 @@ module fg_seq
   end
 
   // The ramp holds at zero in the clock that enters pre-bias, so the first
-  // step comes exactly one interval after the entry.
-  assign interval = in_run ? STRETCH_W'(cfg.active.dvfs_interval)
-                           : STRETCH_W'(cfg.active.ss_interval) << taper_q;
+  // step comes exactly one interval after the entry. The taper acts in soft
+  // start only, because the gates are still off in pre-bias.
+  always_comb begin
+    unique case (state_q)
+      SEQ_RUN:        interval = STRETCH_W'(cfg.active.dvfs_interval);
+      SEQ_SOFT_START: interval = STRETCH_W'(cfg.active.ss_interval) << taper_q;
+      default:        interval = STRETCH_W'(cfg.active.ss_interval);
+    endcase
+  end
   assign ramping  = ramp_state(state_q) && ramp_state(state_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ramping) begin
       vref_q     <= '0;
       ramp_count <= '0;
-    end else if (ramp_done) begin
+    end else if (at_aim) begin
       ramp_count <= '0;
     end else if ({1'b0, ramp_count} + 1'b1 >= {1'b0, interval}) begin
       ramp_count <= '0;
-      if (vref_q < cfg.active.vref_target) vref_q <= vref_q + 1'b1;
+      if (vref_q < ramp_aim) vref_q <= vref_q + 1'b1;
       else vref_q <= vref_q - 1'b1;
     end else begin
       ramp_count <= ramp_count + 1'b1;

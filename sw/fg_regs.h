@@ -265,6 +265,7 @@
 #define FG_RELEASE_TH_SHIFT     20
 #define FG_RELEASE_TH_MASK      0xFFu
 #define FG_SS_TAPER             (1u << 28)
+#define FG_PRE_TRACK            (1u << 29)
 
 /* OCP */
 #define FG_OCP_LIMIT_SHIFT      0

@@ -246,7 +246,7 @@ module tb_seq_env
     cfg_t c;
     bit en, protect, in_run, err_valid, ovp_hit, uvp_hit, in_window, start_ok, wait_done;
     bit release_hit, brake_next;
-    int taper_next;
+    int taper_next, prebias_top, aim;
     bit [FAULT_KINDS-1:0] faults;
     bit ocp_trip[NUM_PHASES];
     bit ocp_seen[NUM_PHASES];
@@ -281,8 +281,13 @@ module tb_seq_env
     faults[FAULT_OCP] = first_ocp >= 0;
     faults[FAULT_SAT] = protect && phases.sat_fault;
 
+    // Pre-bias climbs to its own top, past the target with PRE_TRACK
+    prebias_top = int'(c.vref_target);
+    if (c.pre_track) prebias_top = clamp(int'(c.vref_target) + 4 * int'(c.ovp_th), 0, 4095);
+    aim = (m_state == SEQ_PREBIAS) ? prebias_top : int'(c.vref_target);
+
     // Next state
-    start_ok = (m_vref == int'(c.vref_target)) || (err_valid && err >= 0);
+    start_ok = (m_vref == prebias_top) || (err_valid && err >= 0);
     wait_done = (c.hiccup_time == 0) || (m_wait + 1 == int'(c.hiccup_time) * 256);
     next = m_state;
     if (!en) next = SEQ_OFF;
@@ -345,14 +350,16 @@ module tb_seq_env
     if (!(ramp_state(m_state) && ramp_state(next))) begin
       m_vref = 0;
       m_ramp = 0;
-    end else if (m_vref == int'(c.vref_target)) begin
+    end else if (m_vref == aim) begin
       m_ramp = 0;
     end else begin
       int interval;
-      interval = in_run ? int'(c.dvfs_interval) : int'(c.ss_interval) << m_taper;
+      if (in_run) interval = int'(c.dvfs_interval);
+      else if (m_state == SEQ_SOFT_START) interval = int'(c.ss_interval) << m_taper;
+      else interval = int'(c.ss_interval);
       if (m_ramp + 1 >= interval) begin
         m_ramp = 0;
-        m_vref = (m_vref < int'(c.vref_target)) ? m_vref + 1 : m_vref - 1;
+        m_vref = (m_vref < aim) ? m_vref + 1 : m_vref - 1;
       end else begin
         m_ramp++;
       end
@@ -849,12 +856,13 @@ module tb_seq_env
     expect_true(brakes >= 4 && brake_releases >= 2, "brake cases not reached");
   endtask
 
-  // The taper adds exactly 512 intervals to a ramp of more than 128 codes
+  // The taper adds exactly 512 intervals to a soft start of more than 128 codes
   task automatic t_taper();
     cfg_t c;
     longint plain, tapered, begin_clock;
     budget = 200000;
-    err_on = 1'b0;
+    err_gap = 16;
+    track = 1'b1;
     c = cfg.active;
     c.ss_interval = 16'd5;
     set_cfg(c);
@@ -887,6 +895,44 @@ module tb_seq_env
     end
   endtask
 
+  // Pre-bias follows an output above the target, and soft start ramps it down
+  task automatic t_pretrack();
+    cfg_t c;
+    int highest;
+    budget = 200000;
+    c = cfg.active;
+    c.ss_interval = 16'd2;
+    c.ovp_th = 8'd30;
+    c.pre_track = 1'b1;
+    c.ss_taper = 1'b1;
+    c.retry_max = 4'd0;
+    set_cfg(c);
+    err_gap = 16;
+    for (int round = 0; round < 3; round++) begin
+      // Above the target, below the top, and above the top
+      c.vref_target = 12'd300;
+      set_cfg(c);
+      track = 1'b0;
+      cfg.enable = 1'b1;
+      vout = (round == 2) ? 300 + 4 * 30 + 50 : 300 + 40 + 20 * round;
+      highest = 0;
+      while (m_state != SEQ_RUN && m_state != SEQ_LATCHED && cycle < budget) begin
+        @(negedge clk);
+        if (m_vref > highest) highest = m_vref;
+        if (m_state == SEQ_SOFT_START && round < 2) vout = m_vref;
+      end
+      if (round < 2) begin
+        expect_true(m_state == SEQ_RUN && highest >= 340 + 20 * round,
+                    $sformatf("pre-bias stopped at %0d below the output", highest));
+      end else begin
+        expect_true(m_state == SEQ_LATCHED && fault_count[FAULT_OVP] > 0 && highest == 420,
+                    $sformatf("top %0d or no OVP above the top", highest));
+      end
+      cfg.enable = 1'b0;
+      clocks(3);
+    end
+  endtask
+
   task automatic t_random_rounds(input int rounds);
     cfg_t c;
     for (int round = 0; round < rounds; round++) begin
@@ -905,6 +951,7 @@ module tb_seq_env
       c.pg_deb = 8'($urandom_range(0, 20));
       c.release_th = ($urandom_range(3) == 0) ? 8'd0 : 8'($urandom_range(1, 60));
       c.ss_taper = 1'($urandom);
+      c.pre_track = 1'($urandom);
       set_cfg(c);
       for (int p = 0; p < NUM_PHASES; p++) level[p] = int'($urandom_range(0, CUR_HI));
       vout = int'($urandom_range(0, 400));
@@ -985,6 +1032,7 @@ module tb_seq_env
       "random":      t_random();
       "brake":       t_brake();
       "taper":       t_taper();
+      "pretrack":    t_pretrack();
       "rand_init":   t_rand_init();
       default:       report_error($sformatf("unknown test %s", test_name));
     endcase
