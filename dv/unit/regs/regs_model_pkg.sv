@@ -28,6 +28,7 @@ package regs_model_pkg;
     bit [2:0]  ocp_phase;
     bit        pgood;
     bit [3:0]  retry_count;
+    bit        brake;
     bit        vin_seen;
     bit [13:0] knee[8];
     bit [15:0] base_corr[8];
@@ -168,7 +169,7 @@ package regs_model_pkg;
       add('h080, 'hFFFF, 8);
       add('h084, 'hFFF, 0);
       add('h088, 'hFFFF_FFFF, 'h0040_0040);
-      add('h08C, 'hF_FFFF, 'h4_4040);
+      add('h08C, 'h3FFF_FFFF, 'h4_4040);
       add('h090, 'hF_3FFF, 'h4_1FFF, 1);
       add('h094, 'hF_FFFF, 'h3_0400);
       add('h098, 'hFFFF, 'h1010);
@@ -264,7 +265,8 @@ package regs_model_pkg;
         in.retry_count,
         in.shed & built(),
         in.mask & built(),
-        5'b0,
+        4'b0,
+        in.brake,
         in.state
       };
     endfunction
@@ -586,6 +588,9 @@ package regs_model_pkg;
       c.ovp_th = act['h08C][7:0];
       c.uvp_th = act['h08C][15:8];
       c.vdeb = act['h08C][19:16];
+      c.release_th = act['h08C][27:20];
+      c.ss_taper = act['h08C][28];
+      c.pre_track = act['h08C][29];
       c.ocp_limit = act['h090][13:0];
       c.ocp_deb = act['h090][19:16];
       c.hiccup_time = act['h094][15:0];

@@ -132,6 +132,7 @@ module tb_regs;
     in.ocp_phase = stat_bus.ocp_phase;
     in.pgood = stat_bus.pgood;
     in.retry_count = stat_bus.retry_count;
+    in.brake = stat_bus.brake;
     in.vin_seen = stat_bus.vin_seen;
     for (int p = 0; p < 8; p++) begin
       in.knee[p] = '0;
@@ -214,6 +215,7 @@ module tb_regs;
     if ($urandom_range(99) < readback_percent) begin
       stat_bus.pgood = $urandom_range(1);
       stat_bus.retry_count = RETRY_W'($urandom);
+      stat_bus.brake = 1'($urandom);
       stat_bus.vin_seen = $urandom_range(1);
       for (int p = 0; p < NUM_PHASES; p++) begin
         trunc_bus.knee[p] = CUR_MAX_W'($urandom);
@@ -811,6 +813,7 @@ module tb_regs;
     force_fault = '0;
     force_shed = '0;
     stat_bus.pgood = 1'b0;
+    stat_bus.brake = 1'b0;
     phase_bus.shed = '0;
 
     case (test_name)
