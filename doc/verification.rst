@@ -578,6 +578,7 @@ cover point                                   written in                        
 ``fg_seq_checker.c_latched``                  rtl/checkers/fg_seq_checker.sv    LATCHED entered
 ``fg_seq_checker.c_pgood``                    rtl/checkers/fg_seq_checker.sv    pgood rising
 ``fg_seq_checker.c_vref_down_in_run``         rtl/checkers/fg_seq_checker.sv    the reference stepping down in run
+``fg_seq_checker.c_brake_release``            rtl/checkers/fg_seq_checker.sv    the release brake letting go in run
 ``fg_regs_checker.c_slave_error``             rtl/checkers/fg_regs_checker.sv   an access answered with ``pslverr``
 ``fg_regs_checker.c_commit``                  rtl/checkers/fg_regs_checker.sv   a commit copied into the pending set
 ``fg_regs_checker.c_wrap_before_ready``       rtl/checkers/fg_regs_checker.sv   a wrap inside PREP_CLOCKS that does not activate

@@ -931,6 +931,23 @@ module tb_seq_env
       cfg.enable = 1'b0;
       clocks(3);
     end
+
+    // A target whose top would pass the last DAC code stops at 4095
+    c.vref_target = 12'd4050;
+    c.ss_taper = 1'b0;
+    set_cfg(c);
+    vout = 4080;
+    cfg.enable = 1'b1;
+    highest = 0;
+    while (m_state != SEQ_RUN && cycle < budget) begin
+      @(negedge clk);
+      if (m_vref > highest) highest = m_vref;
+      if (m_state == SEQ_SOFT_START) vout = m_vref;
+    end
+    expect_true(m_state == SEQ_RUN && highest >= 4080, $sformatf(
+                "pre-bias near the last code stopped at %0d", highest));
+    cfg.enable = 1'b0;
+    clocks(3);
   endtask
 
   task automatic t_random_rounds(input int rounds);
