@@ -149,6 +149,51 @@ The top-level tests and the detection analysis found four weaknesses in the revi
      - The correction step is rounded to nearest.
      - Detector tests ``learn_round`` and ``learn_round_s5``.
 
+Starts and releases over the range
+----------------------------------
+
+The start and release cases at the edges of the input and switching range found these. The fixes change fg_seq and one clause of the loop's shortfall, and the bounds are in the interface specification under Sequencing and protection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-60
+     - A start from 0 V at PERIOD 112 rose to 0.81 V unloaded after RUN. The ramp's charging current kept the valley current near zero, so the loop ended soft start at the loaded duty (0.052 at 12 V in), and once the ramp stopped the body diode's share of DT_LH brought the unloaded duty down to about 0.030, which the integrator follows only over tens of thousands of clocks.
+     - high
+     - SS_TAPER doubles the ramp interval at 128, 64, 32 and 16 codes from the target, and the recommended SS_INTERVAL is 192. The same start now stays within 0.7482 V to 0.7536 V in run.
+     - Top-level ``start_*`` tests at every period, sequencer unit test ``taper``.
+   * - DR-61
+     - A 56 A release at eight phases and 300 kHz peaked 127 mV above the target, next to OVP at 128 mV. The type III set answers a steady error only through its integrator, so the command stayed near 0.05 and every phase kept firing.
+     - high
+     - The release brake (RELEASE_TH) holds every high side off from the crossing until the error turns, and samples taken under it drop the pending losses. The release bound and the rule for OVP_TH are specified from the floor.
+     - Top-level ``release_*`` tests at two, six and eight phases, sequencer unit test ``brake``, loop unit test ``brake_shortfall``.
+   * - DR-62
+     - From 0.82 V unloaded at 5 V in and PERIOD 1500 the rail entered run 70 mV high, the nonlinear path held the command at zero, the output fell to 0.721 V and was still 18 mV high at the end of the window.
+     - medium
+     - With PRE_TRACK the pre-bias ramp climbs to the output, up to the OVP level, and soft start ramps it down to the target.
+     - Top-level ``start_1500_high``, sequencer unit test ``pretrack``.
+   * - DR-63
+     - A start that carries 3 A through soft start from 0.82 V at 5 V in and PERIOD 112 fell 27 mV below its level at the handover. The preload is the unloaded duty, and a loaded rail there needs about twice that.
+     - low
+     - None in the design, because the load is unknown when the preload is taken. The bound of that case is 30 mV. LEAD_EN clear keeps it within 15 mV but lifts an unloaded start from 0.77 V at 12 V in to 0.811 V, past its 40 mV.
+     - Top-level ``start_112_high``.
+   * - DR-64
+     - From 0.72 V unloaded at 12 V in the soft start dips to 0.7003 V at PERIOD 900 and 0.6902 V at PERIOD 1500, against 0.705 V. Each phase starts its first pulse from zero current, and at 300 kHz half of its 15 A ripple is left as a surplus that the loop then overcorrects.
+     - medium
+     - Not fixed. A half first pulse per phase brought the dips to 0.7063 V and 0.7001 V in a trial, but it changes the duty output and was withdrawn until the references can follow.
+     - A probe run only; no test of the suite covers this precharge at these periods yet.
+   * - DR-65
+     - After the latched OVP of ``hiccup_latch`` the output rings to -0.515 V, and with the recommended NL_EN the restart under 6 A kicks the command from e = +255 in soft start and latches on OVP.
+     - low
+     - None in fg_seq, because a precharge below 0 V is outside the start bounds and the kick is the nonlinear path's. Passed to the loop.
+     - Top-level ``hiccup_latch``, listed as a known issue.
+
 Review of the later changes
 ---------------------------
 
