@@ -28,7 +28,7 @@ Forging-VRC is a digital controller for a buck converter of one to eight interle
 - Per-phase saturation detection: a sliding least-squares slope and curvature fit with integer weights, a baseline from Vin, the reference and 1/L, a correction taught only by cycles whose early slope lies near the baseline, a ratio margin for sense noise, persistence, and a learned knee current held above a floor. Where the on-time is too short for a fit, the knee becomes a peak limit with a pre-pulse check.
 - A three-pole, two-zero compensator in duty units with two coefficient sets, a nonlinear load-step path, anti-windup on the delivered duty (each loss converted with its own cycle's period), an optional mean of the error for the proportional path, a reference feed-forward for DVFS and a soft-start preload.
 - Phase add and drop with load, proportional-integral current balance on whole-cycle averages with gains scaled by Vin and the period, and shedding of a phase that keeps saturating.
-- Pre-bias start, soft start, DVFS slew, OVP, UVP, OCP and the saturation fault with hiccup or latch, and power good.
+- Pre-bias start that can follow an output above the target, a soft start that slows down near the target, DVFS slew, a load-release brake, OVP, UVP, OCP and the saturation fault with hiccup or latch, and power good.
 - An APB4 register block with shadow registers that take effect at a switching-cycle boundary, an interrupt and an eight-entry fault log. The C header is `sw/fg_regs.h`.
 
 ## Layout
@@ -104,10 +104,11 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - Regulation through pre-check cuts falls short. With every knee at 7 A, an 18 A load step makes the peak-mode pre-check cut pulses at the predicted crossing of the limit, and the rail settles at 0.713 V against 0.75 V ± 10 mV, where it holds 0.743 V with the pre-check off. Each cut still lowers the loop's history by its shortfall, and the prediction from the newest off-time sample cuts earlier than the real knee (`top.regulate_trunc`, design review DR-49). Before the timed cut, the pre-check cancelled whole pulses and the same step ended in UVP. So the gate-level run has no passing regulation test with truncation.
 - A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, collapses into UVP: the pre-check cancels the first 4 MHz pulses, and the integrator of the test's coefficient set cannot win their loss back (`top.freq_change_pending`, kept as written; `top.freq_change_commit` is the corrected test and passes). `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The 300 kHz load step with the nonlinear path recovers in 14,007 clocks under Verilator against the specification's 12,000 (`top.nl_step_300k`). At 5 V in the nonlinear path leaves the rail about 40 mV low for more than 200,000 clocks after a 3 A to 21 A step (design review DR-37); the specified bounds are for 12 V only.
-- A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
+- Starts are bounded at every PERIOD from 112 to 1500 with the recommended ramp (SS_INTERVAL 192, SS_TAPER, PRE_TRACK), and `top.start_*` measures them. `top.precharge_4mhz` is kept as written: it runs SS_INTERVAL 48 without the taper, steps 3 A on 20,000 clocks into RUN and judges the mean 15,000 clocks later, and it still misses (0.789 V unloaded in RUN, a mean of 0.721 V under 3 A at 12 V). A precharge just below the target, 0.72 V at 12 V in, dips to 0.700 V at PERIOD 900 and 0.690 V at PERIOD 1500 in soft start against the specification's 0.705 V, because each phase's first pulse starts from zero current (design review DR-64, found by a probe run, not yet a test). A start that carries its load through soft start may dip 30 mV, because the preload is the unloaded duty (DR-63).
 - `top.balance` was written for the first balance law and is kept as written; under the present law its settings leave 42.8% against 5%. `top.balance_step` measures the target with the specified setting.
 - Weaknesses of the checks: the balance part of the reference model was last brought to the reviewed law by the balance designer rather than by an independent verifier; the gate-level runs are zero-delay; the shadow-register proof has no cover task, so its activation is shown reachable in simulation only; the layout times each unit alone, so the skew between units is not measured.
-- Not fixed from the design review: a truncated pulse's shortfall also counts the balance trim's part of the cut (DR-48). A 56 A load release at eight phases and 300 kHz trips OVP; no bound is stated for it.
+- Not fixed from the design review: a truncated pulse's shortfall also counts the balance trim's part of the cut (DR-48).
+- A load release is bounded from its floor, the overshoot with every high side off at the release, and the release brake meets the bound at two, six and eight phases at 300 kHz and 4 MHz (`top.release_*`). The output then stays up to 25 mV low for the rest of the 60,000-clock window at PERIOD 112, and the nonlinear path holds the command at zero while the rail comes down from the peak, so the rail undershoots by up to about 40 mV after an eight-phase release at 300 kHz; neither is bounded yet. `top.hiccup_latch` restarts from -0.515 V, outside the start bounds, and the nonlinear path's kick in soft start latches it on OVP (DR-65).
 
 ## Release 1.0
 
