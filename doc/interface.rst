@@ -659,7 +659,7 @@ clocks 0 to 59,999 of RUN                below max(P, VREF_TARGET) + 40 mV,
 clocks 55,000 to 59,999 of RUN           mean within VREF_TARGET ± 10 mV
 =======================================  ======================================================
 
-No protection trips. The preload is the duty of an unloaded rail (LEAD_EN), and at PERIOD 112 a rail that carries its load through soft start needs about twice that, so it falls until the loop has caught up. That is the reason for the 30 mV of the loaded start. With LEAD_EN clear the same start stays within 15 mV, but an unloaded output precharged to 0.77 V then rises to 0.811 V at 12 V in. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target enters run with the nonlinear path engaged and is pulled down fast, so it can dip below the target before it settles.
+No protection trips. The preload is the duty of an unloaded rail (LEAD_EN), and at PERIOD 112 a rail that carries its load through soft start needs about twice that, so it falls until the loop has caught up. That is the reason for the 30 mV of the loaded start. With LEAD_EN clear the same start stays within 15 mV, but an unloaded output precharged to 0.77 V then rises to 0.811 V at 12 V in. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target is brought down in soft start along the ramp (PRE_TRACK), so it reaches run at the target.
 
 Protections act in soft start and run:
 
