@@ -127,8 +127,9 @@ module fg_seq
   logic                        brake_turn;
   logic signed [ERR_CMP_W-1:0] brake_peak;
 
-  assign brake_hit = cfg.active.release_th != '0
-                  && err <= -$signed(ERR_CMP_W'(cfg.active.release_th));
+  assign brake_hit = cfg.active.release_th != '0 && err <= -$signed(
+      ERR_CMP_W'(cfg.active.release_th)
+  );
   assign brake_turn = err >= brake_peak + ERR_CMP_W'(BRAKE_HYST);
 
   always_comb begin
@@ -340,7 +341,7 @@ module fg_seq
   // 32 and 16 codes from the target (with SS_TAPER) to let the current die away
   // in steps. The stretch is taken from the previous clock's reference to keep
   // the distance subtract off the step path.
-  logic [VREF_W-1:0] distance;
+  logic [ VREF_W-1:0] distance;
   logic [TAPER_W-1:0] taper_q;
 
   function automatic logic [TAPER_W-1:0] taper_of(input logic [VREF_W-1:0] codes);
@@ -371,7 +372,7 @@ module fg_seq
       default:        interval = STRETCH_W'(cfg.active.ss_interval);
     endcase
   end
-  assign ramping  = ramp_state(state_q) && ramp_state(state_next);
+  assign ramping = ramp_state(state_q) && ramp_state(state_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ramping) begin

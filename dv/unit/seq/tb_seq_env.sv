@@ -164,7 +164,7 @@ module tb_seq_env
   bit m_run, m_restart, m_pgood;
   int m_vref, m_ramp, m_wait, m_retry;
   int m_ovp, m_uvp, m_pg;
-  int                   m_ocp       [ NUM_PHASES];
+  int                   m_ocp       [NUM_PHASES];
   bit [FAULT_KINDS-1:0] m_fault;
   int                   m_ocp_phase;
   int                   m_taper;
@@ -172,12 +172,12 @@ module tb_seq_env
   int m_peak;
 
   // What the tests look at
-  int                   fault_count [FAULT_KINDS];
-  int                   state_visits[          8];
-  int                   restarts;
-  int                   pgood_rises;
-  int                   brakes;
-  int                   brake_releases;
+  int fault_count    [FAULT_KINDS];
+  int state_visits   [          8];
+  int restarts;
+  int pgood_rises;
+  int brakes;
+  int brake_releases;
 
   function automatic int debounce(input int count);
     return (count == 0) ? 1 : count;
@@ -239,7 +239,8 @@ module tb_seq_env
       report_error($sformatf("retries %0d expected %0d", stat.retry_count, m_retry));
     if (m_fault[FAULT_OCP] && stat.ocp_phase !== PHASE_IDX_W'(m_ocp_phase))
       report_error($sformatf("ocp phase %0d expected %0d", stat.ocp_phase, m_ocp_phase));
-    if (stat.brake !== m_brake) report_error($sformatf("brake %0d expected %0d", stat.brake, m_brake));
+    if (stat.brake !== m_brake)
+      report_error($sformatf("brake %0d expected %0d", stat.brake, m_brake));
   endtask
 
   task automatic model_step();
@@ -317,7 +318,7 @@ module tb_seq_env
     // Release brake: armed by a sample above the threshold in run, engaged by
     // the next one at or below it, released two codes past the lowest error
     release_hit = (c.release_th != 0) && (err <= -int'(c.release_th));
-    brake_next = m_brake;
+    brake_next  = m_brake;
     if (next != SEQ_RUN) brake_next = 1'b0;
     else if (err_valid) brake_next = m_brake ? (err < m_peak + 2) : (m_armed && release_hit);
     if (brake_next && !m_brake) brakes++;
@@ -382,7 +383,7 @@ module tb_seq_env
       end
     end
 
-    m_taper = taper_next;
+    m_taper   = taper_next;
     m_restart = (next == SEQ_PREBIAS) && (m_state != SEQ_PREBIAS);
     if (m_restart) restarts++;
     m_run = (next == SEQ_SOFT_START) || (next == SEQ_RUN);
@@ -785,7 +786,7 @@ module tb_seq_env
   // enters run above the threshold, and handed over to faults and stops
   task automatic t_brake();
     cfg_t c;
-    int engaged;
+    int   engaged;
     budget = 200000;
     c = cfg.active;
     c.ss_interval = 16'd2;
@@ -835,7 +836,8 @@ module tb_seq_env
     err_offset = -30;
     start_up(200);
     clocks(200);
-    expect_true(!m_brake && m_state == SEQ_RUN, "brake engaged on entering run above the threshold");
+    expect_true(!m_brake && m_state == SEQ_RUN,
+                "brake engaged on entering run above the threshold");
     err_offset = 0;
 
     // EN low while braked
@@ -880,7 +882,7 @@ module tb_seq_env
                 "taper added %0d clocks, expected %0d", tapered - plain, 512 * 5));
     // Down from above the target, and short ramps inside the taper
     c.dvfs_interval = 16'd1;
-    c.vref_target = 12'd600;
+    c.vref_target   = 12'd600;
     set_cfg(c);
     clocks(400);
     cfg.enable = 1'b0;
@@ -898,7 +900,7 @@ module tb_seq_env
   // Pre-bias follows an output above the target, and soft start ramps it down
   task automatic t_pretrack();
     cfg_t c;
-    int highest;
+    int   highest;
     budget = 200000;
     c = cfg.active;
     c.ss_interval = 16'd2;
@@ -922,8 +924,8 @@ module tb_seq_env
         if (m_state == SEQ_SOFT_START && round < 2) vout = m_vref;
       end
       if (round < 2) begin
-        expect_true(m_state == SEQ_RUN && highest >= 340 + 20 * round,
-                    $sformatf("pre-bias stopped at %0d below the output", highest));
+        expect_true(m_state == SEQ_RUN && highest >= 340 + 20 * round, $sformatf(
+                    "pre-bias stopped at %0d below the output", highest));
       end else begin
         expect_true(m_state == SEQ_LATCHED && fault_count[FAULT_OVP] > 0 && highest == 420,
                     $sformatf("top %0d or no OVP above the top", highest));

@@ -366,7 +366,7 @@ module tb_vloop;
     end
     seq_bus.kill = KILL_NONE;
     if (stop_left > 0) begin
-      seq_bus.state   = stop_state;
+      seq_bus.state = stop_state;
       if (stop_state == SEQ_FAULT_WAIT || stop_state == SEQ_LATCHED) begin
         seq_bus.kill = (stop_state == SEQ_FAULT_WAIT) ? KILL_LS_TIME : KILL_LS_OFF;
       end
@@ -948,8 +948,11 @@ module tb_vloop;
       end
       "brake_shortfall": begin
         if (model.sf_braked < 50 || model.sf_used < 100) begin
-          return $sformatf("shortfall dropped under the brake %0d times, used %0d times",
-                           model.sf_braked, model.sf_used);
+          return $sformatf(
+              "shortfall dropped under the brake %0d times, used %0d times",
+              model.sf_braked,
+              model.sf_used
+          );
         end
       end
       "early_valid": if (model.early == 0) return "no early valid";
