@@ -679,37 +679,38 @@ A load release leaves the inductors carrying the old load current, and the surpl
 
 The brake acts on accepted error samples. A sample whose valid comes in clock t acts in clock t + 1, and the kill follows from clock t + 2. A sample acts on the brake only when the state is RUN in clocks t + 1 and t + 2.
 
-- A sample with ``e > -RELEASE_TH`` arms the brake.
-- A sample with ``e <= -RELEASE_TH`` engages an armed brake and disarms it. The brake keeps P, the lowest e of the samples since it engaged, starting with this one.
+- A sample with ``|e| <= PG_WIN`` arms the brake.
+- A sample with ``e <= -RELEASE_TH`` engages an armed brake. The brake keeps P, the lowest e of the samples since it engaged, starting with this one.
 - While the brake is engaged, a sample with ``e >= P + 2`` releases it. Any other sample lowers P to its e when that is lower.
-- The brake is released and disarmed in every clock in which the state is not RUN.
+- The brake is also released after 32 consecutive clocks of its engagement without a sample, and after 2048 clocks of engagement, on the edge that ends the 32nd or 2048th clock. Clock g, the first clock in which STATE[3] is high, counts as the first of both.
+- The brake is disarmed while it is engaged, so after a release it engages again only after a sample inside the ``pgood`` window. It is released and disarmed in every clock in which the state is not RUN.
 
-Only a crossing engages the brake. An output that enters run above the threshold, such as a precharge above the target, is brought down by the loop and is not held. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it and pull the output down after the release. A fault in the same clock takes the kill over with its own kind.
+Only a release from regulation engages the brake. An output that enters run far from the target, or that is coming down from above it, is left to the loop. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it. With every low side on, L / N and C form a tank with a quarter period of about 2,400 clocks at eight phases on the reference board, so a brake held without error samples would pull the output towards 0 V. The two time limits keep the hold short of that. A fault in the same clock takes the kill over with its own kind.
 
 The samples taken under the brake clear the loop's pending losses without using them (see Shortfall), because the pulses that the brake cuts were cut on purpose.
 
 Load release
 ~~~~~~~~~~~~
 
-The floor of a release is the overshoot with every high side off at the release and the low sides on. With N active phases of inductance L, an output capacitance C with ESR R_C, and a surplus ΔI of the summed inductor currents over the new load at the release, the currents fall together at ``k = N VREF / L`` or faster, and Vout peaks when the capacitor current has fallen to ``k C R_C``:
+The floor of a release is the overshoot with every high side off and the low sides on. With N active phases of inductance L, an output capacitance C with ESR R_C, and a surplus ΔI of the summed inductor currents over the new load, the currents fall together at ``k = N VREF / L`` or faster, and Vout peaks when the capacitor current has fallen to ``k C R_C``. From a clock with surplus ΔI the output rises by at most
 
-``F = ΔI^2 / (2 k C) + k C R_C^2 / 2`` when ``ΔI >= k C R_C``, and ``F = R_C ΔI`` otherwise,
+``F(ΔI) = ΔI^2 / (2 k C) + k C R_C^2 / 2`` when ``ΔI >= k C R_C``, and ``F(ΔI) = R_C ΔI`` otherwise.
 
-measured from Vout at the release. On the reference board (150 nH, 600 uF, 0.5 mOhm) a release of 7 A per phase gives 17.1 mV at two phases, 51.3 mV at six and 68.3 mV at eight, plus the surplus of the phase ripple at that instant.
+On the reference board (150 nH, 600 uF, 0.5 mOhm) a surplus of 7 A per phase gives 17.1 mV at two phases, 51.3 mV at six and 68.3 mV at eight.
 
-The controller adds what comes before the brake. The rail must first rise to RELEASE_TH, and then up to ``T_B = 24`` clocks pass (the testbench's longest error-sample interval of 20 clocks, and the sample's 4 clocks to the gates) while the surplus keeps charging C. With v0 the distance of Vout above VREF at the release, the release bound is
+The controller cannot turn the high sides off at the release itself. Pulses in flight, and phases that start before the kill, keep raising the summed current until the kill reaches the gates. The release bound therefore starts from the kill clock K, the first clock after the brake engages in which every ``hs_on`` is low. In K the ESR drop R_C ΔI_K is already part of Vout, so the rest of the rise is at most ΔI_K^2 / (2 k C), and
 
-``B = F + max(v0, 2 mV * RELEASE_TH - R_C ΔI) + ΔI T_B T_CLK / C``
+``B = v_K + ΔI_K^2 / (2 k C)`` above VREF,
 
-above VREF, with T_CLK = 2.222 ns. For example, eight phases releasing 56 A with no ripple surplus and v0 of 10 mV give B = 68.3 + 12 + 5.0 = 85 mV.
+with v_K the distance of Vout above VREF and ΔI_K the surplus, both in clock K. The time to K is bounded as well: K comes at most ``T_B = 24`` clocks (the testbench's longest error-sample interval of 20 clocks and the sample's 4 clocks to the gates) after the first clock with Vout at or above VREF + 2 mV * RELEASE_TH. For example, eight phases with a surplus of 56 A and v_K of 35 mV give B = 100 mV.
 
-On the reference board at 5 V and at 12 V in, with the recommended settings of the range, PERIOD 1500 or 112 and a build of two, six or eight phases, the rail first carries 7 A per phase and 1 S for at least 40,000 clocks. The constant-current part then drops to zero in one clock. Over the 60,000 clocks after the release Vout stays below VREF + B, with N, ΔI and v0 taken from the plant and the active mask in the release clock, and no protection trips.
+On the reference board at 5 V and at 12 V in, with the recommended settings of the range, PERIOD 1500 or 112 and a build of two, six or eight phases, the rail first carries 7 A per phase and 1 S for at least 40,000 clocks. The constant-current part then drops to zero in one clock. Over the 60,000 clocks after the release Vout stays below VREF + B and above VREF - 50 mV, K meets its time limit, and no protection trips.
 
-OVP_TH must sit above the bound of the largest release that the board can see, with 2 LSB for rounding and the error ADC's noise:
+OVP_TH must sit above the largest B that the board can see, with 2 LSB for rounding and the error ADC's noise:
 
-``OVP_TH >= ceil(B_max / 2 mV) + 2``.
+``OVP_TH >= ceil(B_max / 2 mV) + 2``, with ``B_max = max(2 mV * RELEASE_TH, 10 mV + R_C ΔI_max) + ΔI_max T_B T_CLK / C + ΔI_max^2 / (2 k C)``,
 
-On the reference board the largest release is every phase from 7 A to none at eight phases. At 300 kHz the ripple surplus and v0 add up to about 30 mV more, so B_max is about 115 mV and OVP_TH must be at least 60. The recommended 64 (128 mV) meets the rule. RELEASE_TH must lie above PG_WIN, so that regulation and DVFS tracking inside the ``pgood`` window never brake, and at least 8 below OVP_TH.
+T_CLK = 2.222 ns and 10 mV for the regulation band before the release. ΔI_max is the largest summed surplus over a switching period for the largest release: the release itself, plus the peak of the summed ripple and the rise of the pulses in flight over T_B. On the reference board every phase going from 7 A to none at eight phases, with about 4 A of ripple and in-flight rise, gives ΔI_max = 60 A and B_max = 40 + 5.3 + 75.0 = 120.3 mV, so OVP_TH must be at least 63, and the recommended 64 (128 mV) meets the rule. RELEASE_TH must lie above PG_WIN, so that regulation and DVFS tracking inside the ``pgood`` window never brake.
 
 Recommended settings
 --------------------

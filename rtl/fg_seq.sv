@@ -112,33 +112,44 @@ module fg_seq
   // Load-release brake
   // -------------------------------------------------------------------------
 
-  // An error that crosses RELEASE_TH in run marks a load release. We hold every high side off
-  // until the error turns, because the loop's own answer comes several samples too late and
-  // every pulse still started in that time adds to the overshoot. The brake lets go just past
-  // the peak, when the inductor currents are back near the load, so the rail is not dragged
-  // far below it. Only a crossing engages it, so an output that enters run above the threshold
-  // (a precharge above the target) is brought down by the loop instead of being held.
+  // An error that crosses RELEASE_TH in run, from inside the pgood window, marks a load release.
+  // We hold every high side off until the error turns, because the loop's own answer comes
+  // several samples too late and every pulse still started in that time adds to the
+  // overshoot. The brake lets go just past the peak, when the inductor currents are back near
+  // the load. With the low sides on, the output filter rings, so the brake also lets go when
+  // the error samples stop and after a fixed longest hold, either of which would otherwise let
+  // the ring pull the output far below the target.
   localparam int BRAKE_HYST = 2;
+  localparam int BRAKE_GAP = 32;
+  localparam int BRAKE_HOLD = 2048;
+  localparam int QUIET_W = $clog2(BRAKE_GAP);
+  localparam int AGE_W = $clog2(BRAKE_HOLD);
 
   logic                        brake_q;
   logic                        brake_d;
   logic                        brake_armed;
   logic                        brake_hit;
   logic                        brake_turn;
+  logic                        brake_timeout;
   logic signed [ERR_CMP_W-1:0] brake_peak;
+  logic        [  QUIET_W-1:0] brake_quiet;
+  logic        [    AGE_W-1:0] brake_age;
 
   assign brake_hit = cfg.active.release_th != '0 && err <= -$signed(
       ERR_CMP_W'(cfg.active.release_th)
   );
   assign brake_turn = err >= brake_peak + ERR_CMP_W'(BRAKE_HYST);
+  assign brake_timeout = (!loop.err_valid && brake_quiet == QUIET_W'(BRAKE_GAP - 1))
+                      || brake_age == AGE_W'(BRAKE_HOLD - 1);
 
   always_comb begin
     brake_d = brake_q;
     if (state_next != SEQ_RUN) begin
       brake_d = 1'b0;
+    end else if (brake_q) begin
+      brake_d = !brake_timeout && !(loop.err_valid && brake_turn);
     end else if (loop.err_valid) begin
-      if (brake_q) brake_d = !brake_turn;
-      else brake_d = brake_armed && brake_hit;
+      brake_d = brake_armed && brake_hit;
     end
   end
 
@@ -151,10 +162,20 @@ module fg_seq
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state_next != SEQ_RUN) begin
+    if (!rst_n || state_next != SEQ_RUN || brake_d) begin
       brake_armed <= 1'b0;
-    end else if (loop.err_valid) begin
-      brake_armed <= in_run && !brake_hit;
+    end else if (loop.err_valid && in_run && pg_inside) begin
+      brake_armed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !brake_q) begin
+      brake_quiet <= '0;
+      brake_age   <= '0;
+    end else begin
+      brake_quiet <= loop.err_valid ? '0 : brake_quiet + 1'b1;
+      brake_age   <= brake_age + 1'b1;
     end
   end
 

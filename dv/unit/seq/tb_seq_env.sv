@@ -169,7 +169,7 @@ module tb_seq_env
   int                   m_ocp_phase;
   int                   m_taper;
   bit m_brake, m_armed;
-  int m_peak;
+  int m_peak, m_quiet, m_age;
 
   // What the tests look at
   int fault_count    [FAULT_KINDS];
@@ -178,6 +178,7 @@ module tb_seq_env
   int pgood_rises;
   int brakes;
   int brake_releases;
+  int brake_timeouts;
 
   function automatic int debounce(input int count);
     return (count == 0) ? 1 : count;
@@ -206,6 +207,8 @@ module tb_seq_env
     m_taper = 0;
     m_brake = 1'b0;
     m_armed = 1'b0;
+    m_quiet = 0;
+    m_age = 0;
   endtask
 
   // Taper exponent of a distance from the target, in codes
@@ -320,11 +323,22 @@ module tb_seq_env
     release_hit = (c.release_th != 0) && (err <= -int'(c.release_th));
     brake_next  = m_brake;
     if (next != SEQ_RUN) brake_next = 1'b0;
-    else if (err_valid) brake_next = m_brake ? (err < m_peak + 2) : (m_armed && release_hit);
+    else if (m_brake)
+      brake_next = !((!err_valid && m_quiet == 31) || m_age == 2047 || (err_valid && err >= m_peak + 2));
+    else if (err_valid) brake_next = m_armed && release_hit;
     if (brake_next && !m_brake) brakes++;
     if (!brake_next && m_brake && next == SEQ_RUN) brake_releases++;
-    if (next != SEQ_RUN) m_armed = 1'b0;
-    else if (err_valid) m_armed = in_run && !release_hit;
+    if (m_brake && !brake_next && next == SEQ_RUN && !(err_valid && err >= m_peak + 2))
+      brake_timeouts++;
+    if (next != SEQ_RUN || brake_next) m_armed = 1'b0;
+    else if (err_valid && in_run && in_window) m_armed = 1'b1;
+    if (!m_brake) begin
+      m_quiet = 0;
+      m_age   = 0;
+    end else begin
+      m_quiet = err_valid ? 0 : m_quiet + 1;
+      m_age++;
+    end
     if (err_valid && (!m_brake || err < m_peak)) m_peak = err;
 
     // Kill, retries and hiccup timer
@@ -848,6 +862,26 @@ module tb_seq_env
     clocks(3);
     expect_true(!m_brake && seq.kill == KILL_NONE, "brake held after EN fell");
 
+    // Error samples stop while braked, then a brake that never turns
+    c.ovp_th = 8'd200;
+    set_cfg(c);
+    start_up(200);
+    send_error(-5);
+    send_error(-24);
+    expect_true(m_brake, "brake not engaged before the gap");
+    err_on = 1'b0;
+    clocks(40);
+    expect_true(!m_brake && seq.kill == KILL_NONE, "brake held through a gap in the samples");
+    err_on = 1'b1;
+    send_error(-24);
+    expect_true(!m_brake, "brake engaged after a gap without re-arming");
+    send_error(-3);
+    send_error(-24);
+    expect_true(m_brake, "brake not engaged for the long hold");
+    for (int k = 0; k < 140 && m_brake; k++) send_error(-24 - k % 2);
+    expect_true(!m_brake && brake_timeouts >= 2, "brake held past its longest hold");
+    send_error(0);
+
     // Zero threshold never brakes
     c.release_th = 8'd0;
     set_cfg(c);
@@ -1035,6 +1069,7 @@ module tb_seq_env
     pgood_rises = 0;
     brakes = 0;
     brake_releases = 0;
+    brake_timeouts = 0;
     do_reset(4);
     clocks(5);
 
