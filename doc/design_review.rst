@@ -194,6 +194,41 @@ The start and release cases at the edges of the input and switching range found 
      - None in fg_seq, because a precharge below 0 V is outside the start bounds and the kick is the nonlinear path's. Passed to the loop.
      - Top-level ``hiccup_latch``, listed as a known issue.
 
+Review of the pre-check, loss and start changes
+-----------------------------------------------
+
+The changed plan was reviewed by one reviewer who had no part in it and had the requirements and the plan. The rows below are the findings on the start and release part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-75
+     - The release bound took the surplus current at the release clock, but pulses in flight and starts before the kill keep raising it. An ideal switching model of the board peaked at 87.0 mV at eight phases against a B of 79.7 mV, so the test could fail on a correct design, and B_max of the OVP_TH rule was not an upper bound either.
+     - medium
+     - The bound starts from the clock in which the kill reaches the gates, B = v_K + ΔI_K^2 / (2 k C), with a time limit of 24 clocks from the threshold crossing to that clock. B_max takes the largest surplus over a switching period, and the rule asks for OVP_TH of at least 63 on the reference board, which the recommended 64 meets.
+     - Top-level ``release_*`` tests at two, six and eight phases, 300 kHz and 4 MHz, 5 V and 12 V in.
+   * - DR-76
+     - The brake had no exit without an error sample. With every low side on, L / 8 and C ring with a quarter period of 2,370 clocks, so a gap in the error valids during a brake would take the output to 0 V and below.
+     - medium
+     - The brake lets go after 32 clocks without a sample and after 2048 clocks of hold, and stays disarmed until a sample inside the pgood window.
+     - Sequencer unit test ``brake`` (a gap of 40 clocks and a brake that never turns), ``random``.
+   * - DR-77
+     - The recommended NL_THRESH equals RELEASE_TH, so after the brake lets go at P + 2 the nonlinear path still holds the command at zero and the low sides on, and the rail undershot by 41 mV after an eight-phase release. Arming on any sample above -RELEASE_TH also let a rail coming down from above engage the brake on noise.
+     - low
+     - The brake arms only on a sample inside the pgood window. The undershoot after a release is bounded at 50 mV in the release tests. The hand-over to the nonlinear path is the loop's, and it is kept, because the loop measured that a path acting on positive errors only, or one that stops at the turn, made the 300 kHz step up worse.
+     - Top-level ``release_*`` tests, sequencer unit test ``brake``.
+   * - DR-78
+     - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
+     - medium
+     - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
+     - None yet; listed as an open case.
+
 Review of the later changes
 ---------------------------
 
