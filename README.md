@@ -73,6 +73,7 @@ Figures come from the make target named with them, on the default build unless a
 | load steps 3 A to 21 A and back with the nonlinear path | specification's bounds | step up 65.2 / 62.7 / 48.9 mV under at 300 kHz / 1 MHz / 4 MHz, inside the bounds; 300 kHz recovery misses under Verilator | `make test` (`top.nl_step_*`) |
 | DVFS ramps 0.55 V to 0.9 V with feed-forward | within 32 mV, `pgood` held | 28.6 mV (29.9 mV under Verilator) | `make test` (`top.dvfs_track`) |
 | precharged starts, 0 V to 0.82 V, 5 V and 12 V | 40 mV above the target, no discharge | highest 0.7459 V before RUN, no dip, no fault | `make test` (`top.precharge_levels`) |
+| load release of 7 A per phase, 2, 6 and 8 phases, 300 kHz and 4 MHz, 5 V and 12 V | specification's release bound, no protection trip | overshoot 44.2 to 75.1 mV against bounds of 50.8 to 85.6 mV taken at the release clock, no fault; six runs at 4 MHz disagree with the model on the brake's re-arming until it follows the pgood-window rule | `make test` (`top.release_*`) |
 | invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded) | `make formal` |
 | line and branch coverage of the RTL | 90% with every cover point | 99.8% of lines, 98.5% of branch arms, all 39 planned cover points hit | `make coverage` |
 | planted faults | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent with eqy and waived | `make mutants` |
