@@ -644,9 +644,13 @@
         return;
       end
       max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
-      // The rail sits far below its reference at DUTY_MAX, where the nonlinear
-      // path would raise an add-all request on every sample and cancel the drop
+      // One drop and nothing else: the mask is fixed until the drop is armed,
+      // the rail sits far below its reference at DUTY_MAX, where the nonlinear
+      // path would raise an add-all request on every sample, and 7 A per phase
+      // is above the recommended ADD_TH
+      cfg.auto_phase = 0;
       cfg.nl_en = 0;
+      cfg.add_th = cur_max(sample_width);
       cfg.peak_backstop = 1;
       knee_code = current_code(isat, sample_width);
       cfg.knee_init[last] = knee_code;
