@@ -743,6 +743,8 @@ The waivers of ``dv/coverage_waivers.txt`` take out 11 points (fg_phase.sv 4, fg
 Voltage loop and sequencing results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The figures of this subsection were measured with the tests' own settings, before every top-level rail moved to the recommended settings of the specification. The results under the recommended settings follow in the next subsection.
+
 The figures below come from ``make test TESTS='top.nl_step_300k$ top.nl_step_1m$ top.nl_step_4m$ top.dvfs_track$ top.precharge_levels$ top.freq_change_commit$ top.sf_gap$ top.nl_shortfall$ top.windup_min_off$'`` with the seeds of ``dv/tb/tests_loop.txt``. The same tests pass under Verilator in ``make coverage`` with the same selection. The bounds are those of the interface specification.
 
 Load steps of 3 A to 21 A and back on the reference board (``nl_step_300k``, ``nl_step_1m``, ``nl_step_4m``). The test sets DROP_TH and ADD_TH to the codes of 2 A and 6 A on the plant's own current scale:
