@@ -317,6 +317,13 @@
       cfg.ovp_th = 255;
       cfg.uvp_th = 255;
       cfg.vdeb = 8;
+
+      // The held command alone sets every on-time: no trim, no nonlinear term,
+      // no brake and a fixed mask
+      cfg.bal_en = 0;
+      cfg.nl_en = 0;
+      cfg.release_th = 0;
+      cfg.auto_phase = 0;
       quiet_detector();
       env.plant.iload = 0.0;
       env.plant.gload = 2.0;
