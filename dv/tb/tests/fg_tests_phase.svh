@@ -556,6 +556,10 @@
       cfg.add_th = cur_max(sample_width);
       cfg.drop_th = 0;
 
+      // Adds and drops of one phase at a time are the subject, and the
+      // nonlinear path would bring every phase back at once
+      cfg.nl_en = 0;
+
       // A phase whose pulses are all cancelled costs the loop a large shortfall
       // at once, so the rail dips well past the reset UVP threshold while the
       // phase is being shed
