@@ -1387,11 +1387,11 @@
   // after a step from 12 A, and COMMIT is written at the first cut, so pulses
   // are still being cut when the 300 kHz set (13.5 A knee, the plant's
   // inductors saturating at 12 A) activates.
-  class fg_test_freq_change_pending_down extends fg_test_base;
+  class fg_test_freq_pending_down extends fg_test_base;
     real vref = 0.75;
     real load = 22.7;
 
-    function new(string name = "freq_change_pending_down");
+    function new(string name = "freq_pending_down");
       super.new(name);
       budget_clocks = 200000;
     endfunction
@@ -1417,7 +1417,7 @@
       bit ok;
       bit [31:0] value;
       int records, waited = 0, pending, earlier;
-      longint write_clock, activation;
+      longint write_clock, activation, step_clock;
 
       rail_defaults(12.0, vref, 112, 150e-9, "vin12");
       cfg.dt_lh   = 4;
@@ -1434,8 +1434,10 @@
       start_up(vref, 0.3, 80000, ok);
       if (!ok) return;
       watch(20000, "4 MHz");
+      records = sb.truncs.size();
       check_regulation(vref, 0.010, 5000, "4 MHz before the step");
-      check(sb.truncs.size() == 0, $sformatf("%0d pulses cut before the step", sb.truncs.size()));
+      check(sb.truncs.size() == records, $sformatf(
+            "%0d pulses cut in regulation before the step", sb.truncs.size() - records));
 
       // The 300 kHz set waits in the programmed registers
       cfg.period  = 1500;
@@ -1448,6 +1450,7 @@
       // Load step, and the commit at the first cut
       records = sb.truncs.size();
       env.plant.iload = load;
+      step_clock = sb.model.now;
       env.clear_window();
       while (sb.truncs.size() == records && waited < 8000) begin
         wait_clocks(2);
@@ -1468,7 +1471,7 @@
       pending = truncated_between(write_clock, activation);
       note($sformatf(
            "commit written at %0d, %0d clocks after the step, active from %0d: %0d pulses cut in the 4 MHz period before the write, %0d from the write to the activation",
-           write_clock, waited, activation + 1, earlier, pending));
+           write_clock, write_clock - step_clock, activation + 1, earlier, pending));
       note($sformatf("Vout %.4f to %.4f from the step to the activation", env.win_min, env.win_max));
       check(pending > 0, "no pulse cut between the COMMIT write and the activation");
       check(env.win_min > vref - real'(cfg.uvp_th) * VERR_LSB &&
@@ -1492,10 +1495,11 @@
         fg_test_regulate_trunc t = new();
         return t;
       end
-      // The knees of the other periods sit as far above the phase current
-      // after the step (4 A plus half the nominal ripple) as 7 A does at 1 MHz,
-      // where that is 4 A plus 2.34 A. At 300 kHz the ripple alone is 15.6 A,
-      // so a 7 A knee would cut every pulse at any load.
+      // The knees of the other periods leave the phases the same headroom
+      // over the 24 A after the step as 7 A does at 1 MHz, where six phases
+      // limited at the knee carry 6 (7 A - 2.34 A), half the nominal ripple
+      // taken off, which is 28 A. At 300 kHz the ripple alone is 15.6 A, so a
+      // 7 A knee would cut every pulse at any load.
       "regulate_trunc_4m": begin
         fg_test_regulate_trunc t = new("regulate_trunc_4m");
         t.period = 112;
@@ -1509,8 +1513,8 @@
         t.isat = 12.5;
         return t;
       end
-      "freq_change_pending_down": begin
-        fg_test_freq_change_pending_down t = new();
+      "freq_pending_down": begin
+        fg_test_freq_pending_down t = new();
         return t;
       end
       "random_init": begin

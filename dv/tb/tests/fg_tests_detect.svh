@@ -732,23 +732,30 @@
   // Pre-check placement at 4 MHz with forced off-time samples. The last
   // off-time samples before a start are forced to chosen values, and the pulse
   // of that cycle must be cancelled, cut or left whole as the rule places the
-  // request. The sample is moved down to the rise by the off-time slope over
-  // the clocks from its strobe, taken from the newest valid at least one clock
-  // before the start. With DT_LH 8 the rise comes after start + PRECHECK_LAT,
-  // and with DT_LH 4 before it. The baseline and the off-time slope are
-  // computed here from the Vin code, the reference and INV_L, with BASE_BOUND
-  // zero so the correction stays at zero and DIODE at zero. The commanded
-  // on-time of the cycle is taken from the PWM part of the model.
+  // request. The rise, the off-time fall and the diode's fall are worked out
+  // here in 1/256 LSB from the Vin code, the reference, INV_L and DIODE, with
+  // BASE_BOUND zero so the correction stays at zero. The sample's fall counts
+  // from the strobe of the newest valid at least one clock before the start,
+  // and only when the newest error valid before the start has Vout at most
+  // PG_WIN below the reference. The reference is set once to the rail's own
+  // Vout, which keeps the cycles in that window, and once to 100 mV above it.
+  // With DT_LH 8 the rise comes after start + PRECHECK_LAT,
+  // and with DT_LH 4 before it. The commanded on-time of each cycle is taken
+  // from the PWM part of the model.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
+    int diode = 140;
     int limit;
-    longint baseline;
-    longint off_slope;
+    longint rise;
+    longint fall_rate;
+    longint diode_fall;
     int fall_of[8];
+    int windows;
+    int outside;
 
     function new(string name = "precheck_crossing");
       super.new(name);
-      budget_clocks = 150000;
+      budget_clocks = 200000;
     endfunction
 
     task read_count(int p, output int count);
@@ -758,15 +765,14 @@
     endtask
 
     function void compute_slopes();
-      longint vin, vref, diff;
-      vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
-      vref = longint'(vif.vref_code);
-      diff = vin - ((vref * cfg.vref_scale) >>> 10);
-      if (diff < 0) diff = 0;
-      baseline = (diff * cfg.inv_l[0]) >>> 12;
-      if (baseline > 32767) baseline = 32767;
-      off_slope = (((vref * cfg.vref_scale) >>> 10) * cfg.inv_l[0]) >>> 12;
-      if (off_slope > 32767) off_slope = 32767;
+      longint vin, ref_codes, product;
+      vin = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
+      ref_codes = (longint'(vif.vref_code) * cfg.vref_scale) >>> 10;
+      product = (vin > ref_codes ? vin - ref_codes : 0) * cfg.inv_l[0];
+      rise = (product >= (longint'(1) << 27)) ? 131071 : (product + 1023) / 1024;
+      fall_rate = (ref_codes * cfg.inv_l[0]) / 1024;
+      if (fall_rate > 131071) fall_rate = 131071;
+      diode_fall = (longint'(diode) * cfg.dt_lh * cfg.inv_l[0]) / 1024;
     endfunction
 
     // Clocks from the strobe of the newest sample by start + 2 to the rise:
@@ -781,35 +787,44 @@
       return int'(start - newest) + cfg.dt_lh + cfg.adc_lat;
     endfunction
 
+    // The newest error valid before the start puts Vout within PG_WIN
+    function bit window_at(longint start);
+      for (int i = env.verr_clocks.size() - 1; i >= 0; i--)
+        if (env.verr_clocks[i] < start) return env.verr_codes[i] <= cfg.pg_win;
+      return 0;
+    endfunction
+
     // Clocks the pulse may run, -1 when it is unbounded
-    function int allowed_run(int x, int clocks);
-      longint gap = 64 * longint'(limit - x) + off_slope * clocks;
+    function int allowed_run(int x, int clocks, bit window);
+      longint gap = 256 * longint'(limit - x) - 128;
+      if (window) gap += fall_rate * clocks + diode_fall;
       if (gap <= 0) return 0;
-      if (baseline <= 0) return -1;
-      return int'((gap - 1) / baseline);
+      if (rise <= 0) return -1;
+      return int'((gap - 1) / rise);
     endfunction
 
     // Largest sample that allows exactly this run, -1 when none does
-    function int sample_for(int run, int clocks);
-      for (int x = limit + 100; x >= 0; x--) if (allowed_run(x, clocks) == run) return x;
+    function int sample_for(int run, int clocks, bit window);
+      for (int x = limit + 100; x >= 0; x--) if (allowed_run(x, clocks, window) == run) return x;
       return -1;
     endfunction
 
-    function int expected_width(int x, int clocks, int commanded);
-      int rise, request, run;
+    function int expected_width(int x, int clocks, bit window, int commanded);
+      int rise_offset, request, run;
       if (commanded <= 0) return 0;
-      run = allowed_run(x, clocks);
+      run = allowed_run(x, clocks, window);
       if (run < 0) return commanded;
-      rise = 1 + cfg.dt_lh;
-      request = rise - 1 + run;
+      rise_offset = 1 + cfg.dt_lh;
+      request = rise_offset - 1 + run;
       if (request < PRECHECK_LAT) request = PRECHECK_LAT;
-      if (request > rise + commanded - 2) return commanded;
-      return (request + 1 - rise > 0) ? request + 1 - rise : 0;
+      if (request > rise_offset + commanded - 2) return commanded;
+      return (request + 1 - rise_offset > 0) ? request + 1 - rise_offset : 0;
     endfunction
 
     task trial(int p, int x);
       longint start;
       int first, last, width = 0, pulses = 0, expected, commanded = -1, clocks;
+      bit window;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -821,6 +836,7 @@
       env.mon.pulses.delete();
       wait_until_clock(start + 5);
       env.adc.force_phase = -1;
+      window = window_at(start);
       wait_until_clock(start + cfg.period - 20);
       read_count(p, last);
       if (sb.model.cur[p] != null && sb.model.cur[p].start > start - 4 &&
@@ -836,6 +852,8 @@
       check(clocks == fall_of[p], $sformatf(
             "phase %0d: sample %0d clocks before the rise, %0d in the first cycle", p, clocks,
             fall_of[p]));
+      if (window) windows++;
+      else outside++;
 
       foreach (env.mon.pulses[k])
         if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start &&
@@ -844,56 +862,50 @@
           width = env.mon.pulses[k].width;
         end
 
-      expected = expected_width(x, clocks, commanded);
+      expected = expected_width(x, clocks, window, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d k %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
-           cfg.dt_lh,
-           p,
-           x,
-           clocks,
-           allowed_run(
-               x, clocks
-           ),
-           start,
-           commanded,
-           width,
-           expected,
-           first,
-           last
-           ));
+           "DT_LH %0d phase %0d x %0d k %0d window %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           cfg.dt_lh, p, x, clocks, window, allowed_run(x, clocks, window), start, commanded, width,
+           expected, first, last));
       if (expected == 0)
         check(pulses == 0, $sformatf(
               "DT_LH %0d x %0d: pulse of width %0d, expected a cancel", cfg.dt_lh, x, width));
       else
         check(pulses == 1 && width == expected, $sformatf(
-              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d",
-              cfg.dt_lh,
-              x,
-              pulses,
-              width,
-              expected
-              ));
+              "DT_LH %0d x %0d: %0d pulses, width %0d, expected one of %0d", cfg.dt_lh, x, pulses,
+              width, expected));
       check(last - first == (expected < commanded ? 1 : 0), $sformatf(
             "DT_LH %0d x %0d: COUNT moved by %0d", cfg.dt_lh, x, last - first));
     endtask
 
-    task leg(int dt_lh);
+    task leg(int dt_lh, int vref_target);
       int phases[2] = '{0, num_phases - 1};
+      longint stop;
       cfg.dt_lh = dt_lh;
-      apply_settings();
-      wait_clocks(20 * cfg.period);
+      cfg.vref_target = vref_target;
+      program_settings();
+      regs.write_addr(ADDR_PRECHECK, 32'(diode));
+      regs.commit();
+      sync_models();
+      stop = env.clock + 40000;
+      while (vif.vref_code != 12'(vref_target) && env.clock < stop) wait_clocks(64);
+      wait_clocks(40 * cfg.period);
       compute_slopes();
-      check(baseline > 0, "baseline zero, so no run is bounded");
+      check(rise > 0, "rise zero, so no run is bounded");
       foreach (phases[i]) begin
         int p = phases[i];
+        bit window;
         int samples[$];
         fall_of[p] = fall_clocks(p, env.mon.track[p].starts[$]);
-        note($sformatf("DT_LH %0d phase %0d: baseline %0d, off-time slope %0d, %0d clocks of fall, limit %0d",
-                       dt_lh, p, baseline, off_slope, fall_of[p], limit));
+        window = window_at(env.mon.track[p].starts[$]);
+        note($sformatf(
+             "DT_LH %0d reference %0d phase %0d: rise %0d, fall %0d, diode %0d, %0d clocks of fall, window %0d, limit %0d",
+             dt_lh, vref_target, p, rise, fall_rate, diode_fall, fall_of[p], window, limit));
         check(fall_of[p] > 0, $sformatf("phase %0d: no sample before its start", p));
         samples = '{0, limit, limit - 1, limit + 40};
         for (int run = 0; run <= ton; run++)
-          if (sample_for(run, fall_of[p]) >= 0) samples.push_back(sample_for(run, fall_of[p]));
+          if (sample_for(run, fall_of[p], window) >= 0)
+            samples.push_back(sample_for(run, fall_of[p], window));
         check(samples.size() >= 9, $sformatf("only %0d distinct runs reachable", samples.size() - 4));
         for (int round = 0; round < 2; round++) foreach (samples[k]) trial(p, samples[k]);
       end
@@ -901,7 +913,10 @@
 
     task body();
       bit ok;
+      real vout, current, mean, vmin, vmax;
       max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      // Every phase switches, so the tested phases stay in the mask
+      cfg.auto_phase = 0;
       cfg.base_bound = 0;
       limit = current_code(6.0, sample_width);
       for (int p = 0; p < num_phases; p++) begin
@@ -913,13 +928,20 @@
       start_up(0.55, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(5000);
+      measure_vout(4000, mean, vmin, vmax);
+      note($sformatf("rail at %.4f V with a 0.55 V reference", mean));
 
       env.mon.keep_starts = 1;
       env.mon.keep_pulses = 1;
-      leg(8);
-      leg(4);
+      leg(8, dac_code(mean));
+      leg(4, dac_code(mean));
+      leg(8, dac_code(mean + 0.1));
+      leg(4, dac_code(mean + 0.1));
       env.mon.keep_pulses = 0;
       env.mon.keep_starts = 0;
+      note($sformatf("%0d trials in the window, %0d out of it", windows, outside));
+      check(windows >= 20 && outside >= 20, $sformatf(
+            "%0d trials in the window and %0d out of it, 20 of each wanted", windows, outside));
     endtask
   endclass
 
@@ -928,7 +950,7 @@
   // at DUTY_MAX so MAX_ON sets every on-time, and BLANK 127 leaves no
   // post-blanking sample in the pulse, so only the pre-check can cut. A
   // resistive load sweeps each phase's peak current from 1.5 A below the limit
-  // to 0.3 A above it and back. Every cut or cancelled pulse is replayed
+  // to 0.6 A above it and back. DIODE comes from the test line. Every cut or cancelled pulse is replayed
   // uncut from the plant's current before its rise, with the plant's own L(i),
   // resistance, Vin and Vout, and its position is the clock in which the
   // replay first reaches the limit minus the first clock with hs_on low (the
@@ -939,6 +961,7 @@
     localparam int NO_CROSSING = 1000;
     int period = 450;
     int noise = 0;
+    int diode = 0;
     int next_cycle;
     longint lost;
     int replay_errors;
@@ -949,8 +972,10 @@
     int cancels;
     int uncut;
     int uncut_at_limit;
+    int sag_uncut_at_limit;
     int near;
     int histogram[int];
+    int sag_histogram[int];
     longint fall_at[8][longint];
     string table_rows[$];
 
@@ -958,6 +983,7 @@
       super.new(name);
       void'($value$plusargs("PERIOD=%d", period));
       void'($value$plusargs("SENSE_NOISE=%d", noise));
+      void'($value$plusargs("DIODE=%d", diode));
       budget_clocks = 160000 + 2 * (120000 + ((240 * period > 150000) ? 240 * period : 150000));
     endfunction
 
@@ -990,6 +1016,33 @@
         if (found >= 0 && k >= rise + ton - 1) break;
       end
       return found;
+    endfunction
+
+    // Vout more than 10 mV below the reference before the rise
+    function bit sagging(longint rise);
+      return real'(cfg.vref_target) * DAC_LSB - env.hist_vout[(rise-1)%HISTORY] > 0.010;
+    endfunction
+
+    // One histogram of positions as text, with its extremes and its cuts
+    // that would never have crossed
+    function string spread_of(ref int counts[int], output int earliest, output int latest,
+                              output int total, output int none);
+      string text = "";
+      earliest = -1000;
+      latest = 1000;
+      total = 0;
+      none = 0;
+      foreach (counts[position]) begin
+        text = {text, (position == NO_CROSSING) ? "none" : $sformatf("%0d", position),
+                $sformatf(":%0d ", counts[position])};
+        total += counts[position];
+        if (position == NO_CROSSING) none += counts[position];
+        else begin
+          if (position > earliest) earliest = position;
+          if (position < latest) latest = position;
+        end
+      end
+      return text;
     endfunction
 
     // Cycles whose replay span has passed. The rise and the commanded on-time
@@ -1027,12 +1080,16 @@
           cuts++;
           if (fall == rise) cancels++;
           if (!(c.truncated && c.trig_kind == "precheck")) other_cuts++;
-          if (histogram.exists(position)) histogram[position]++;
+          if (sagging(rise)) begin
+            if (sag_histogram.exists(position)) sag_histogram[position]++;
+            else sag_histogram[position] = 1;
+          end else if (histogram.exists(position)) histogram[position]++;
           else histogram[position] = 1;
         end else begin
           uncut++;
           if (crossed >= 0 && crossed < rise + c.ton) begin
             uncut_at_limit++;
+            if (sagging(rise)) sag_uncut_at_limit++;
             if (uncut_at_limit <= 3)
               fail($sformatf("phase %0d pulse %0d to %0d uncut, reached the limit in clock %0d",
                              c.phase, rise, rise + c.ton, crossed));
@@ -1073,12 +1130,14 @@
       real limit, mean, low, high, current, peak, half_ripple;
       int knee_code = current_code(knee_amps, sample_width);
       int clocks = (240 * period > 150000) ? 240 * period : 150000;
-      int earliest = -1000, latest = 1000, no_crossing = 0;
-      string label = $sformatf("PERIOD %0d, %0.0f V in", period, vin);
-      string spread = "";
+      int earliest, latest, no_crossing, regulated;
+      int sag_earliest, sag_latest, sag_none, sagged;
+      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d", period, vin, diode);
+      string spread, sag_spread;
 
       max_hold_rail(vin, vout, period, ton, 150e-9);
       cfg.blank = 127;
+      cfg.auto_phase = 0;
       limit = real'(knee_code) * lsb;
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = knee_code;
@@ -1088,21 +1147,23 @@
       env.plant.iload = 0.0;
       env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
       reset_dut();
+      regs.write_addr(ADDR_PRECHECK, 32'(diode));
       apply_settings();
       start_up(vout, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(20000);
 
       // The dead times and the resistance lower Vout below Vin TON / PERIOD.
-      // The reference is moved to 10 mV above the rail's own Vout, the edge of
-      // the pgood window, so the loop stays at DUTY_MAX, and the ripple is
-      // taken from the pulses' own peaks.
+      // With the peaks half an ampere below the limit, the reference is moved
+      // to the rail's own Vout, which the loop then holds by shortening pulses
+      // while it can, and the ripple is taken from the pulses' own peaks.
+      half_ripple = ripple / 2.0;
       for (int round = 0; round < 3; round++) begin
+        env.plant.gload = real'(num_phases) * (limit - half_ripple - 0.5) / vout;
         settle(8000, vout, current, peak);
-        env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
+        half_ripple = peak - current;
       end
-      settle(8000, vout, current, peak);
-      cfg.vref_target = dac_code(vout + 0.010);
+      cfg.vref_target = dac_code(vout);
       program_settings();
       regs.commit();
       wait_clocks(6000);
@@ -1121,8 +1182,10 @@
       cancels = 0;
       uncut = 0;
       uncut_at_limit = 0;
+      sag_uncut_at_limit = 0;
       near = 0;
       histogram.delete();
+      sag_histogram.delete();
       env.keep_history = 1;
       env.mon.keep_pulses = 1;
       env.mon.pulses.delete();
@@ -1134,7 +1197,7 @@
       // Triangle sweep of the peak current, up and back
       for (int t = 0; t < clocks; t += 64) begin
         real phase = real'(t) / real'(clocks);
-        real excess = (phase < 0.5) ? -1.5 + 3.6 * phase : 0.3 - 3.6 * (phase - 0.5);
+        real excess = (phase < 0.5) ? -1.5 + 4.2 * phase : 0.6 - 4.2 * (phase - 0.5);
         env.plant.gload = real'(num_phases) * (limit - half_ripple + excess) / vout;
         wait_clocks(64);
         if (t % 256 == 0) harvest(limit, rise_per_clock, 0);
@@ -1148,30 +1211,29 @@
       env.keep_history = 0;
       env.mon.keep_pulses = 0;
 
-      foreach (histogram[position]) begin
-        spread = {spread, (position == NO_CROSSING) ? "none" : $sformatf("%0d", position),
-                  $sformatf(":%0d ", histogram[position])};
-        if (position == NO_CROSSING) no_crossing += histogram[position];
-        else begin
-          if (position > earliest) earliest = position;
-          if (position < latest) latest = position;
-        end
-      end
+      spread = spread_of(histogram, earliest, latest, regulated, no_crossing);
+      sag_spread = spread_of(sag_histogram, sag_earliest, sag_latest, sagged, sag_none);
+      no_crossing += sag_none;
       note($sformatf(
            "%s: TON %0d, limit %0d (%.3f A), ripple %.2f A, Vout %.4f to %.4f (mean %.4f, reference %.4f)",
            label, ton, knee_code, limit, 2.0 * half_ripple, low, high, mean,
            real'(cfg.vref_target) * DAC_LSB));
       note($sformatf(
-           "%s: %0d pre-check cuts (%0d cancelled), positions %s, %0d uncut pulses (%0d within one clock of the limit), %0d uncut at the limit, %0d other cuts, %0d commands below MAX_ON",
-           label, cuts, cancels, spread, uncut, near, uncut_at_limit, other_cuts, short_commands));
+           "%s: %0d pre-check cuts (%0d cancelled), %0d uncut pulses (%0d within one clock of the limit), %0d uncut at the limit, %0d other cuts, %0d commands below MAX_ON",
+           label, cuts, cancels, uncut, near, uncut_at_limit, other_cuts, short_commands));
+      note($sformatf("%s: Vout within 10 mV of the reference: positions %s", label, spread));
+      note($sformatf("%s: Vout more than 10 mV below it: positions %s", label, sag_spread));
       table_rows.push_back($sformatf(
-                           "position PERIOD %0d Vin %0.0f: cuts %0d, earliest %0d, latest %0d, no crossing %0d, uncut at the limit %0d",
-                           period, vin, cuts, (cuts > no_crossing) ? earliest : 0,
-                           (cuts > no_crossing) ? latest : 0, no_crossing, uncut_at_limit));
+                           "position PERIOD %0d Vin %0.0f DIODE %0d: within 10 mV: cuts %0d, earliest %0d, latest %0d, uncut at the limit %0d; sagging: cuts %0d, earliest %0d, latest %0d, uncut at the limit %0d",
+                           period, vin, diode, regulated, regulated > 0 ? earliest : 0,
+                           regulated > 0 ? latest : 0, uncut_at_limit - sag_uncut_at_limit, sagged,
+                           sagged > 0 ? sag_earliest : 0, sagged > 0 ? sag_latest : 0,
+                           sag_uncut_at_limit));
+      if (sagged > 0 && sag_earliest > earliest) earliest = sag_earliest;
+      if (sagged > 0 && sag_latest < latest) latest = sag_latest;
 
       check(lost == 0, $sformatf("%s: %0d cycles fell out of the plant history", label, lost));
       check(slope_cycles == 0, $sformatf("%s: %0d cycles in slope mode", label, slope_cycles));
-
       check(other_cuts == 0, $sformatf(
             "%s: %0d cuts that the model does not give to the pre-check", label, other_cuts));
       check(cuts >= 20 * num_phases, $sformatf("%s: only %0d pre-check cuts", label, cuts));
@@ -1211,6 +1273,170 @@
     endtask
   endclass
 
+  // The pre-check ignores stale samples at 4 MHz in peak mode. A phase's
+  // samples are forced to full scale before a start, which cancels the pulse
+  // in an ordinary cycle. The pulse must run whole when that start is the
+  // phase's first after a commit activation (a new knee each time), and when
+  // every sample from 72 clocks before the start on is dropped, so that the
+  // newest sample is older than 60 clocks.
+  class fg_test_precheck_stale extends fg_test_base;
+    int ton = 5;
+    int limit;
+
+    function new(string name = "precheck_stale");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task read_count(int p, output int count);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_COUNT, raw);
+      count = int'(raw[15:0]);
+    endtask
+
+    // Activation clock of a commit copied in the clock just modelled
+    function longint next_activation();
+      longint t = sb.model.now + 1;
+      int m = sb.model.master;
+      int period = sb.model.act.period;
+      while (!(m == period - 1 && t - sb.model.copy_clock >= PREP_CLOCKS)) begin
+        t++;
+        m = (m == period - 1) ? 0 : m + 1;
+      end
+      return t;
+    endfunction
+
+    // Commanded on-time of the modelled cycle of phase p that starts in this
+    // model clock, -1 when there is none
+    function int commanded(int p, longint start);
+      for (int k = sb.cycles.size() - 1; k >= 0 && k >= sb.cycles.size() - 64; k--)
+        if (sb.cycles[k].phase == p && sb.cycles[k].start == start) return sb.cycles[k].ton;
+      return -1;
+    endfunction
+
+    // Forced start of phase p at model clock start: the pulse whole, or ended
+    // by a pre-check request with no clock to run, which lands at start +
+    // PRECHECK_LAT and cancels the pulse when the rise comes later
+    task forced_cycle(int p, longint start, bit whole, string label);
+      longint start_env = start + MODEL_CLOCK_OFFSET;
+      int first, last, pulses = 0, width = 0, ton, cut_width;
+      read_count(p, first);
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start_env - 12;
+      env.adc.force_until = start_env + 4;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start_env + 5);
+      env.adc.force_phase = -1;
+      wait_until_clock(start_env + 30);
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start_env &&
+            env.mon.pulses[k].rise < start_env + 30) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+        end
+      wait_clocks(40);
+      read_count(p, last);
+      ton = commanded(p, start);
+      cut_width = PRECHECK_LAT - cfg.dt_lh;
+      if (cut_width < 0) cut_width = 0;
+      if (cut_width > ton) cut_width = ton;
+      note($sformatf("%s phase %0d start %0d: TON %0d, %0d pulses of width %0d, COUNT %0d to %0d",
+                     label, p, start, ton, pulses, width, first, last));
+      check(ton > cut_width, $sformatf("%s phase %0d: no modelled cycle with a pulse to cut (TON %0d)",
+                                       label, p, ton));
+      if (whole)
+        check(pulses == 1 && width == ton && last == first, $sformatf(
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse of %0d",
+              label, p, pulses, width, last - first, ton));
+      else
+        check(pulses == (cut_width > 0 ? 1 : 0) && width == cut_width && last == first + 1,
+              $sformatf(
+              "%s phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected %0d clocks and a cut",
+              label, p, pulses, width, last - first, cut_width));
+    endtask
+
+    task after_activation(int p, int knee_code);
+      longint activation, start;
+      for (int q = 0; q < num_phases; q++) begin
+        cfg.knee_init[q] = knee_code;
+        regs.write_phase(q, PH_KNEE_INIT, 32'(knee_code));
+      end
+      regs.write("COMMIT", 1);
+      activation = next_activation();
+      start = activation + 1 + sb.model.offset[p];
+      check(start > sb.model.now + 20, "commit written too late for the forced samples");
+      forced_cycle(p, start, 1, "first cycle after an activation");
+      forced_cycle(p, start + cfg.period, 0, "second cycle after an activation");
+    endtask
+
+    task old_sample(int p);
+      longint start_env;
+      int first, last, pulses = 0, width = 0, ton;
+      start_env = env.mon.track[p].starts[$];
+      while (start_env < env.clock + 120) start_env += cfg.period;
+      read_count(p, first);
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = start_env - 100;
+      env.adc.force_until = start_env - 73;
+      env.adc.force_phase = p;
+      env.mon.pulses.delete();
+      wait_until_clock(start_env - 73);
+      env.adc.force_phase = -1;
+      env.adc.gap_permille = 1000;
+      wait_until_clock(start_env + 4);
+      env.adc.gap_permille = 0;
+      wait_until_clock(start_env + 30);
+      foreach (env.mon.pulses[k])
+        if (env.mon.pulses[k].phase == p && env.mon.pulses[k].rise > start_env &&
+            env.mon.pulses[k].rise < start_env + 30) begin
+          pulses++;
+          width = env.mon.pulses[k].width;
+        end
+      wait_clocks(40);
+      read_count(p, last);
+      ton = commanded(p, start_env - MODEL_CLOCK_OFFSET);
+      note($sformatf("old sample, phase %0d start %0d: TON %0d, %0d pulses of width %0d, COUNT %0d to %0d",
+                     p, start_env - MODEL_CLOCK_OFFSET, ton, pulses, width, first, last));
+      check(ton > 0, $sformatf("old sample, phase %0d: no modelled pulse (TON %0d)", p, ton));
+      check(pulses == 1 && width == ton && last == first, $sformatf(
+            "old sample, phase %0d: %0d pulses of width %0d, COUNT moved by %0d, expected one whole pulse of %0d",
+            p, pulses, width, last - first, ton));
+    endtask
+
+    task body();
+      bit ok;
+      int phases[2] = '{0, num_phases - 1};
+      // The reference sits 100 mV above the rail, so the loop stays at
+      // DUTY_MAX and every pulse runs MAX_ON
+      max_hold_rail(12.0, 0.65, 112, ton, 150e-9);
+      // Every phase switches, so the tested phases stay in the mask
+      cfg.auto_phase = 0;
+      limit = current_code(6.0, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = limit;
+        env.plant.isat_nominal[p] = 8.0;
+      end
+      reset_dut();
+      apply_settings();
+      start_up(0.65, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+
+      env.mon.keep_starts = 1;
+      env.mon.keep_pulses = 1;
+      for (int round = 0; round < 2; round++)
+        foreach (phases[i]) begin
+          after_activation(phases[i], limit + 8 * ((round + i) % 2));
+          wait_clocks(3 * cfg.period);
+          old_sample(phases[i]);
+          wait_clocks(3 * cfg.period);
+        end
+      env.mon.keep_pulses = 0;
+      env.mon.keep_starts = 0;
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "latency": begin
@@ -1239,6 +1465,10 @@
       end
       "precheck_crossing": begin
         fg_test_precheck_crossing t = new();
+        return t;
+      end
+      "precheck_stale": begin
+        fg_test_precheck_stale t = new();
         return t;
       end
       "precheck_position": begin
