@@ -149,6 +149,86 @@ The top-level tests and the detection analysis found four weaknesses in the revi
      - The correction step is rounded to nearest.
      - Detector tests ``learn_round`` and ``learn_round_s5``.
 
+Starts and releases over the range
+----------------------------------
+
+The start and release cases at the edges of the input and switching range found these. The fixes change fg_seq and one clause of the loop's shortfall, and the bounds are in the interface specification under Sequencing and protection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-60
+     - A start from 0 V at PERIOD 112 rose to 0.81 V unloaded after RUN. The ramp's charging current kept the valley current near zero, so the loop ended soft start at the loaded duty (0.052 at 12 V in), and once the ramp stopped the body diode's share of DT_LH brought the unloaded duty down to about 0.030, which the integrator follows only over tens of thousands of clocks.
+     - high
+     - SS_TAPER doubles the ramp interval at 128, 64, 32 and 16 codes from the target, and the recommended SS_INTERVAL is 192. The same start now stays within 0.7482 V to 0.7536 V in run.
+     - Top-level ``start_*`` tests at every period, sequencer unit test ``taper``.
+   * - DR-61
+     - A 56 A release at eight phases and 300 kHz peaked 127 mV above the target, next to OVP at 128 mV. The type III set answers a steady error only through its integrator, so the command stayed near 0.05 and every phase kept firing.
+     - high
+     - The release brake (RELEASE_TH) holds every high side off from the crossing until the error turns, and samples taken under it drop the pending losses. The release bound and the rule for OVP_TH are specified from the floor.
+     - Top-level ``release_*`` tests at two, six and eight phases, sequencer unit test ``brake``, loop unit test ``brake_shortfall``.
+   * - DR-62
+     - From 0.82 V unloaded at 5 V in and PERIOD 1500 the rail entered run 70 mV high, the nonlinear path held the command at zero, the output fell to 0.721 V and was still 18 mV high at the end of the window.
+     - medium
+     - With PRE_TRACK the pre-bias ramp climbs to the output, up to the OVP level, and soft start ramps it down to the target.
+     - Top-level ``start_1500_high``, sequencer unit test ``pretrack``.
+   * - DR-63
+     - A start that carries 3 A through soft start from 0.82 V at 5 V in and PERIOD 112 fell 27 mV below its level at the handover. The preload is the unloaded duty, and a loaded rail there needs about twice that.
+     - low
+     - None in the design, because the load is unknown when the preload is taken. The bound of that case is 30 mV. LEAD_EN clear keeps it within 15 mV but lifts an unloaded start from 0.77 V at 12 V in to 0.811 V, past its 40 mV.
+     - Top-level ``start_112_high``.
+   * - DR-64
+     - From 0.72 V unloaded at 12 V in the soft start dips to 0.7003 V at PERIOD 900 and 0.6902 V at PERIOD 1500, against 0.705 V. Each phase starts its first pulse from zero current, and at 300 kHz half of its 15 A ripple is left as a surplus that the loop then overcorrects.
+     - medium
+     - Not fixed. A half first pulse per phase brought the dips to 0.7063 V and 0.7001 V in a trial, but it changes the duty output and was withdrawn until the references can follow.
+     - A probe run only; no test of the suite covers this precharge at these periods yet.
+   * - DR-65
+     - After the latched OVP of ``hiccup_latch`` the output rings to -0.515 V, and with the recommended NL_EN the restart under 6 A kicks the command from e = +255 in soft start and latches on OVP.
+     - low
+     - None in fg_seq, because a precharge below 0 V is outside the start bounds and the kick is the nonlinear path's. Passed to the loop.
+     - Top-level ``hiccup_latch``, listed as a known issue.
+
+Review of the pre-check, loss and start changes
+-----------------------------------------------
+
+The changed plan was reviewed by one reviewer who had no part in it and had the requirements and the plan. The rows below are the findings on the start and release part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-75
+     - The release bound took the surplus current at the release clock, but pulses in flight and starts before the kill keep raising it. An ideal switching model of the board peaked at 87.0 mV at eight phases against a B of 79.7 mV, so the test could fail on a correct design, and B_max of the OVP_TH rule was not an upper bound either.
+     - medium
+     - The bound starts from the clock in which the kill reaches the gates, B = v_K + ΔI_K^2 / (2 k C), with a time limit of 24 clocks from the threshold crossing to that clock. B_max takes the largest surplus over a switching period, and the rule asks for OVP_TH of at least 63 on the reference board, which the recommended 64 meets.
+     - Top-level ``release_*`` tests at two, six and eight phases, 300 kHz and 4 MHz, 5 V and 12 V in.
+   * - DR-76
+     - The brake had no exit without an error sample. With every low side on, L / 8 and C ring with a quarter period of 2,370 clocks, so a gap in the error valids during a brake would take the output to 0 V and below.
+     - medium
+     - The brake lets go after 32 clocks without a sample and after 2048 clocks of hold, and stays disarmed until a sample inside the pgood window.
+     - Sequencer unit test ``brake`` (a gap of 40 clocks and a brake that never turns), ``random``.
+   * - DR-77
+     - The recommended NL_THRESH equals RELEASE_TH, so after the brake lets go at P + 2 the nonlinear path still holds the command at zero and the low sides on, and the rail undershot by 41 mV after an eight-phase release. Arming on any sample above -RELEASE_TH also let a rail coming down from above engage the brake on noise.
+     - low
+     - The brake arms only on a sample inside the pgood window. The undershoot after a release is bounded at 50 mV in the release tests. The hand-over to the nonlinear path is the loop's, and it is kept, because the loop measured that a path acting on positive errors only, or one that stops at the turn, made the 300 kHz step up worse.
+     - Top-level ``release_*`` tests, sequencer unit test ``brake``.
+   * - DR-78
+     - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
+     - medium
+     - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
+     - None yet; listed as an open case.
+
 Review of the later changes
 ---------------------------
 
