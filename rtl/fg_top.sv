@@ -113,6 +113,8 @@ module fg_top
       .rst_n(rst_n),
       .vin_valid(vin_valid),
       .vin_code(vin_code),
+      .verr_valid(verr_valid),
+      .verr_code(verr_code),
       .cfg(cfg_bus.sink),
       .lane(lane_bus.sink),
       .pwm(pwm_bus.sink),

@@ -317,6 +317,13 @@
       cfg.ovp_th = 255;
       cfg.uvp_th = 255;
       cfg.vdeb = 8;
+
+      // The held command alone sets every on-time: no trim, no nonlinear term,
+      // no brake and a fixed mask
+      cfg.bal_en = 0;
+      cfg.nl_en = 0;
+      cfg.release_th = 0;
+      cfg.auto_phase = 0;
       quiet_detector();
       env.plant.iload = 0.0;
       env.plant.gload = 2.0;
@@ -548,6 +555,10 @@
       cfg.dwell = 2;
       cfg.add_th = cur_max(sample_width);
       cfg.drop_th = 0;
+
+      // Adds and drops of one phase at a time are the subject, and the
+      // nonlinear path would bring every phase back at once
+      cfg.nl_en = 0;
 
       // A phase whose pulses are all cancelled costs the loop a large shortfall
       // at once, so the rail dips well past the reset UVP threshold while the
