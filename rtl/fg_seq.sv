@@ -112,32 +112,44 @@ module fg_seq
   // Load-release brake
   // -------------------------------------------------------------------------
 
-  // An error that crosses RELEASE_TH in run marks a load release. We hold every high side off
-  // until the error turns, because the loop's own answer comes several samples too late and
-  // every pulse still started in that time adds to the overshoot. The brake lets go just past
-  // the peak, when the inductor currents are back near the load, so the rail is not dragged
-  // far below it. Only a crossing engages it, so an output that enters run above the threshold
-  // (a precharge above the target) is brought down by the loop instead of being held.
+  // An error that crosses RELEASE_TH in run, from inside the pgood window, marks a load release.
+  // We hold every high side off until the error turns, because the loop's own answer comes
+  // several samples too late and every pulse still started in that time adds to the
+  // overshoot. The brake lets go just past the peak, when the inductor currents are back near
+  // the load. With the low sides on, the output filter rings, so the brake also lets go when
+  // the error samples stop and after a fixed longest hold, either of which would otherwise let
+  // the ring pull the output far below the target.
   localparam int BRAKE_HYST = 2;
+  localparam int BRAKE_GAP = 32;
+  localparam int BRAKE_HOLD = 2048;
+  localparam int QUIET_W = $clog2(BRAKE_GAP);
+  localparam int AGE_W = $clog2(BRAKE_HOLD);
 
   logic                        brake_q;
   logic                        brake_d;
   logic                        brake_armed;
   logic                        brake_hit;
   logic                        brake_turn;
+  logic                        brake_timeout;
   logic signed [ERR_CMP_W-1:0] brake_peak;
+  logic        [  QUIET_W-1:0] brake_quiet;
+  logic        [    AGE_W-1:0] brake_age;
 
-  assign brake_hit = cfg.active.release_th != '0
-                  && err <= -$signed(ERR_CMP_W'(cfg.active.release_th));
+  assign brake_hit = cfg.active.release_th != '0 && err <= -$signed(
+      ERR_CMP_W'(cfg.active.release_th)
+  );
   assign brake_turn = err >= brake_peak + ERR_CMP_W'(BRAKE_HYST);
+  assign brake_timeout = (!loop.err_valid && brake_quiet == QUIET_W'(BRAKE_GAP - 1))
+                      || brake_age == AGE_W'(BRAKE_HOLD - 1);
 
   always_comb begin
     brake_d = brake_q;
     if (state_next != SEQ_RUN) begin
       brake_d = 1'b0;
+    end else if (brake_q) begin
+      brake_d = !brake_timeout && !(loop.err_valid && brake_turn);
     end else if (loop.err_valid) begin
-      if (brake_q) brake_d = !brake_turn;
-      else brake_d = brake_armed && brake_hit;
+      brake_d = brake_armed && brake_hit;
     end
   end
 
@@ -150,10 +162,20 @@ module fg_seq
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state_next != SEQ_RUN) begin
+    if (!rst_n || state_next != SEQ_RUN || brake_d) begin
       brake_armed <= 1'b0;
-    end else if (loop.err_valid) begin
-      brake_armed <= in_run && !brake_hit;
+    end else if (loop.err_valid && in_run && pg_inside) begin
+      brake_armed <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !brake_q) begin
+      brake_quiet <= '0;
+      brake_age   <= '0;
+    end else begin
+      brake_quiet <= loop.err_valid ? '0 : brake_quiet + 1'b1;
+      brake_age   <= brake_age + 1'b1;
     end
   end
 
@@ -228,8 +250,23 @@ module fg_seq
   assign fault_now[FAULT_SAT] = protect && phases.sat_fault;
   assign any_fault = |fault_now;
 
+  // Pre-bias ramps towards its own top. With PRE_TRACK it climbs past the target up to the OVP
+  // level, so an output precharged above the target starts switching at its own level and soft
+  // start brings it down along the ramp instead of the loop doing it in one step in run.
+  logic [  VREF_W:0] prebias_sum;
+  logic [VREF_W-1:0] prebias_top;
+  logic [VREF_W-1:0] ramp_aim;
+  logic              at_aim;
+
+  assign prebias_sum = {1'b0, cfg.active.vref_target} + {{(VREF_W - PROT_TH_W - 1) {1'b0}},
+                                                         cfg.active.ovp_th, 2'b00};
+  assign prebias_top = !cfg.active.pre_track ? cfg.active.vref_target
+                     : prebias_sum[VREF_W] ? '1 : prebias_sum[VREF_W-1:0];
+  assign ramp_aim = (state_q == SEQ_PREBIAS) ? prebias_top : cfg.active.vref_target;
+  assign at_aim = vref_q == ramp_aim;
+
   assign ramp_done = vref_q == cfg.active.vref_target;
-  assign start_ok = ramp_done || (loop.err_valid && !loop.err[VERR_W-1]);
+  assign start_ok = (vref_q == prebias_top) || (loop.err_valid && !loop.err[VERR_W-1]);
   assign wait_done = (cfg.active.hiccup_time == '0)
                   || (wait_count + 1'b1 == {cfg.active.hiccup_time, 8'h00});
 
@@ -325,7 +362,7 @@ module fg_seq
   // 32 and 16 codes from the target (with SS_TAPER) to let the current die away
   // in steps. The stretch is taken from the previous clock's reference to keep
   // the distance subtract off the step path.
-  logic [VREF_W-1:0] distance;
+  logic [ VREF_W-1:0] distance;
   logic [TAPER_W-1:0] taper_q;
 
   function automatic logic [TAPER_W-1:0] taper_of(input logic [VREF_W-1:0] codes);
@@ -347,20 +384,26 @@ module fg_seq
   end
 
   // The ramp holds at zero in the clock that enters pre-bias, so the first
-  // step comes exactly one interval after the entry.
-  assign interval = in_run ? STRETCH_W'(cfg.active.dvfs_interval)
-                           : STRETCH_W'(cfg.active.ss_interval) << taper_q;
-  assign ramping  = ramp_state(state_q) && ramp_state(state_next);
+  // step comes exactly one interval after the entry. The taper acts in soft
+  // start only, because the gates are still off in pre-bias.
+  always_comb begin
+    unique case (state_q)
+      SEQ_RUN:        interval = STRETCH_W'(cfg.active.dvfs_interval);
+      SEQ_SOFT_START: interval = STRETCH_W'(cfg.active.ss_interval) << taper_q;
+      default:        interval = STRETCH_W'(cfg.active.ss_interval);
+    endcase
+  end
+  assign ramping = ramp_state(state_q) && ramp_state(state_next);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !ramping) begin
       vref_q     <= '0;
       ramp_count <= '0;
-    end else if (ramp_done) begin
+    end else if (at_aim) begin
       ramp_count <= '0;
     end else if ({1'b0, ramp_count} + 1'b1 >= {1'b0, interval}) begin
       ramp_count <= '0;
-      if (vref_q < cfg.active.vref_target) vref_q <= vref_q + 1'b1;
+      if (vref_q < ramp_aim) vref_q <= vref_q + 1'b1;
       else vref_q <= vref_q - 1'b1;
     end else begin
       ramp_count <= ramp_count + 1'b1;
