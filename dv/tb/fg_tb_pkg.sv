@@ -426,6 +426,66 @@ package fg_tb_pkg;
     int     index;
   } fg_valid_t;
 
+  // With +SAT_DUMP=FILE the scored pulses and their post-blanking samples are
+  // written for offline study of the decision. +SAT_DUMP_NOCUT also sets RATIO
+  // out of reach, so that every on-time runs to its natural end. The dump lives
+  // at package scope because constructing an object draws on the random
+  // stream, and the runs must stay the same with the dump on or off.
+  int dump_fd;
+  bit dump_no_cut;
+  fg_scoreboard dump_sb;
+
+  function automatic void dump_open(string text);
+    string path;
+    if (!$value$plusargs("SAT_DUMP=%s", path)) return;
+    dump_fd = $fopen(path, "w");
+    if (dump_fd == 0) $fatal(1, "cannot open %s", path);
+    dump_no_cut = $test$plusargs("SAT_DUMP_NOCUT");
+    $fdisplay(dump_fd, "H %s", text);
+  endfunction
+
+  // The model's cycle of a pulse that rose at monitor clock rise
+  function automatic fg_cycle dump_cycle(int p, longint rise);
+    fg_cycle found;
+    longint best = 4;
+    if (dump_sb == null) return null;
+    for (int k = 0; k < 16; k++) begin
+      fg_cycle c = dump_sb.model.by_id[p][k];
+      longint gap;
+      if (c == null) continue;
+      gap = c.rise - (rise - MODEL_CLOCK_OFFSET);
+      if (gap < 0) gap = -gap;
+      if (gap < best) begin
+        best  = gap;
+        found = c;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic void dump_sample(int p, longint now, int code, fg_sample_t delivered);
+    longint x = 0;
+    if (dump_fd == 0 || !delivered.post_blank) return;
+    if (dump_sb != null) x = dump_sb.model.trim_sample(p, code, now - MODEL_CLOCK_OFFSET);
+    $fdisplay(dump_fd, "S %0d %0d %0d %0d %0d %.4f", p, delivered.rise, delivered.index, code, x,
+              delivered.current);
+  endfunction
+
+  function automatic void dump_pulse(fg_pulse_t pulse, real isat);
+    fg_cycle c;
+    if (dump_fd == 0) return;
+    c = dump_cycle(pulse.phase, pulse.rise);
+    if (c == null) begin
+      $fdisplay(dump_fd, "X %0d %0d no model cycle", pulse.phase, pulse.rise);
+      return;
+    end
+    $fdisplay(dump_fd, "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d %0d %0d %0d",
+              pulse.phase, pulse.rise, pulse.fall, pulse.truncated, int'(pulse.cut),
+              pulse.confirm_in_pulse, pulse.confirm_index, pulse.knee_index, pulse.post_blank,
+              pulse.useful, int'(pulse.saturated), isat, c.cyc, c.baseline, c.expected, c.ratio,
+              c.curv_min, c.persist, c.slope_margin, int'(c.slope_mode && c.armed));
+  endfunction
+
   class fg_phase_track;
     bit prev_hs;
     bit prev_ls;
@@ -462,6 +522,7 @@ package fg_tb_pkg;
     bit keep_starts;
     bit log_pulses;
     fg_pulse_t pulses[$];
+    real isat_now[8];
 
     // Counters per phase since the last clear
     int n_pulses[8];
@@ -623,6 +684,7 @@ package fg_tb_pkg;
         if (!track[p].prev_hs) continue;
         if (plant.il[p] > track[p].peak) track[p].peak = plant.il[p];
         if (plant.il[p] >= plant.isat(p)) track[p].saturated = 1;
+        isat_now[p] = plant.isat(p);
       end
     endfunction
 
@@ -755,6 +817,7 @@ package fg_tb_pkg;
         default: if (pulse.shortened) n_other_cut[p]++;
       endcase
       if (keep_pulses) pulses.push_back(pulse);
+      if (keep_pulses) dump_pulse(pulse, isat_now[p]);
       if (log_pulses)
         $display(
             "[%0t] pulse phase %0d rise %0d fall %0d width %0d cut %s latency %0d rise_i %.2f peak %.2f knee_idx %0d hit %0d confirm %0d/%0d in_pulse %0d",
@@ -964,6 +1027,8 @@ package fg_tb_pkg;
         vif.isense_code[p]  = adc.code[p][11:0];
         if (!in_reset && adc.valid[p] && p < num_phases)
           mon.record_valid(p, clock, adc.delivered[p]);
+        if (!in_reset && adc.valid[p] && p < num_phases && mon.keep_pulses)
+          dump_sample(p, clock, adc.code[p], adc.delivered[p]);
       end
       vif.verr_valid = verr_valid;
       vif.verr_code  = verr_code[8:0];
@@ -1066,6 +1131,7 @@ package fg_tb_pkg;
         "PHASE_CFG": return ADDR_PHASE_CFG;
         "SAT_CFG": return ADDR_SAT_CFG;
         "KNEE_MARGIN": return ADDR_KNEE_MARGIN;
+        "SAT_MARGIN": return ADDR_SAT_MARGIN;
         "BASE_BOUND": return ADDR_BASE_BOUND;
         "VREF_SCALE": return ADDR_VREF_SCALE;
         "VLOOP_CFG": return ADDR_VLOOP_CFG;
@@ -1165,6 +1231,7 @@ package fg_tb_pkg;
     int knee_shift = 2;
     int base_shift = 3;
     int knee_margin = 0;
+    int slope_margin = 'h18;
     int base_bound = 'h100;
     int vref_scale = 'h400;
     bit coef_sel = 0;
@@ -1231,6 +1298,7 @@ package fg_tb_pkg;
         return 32'((base_shift << 24) | (knee_shift << 20) | (int'(peak_backstop) << 19) |
                    (persist << 16) | (curv_min << 8) | ratio);
         "KNEE_MARGIN": return 32'(knee_margin & 'h3FFF);
+        "SAT_MARGIN": return 32'(slope_margin & 'hFF);
         "BASE_BOUND": return 32'(base_bound & 'hFFFF);
         "VREF_SCALE": return 32'(vref_scale);
         "VLOOP_CFG":
@@ -1488,6 +1556,8 @@ package fg_tb_pkg;
       };
       foreach (names[k]) regs.write(names[k], cfg.word(names[k]));
       if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
+      // Written only when changed, so the other tests keep their APB timing
+      if (cfg.slope_margin != 'h18) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
       for (int k = 0; k < 6; k++) begin
         regs.write_addr(ADDR_COEF_A + 12'(4 * k), 32'(cfg.coef_a[k]) & 32'h00FF_FFFF);
         regs.write_addr(ADDR_COEF_B + 12'(4 * k), 32'(cfg.coef_b[k]) & 32'h00FF_FFFF);
@@ -1502,6 +1572,7 @@ package fg_tb_pkg;
 
     // Program, commit and keep the monitors in step with the new timing
     task apply_settings();
+      if (dump_no_cut) cfg.ratio = 'hFF;
       program_settings();
       regs.commit();
       sync_models();
