@@ -336,7 +336,9 @@ Software chooses RATIO by WINDOW and SLOPE_MARGIN by the sense noise, because th
 
 ``RATIO = 16 + floor(4.8 (3 WINDOW - 5) / N_WINDOW)``, which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8.
 
-The noise is then left to the margin term, which is largest where the fit is shortest. SLOPE_MARGIN is set to about 2.4 standard deviations of the four-sample slope for the board's own sense noise, so 0x18 for ±2 LSB at any sample width.
+The noise is then left to the margin term, which is largest where the fit is shortest. SLOPE_MARGIN is set to about 2.4 standard deviations of the four-sample slope for the board's own sense noise, so 0x18 for ±2 LSB.
+
+At a coarse sense scale RATIO no longer lifts the threshold clear of the noise, so the margin term has to do it alone. Let h be the healthy slope at the board's lowest Vin, in LSB per sample. Where ``(RATIO - 16) * h / 16`` is below one third of an LSB per sample, SLOPE_MARGIN is raised to about 3.5 standard deviations of the four-sample slope, which is 0x24 for ±2 LSB. For example, an 8-bit sense of 100 mA per LSB on a 150 nH phase from 7 V to 1.1 V has h = 3.5. At WINDOW 6 (RATIO 0x11) RATIO adds only 0.22 LSB per sample, so SLOPE_MARGIN is 0x24. At WINDOW 4 (RATIO 0x13) it adds 0.66, and 0x18 stays. At 10 bits h is 14 and 0x18 stays at every window. The higher margin costs detection of the weakest knees, because at such a scale a knee of 1.6 cannot be told from noise within two samples at 0.1% false (see the design review, section "Decision bound at 8-bit samples").
 
 Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
 

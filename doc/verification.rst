@@ -439,7 +439,7 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, and PERSIST 1. Every other field of SAT_CFG, SAT_MARGIN (0x18, the specification's value for ±2 LSB of noise), KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, PERSIST 1, and SAT_MARGIN by the same section's rule for ±2 LSB of noise. The healthy slope at the lowest Vin of the run's range (7 V) is 3.5 LSB per sample at 8 bits, so ``detection_s8`` (WINDOW 6) gets 0x24 and every other build keeps the reset value 0x18. Every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
 

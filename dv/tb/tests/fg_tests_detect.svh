@@ -503,6 +503,7 @@
     task body();
       bit  ok;
       real vin;
+      real healthy;
       real rate, false_rate;
 
       vin = 7.0 + 5.0 * urand();
@@ -513,15 +514,22 @@
       // the knee seeded at the inductor's rating
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.persist = 1;
+
+      // SAT_MARGIN by the rule for a coarse sense scale: where RATIO lifts the threshold
+      // less than a third of an LSB per sample above the healthy slope at the lowest Vin
+      // of the board (7 V), the margin term alone has to hold the noise back
+      healthy = (7.0 - 1.1) * real'(SAMPLE_SPACING) * TCLK / (150e-9 * isense_lsb(sample_width));
+      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) cfg.slope_margin = 'h24;
       for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.adc.noise_lsb = 2;
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
       note($sformatf(
-           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
+           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, SAT_MARGIN 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
            vin,
            cfg.max_on,
            cfg.ratio,
+           cfg.slope_margin,
            cfg.curv_min,
            cfg.persist,
            cfg.base_shift,
