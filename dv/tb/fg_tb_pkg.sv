@@ -447,11 +447,11 @@ package fg_tb_pkg;
   // The model's cycle of a pulse that rose at monitor clock rise
   function automatic fg_cycle dump_cycle(int p, longint rise);
     fg_cycle found;
-    longint best = 4;
+    longint  best = 4;
     if (dump_sb == null) return null;
     for (int k = 0; k < 16; k++) begin
       fg_cycle c = dump_sb.model.by_id[p][k];
-      longint gap;
+      longint  gap;
       if (c == null) continue;
       gap = c.rise - (rise - MODEL_CLOCK_OFFSET);
       if (gap < 0) gap = -gap;
@@ -479,7 +479,8 @@ package fg_tb_pkg;
       $fdisplay(dump_fd, "X %0d %0d no model cycle", pulse.phase, pulse.rise);
       return;
     end
-    $fdisplay(dump_fd, "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d %0d %0d %0d",
+    $fdisplay(dump_fd,
+              "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d %0d %0d %0d",
               pulse.phase, pulse.rise, pulse.fall, pulse.truncated, int'(pulse.cut),
               pulse.confirm_in_pulse, pulse.confirm_index, pulse.knee_index, pulse.post_blank,
               pulse.useful, int'(pulse.saturated), isat, c.cyc, c.baseline, c.expected, c.ratio,

@@ -132,8 +132,9 @@ module tb_top;
     test.sb = sb;
     test.env.mon.sb = sb;
     dump_sb = sb;
-    dump_open($sformatf("phases %0d width %0d window %0d test %s", NUM_PHASES, SAMPLE_WIDTH, WINDOW,
-                        test_name));
+    dump_open($sformatf(
+              "phases %0d width %0d window %0d test %s", NUM_PHASES, SAMPLE_WIDTH, WINDOW, test_name
+              ));
     test.run();
     mismatches = sb.report();
     if (port_errors != 0) test.fail({"port check: ", port_first_error});
