@@ -269,7 +269,7 @@ Review of the later changes
    * - DR-43
      - At 8-bit samples with the sense scale of the test plan (100 mA per LSB) and Vin near 7 V, the healthy slope is about 3.6 LSB per sample against 0.63 LSB of noise on a four-sample slope. A knee of 1.6 cannot be told from noise within two samples at both figures. With the margin and the RATIO rule, ``detection_s8`` reaches 86.4% with 2.17% false and ``detection_p2s8w4`` 93.6% with no false cut.
      - medium
-     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. By a simple estimate, an ideal four-sample ratio test with a known baseline reaches about 93% at 0.1% false at this scale, so the figure needs a finer sense scale or less noise on the board. Listed as a known issue.
+     - None in the detector. Two attempts (the noise margin, then the settings rules) did not close it. The decision bound computed on recorded streams (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at 0.1% false from 7 V to 8 V at this scale, so the figure needs a finer sense scale or less noise on the board. SLOPE_MARGIN is raised to 0x24 at s8, which brings its false cuts under the limit. Listed as a known issue.
      - Top-level tests ``detection_s8`` and ``detection_p2s8w4``, detector test ``detect_s8w4`` at a healthy slope of 6 LSB per sample, which passes.
    * - DR-49
      - In peak mode the pre-check cancels a whole pulse whose predicted peak reaches the limit by any amount. On the regulate rail with every knee at 7 A, the 18 A step (24 A in all) gives an off-time sample of 101 codes, and a 28-clock pulse at 6.7 codes per clock predicts 288 against a limit of 280, so a pulse that would overshoot by 3% delivers nothing. The shortfall then counts the whole pulse and lowers the command by 680 LSB (0.0104 duty), which the integrator restores only over hundreds of samples. Three such cancellations bring the command from 0x10f0 to 0x0d35 while the error climbs from 45 to 64, and UVP trips. The command is zero only after the fault stops the loop. Knees of 6 A with a 12 A step fail the same way (59 + 187 = 246 against 240). Bounding the shortfall by the rise of v[n] keeps the command up, but then the longer pulses are cancelled on all six phases in turn and UVP comes sooner. With the pre-check disabled nothing is cut and the rail holds 0.7432 V, so the load is within what the knee-limited phases carry (about 28 A).
@@ -316,3 +316,32 @@ The proportional-integral balance law, its gain scaling, pipeline and settings w
      - low
      - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.
      - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim).
+
+Decision bound at 8-bit samples
+-------------------------------
+
+At 8-bit samples both detection runs miss the target (DR-43), and the question was whether any decision of the requirements' form could meet it there. That form is a Q4.4 ratio on a least-squares slope, a curvature check and 1 to 4 samples of persistence. We answered it offline, on sample streams recorded from the top-level plant.
+
+The detection test writes its scored pulses and their post-blanking samples when it is given ``+SAT_DUMP=FILE``. Each sample carries its trimmed current, and each pulse carries the model's baseline for the cycle and the plant's knee sample. With ``+SAT_DUMP_NOCUT`` the test also sets RATIO out of reach, so every on-time runs to its natural end and a decision can be scored on the whole ramp. We recorded ``detection_s8`` (WINDOW 6) and ``detection_p2s8w4`` (WINDOW 4) at their own seeds and at 12 more seeds each, which spread Vin from 7.09 V to 11.78 V over the test's random range. The sense scale, noise and random ranges are the test's own.
+
+The replay (``dv/scripts/detect_bound.py``) scores a decision exactly as the test does. A cycle whose knee sample has two post-blanking samples before it and two useful samples after it counts as saturating, and it is found when the decision fires on the knee sample or one of the two after it. A cycle without a knee, or fired before its knee, is clean, and a fire on a useful sample of a clean cycle is a false truncation. Before any sweep, the replay of the specified rule on a recording of ``detection_s8`` with the design cutting gave the design's own confirming sample on all 7,831 cycles, and the test's figures of 1,444 of 1,654 knees found and 90 false cuts. The denominator was 6,176 clean cycles against the test's 6,185, because nine cycles lack a complete sample record.
+
+The sweep tried each family below with its thresholds free. For the ratio families these are the ratio (swept continuously), SLOPE_MARGIN from 0 to 3 LSB per sample at m = 4 scaled by D_m, and PERSIST 1 to 4. The curvature family also swept CURV_MIN (0 to 0.5 LSB in the quadratic coefficient) with the specification's recency rule. The two-fit family asks both the four-sample fit and the full-window fit to pass, with the full-window threshold 0.8 to 1.2 times the other. The single-compare family tests the slope plus 0.5 to 4 times the quadratic coefficient against the ratio and margin. Each cell is the best share of knees found within two samples with at most 0.1% false truncations. A single run has nearly one Vin, so a free threshold there is an upper bound for any fixed setting:
+
+=======================================  ==============  ===================  ================  =====================
+statistic                                s8, 7.17 V      s8, lowest of 13     p2s8w4, 10.50 V   p2s8w4, lowest of 13
+=======================================  ==============  ===================  ================  =====================
+ratio, fit over the whole window         80.84 %         79.85 % (8.00 V)     99.08 %           88.27 % (7.37 V)
+ratio, fit over the newest five          85.17 %         85.17 % (7.17 V)     (window of four)  (window of four)
+ratio, fit over the newest four          88.13 %         88.13 % (7.17 V)     99.08 %           88.27 % (7.37 V)
+ratio and curvature, any fit length      88.19 %         88.19 % (7.17 V)     99.08 %           88.07 % (7.37 V)
+four-sample and whole-window fits        89.10 %         89.10 % (7.17 V)     99.08 %           88.27 % (7.37 V)
+slope and curvature in one compare       89.88 %         89.88 % (7.17 V)     99.27 %           89.09 % (7.09 V)
+target                                   98 %            98 %                 98 %              98 %
+=======================================  ==============  ===================  ================  =====================
+
+No decision of the form reaches the target at 8 bits over the test's Vin range. From 7 V to 8 V the healthy slope is 3.5 to 4 LSB per sample, and even the best family stays between 89% and 96%. From about 9.5 V up the best family reaches 98% with a threshold chosen for that Vin. One setting must serve the whole range, though, and the best single setting over the 13 runs reaches at worst 68.98% for the whole-window fit at WINDOW 6 (RATIO 0x0E, SLOPE_MARGIN 0x36), 82.59% for a fit over the newest four at WINDOW 6 and 83.01% at WINDOW 4. The earlier estimate of about 93% for an ideal four-sample test assumed an exact baseline, where the replay uses the baseline that the design learns.
+
+The false-truncation figure, by contrast, can be met. With RATIO 0x11 and SLOPE_MARGIN 0x18, the whole-window fit cuts 1.2% to 1.5% of the clean cycles at 7.17 V, because RATIO lifts the threshold only 0.22 LSB per sample above a healthy slope of 3.5 there. The specification now raises SLOPE_MARGIN to 0x24 where RATIO adds less than a third of an LSB per sample (section "Tests and confirmation"). Over the 13 replayed s8 runs this gives at most 2 false cuts in 6,145 clean cycles (0.033%) and finds 66.45% to 96.23% of the knees, within 2.5 points of the best single setting and with more room on the false figure. At WINDOW 4 RATIO 0x13 already adds 0.66 LSB per sample, and the reset margin keeps the false cuts at or below 0.049% in every replayed run, so p2s8w4 is unchanged.
+
+A fit over the newest four samples at any WINDOW would gain about 14 points at s8 over the whole Vin range, but it still falls well short of 98%. It would need a new setting and a change to the reference model, so it was not built.
