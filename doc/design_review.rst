@@ -340,8 +340,8 @@ slope and curvature in one compare       89.88 %         89.88 % (7.17 V)     99
 target                                   98 %            98 %                 98 %              98 %
 =======================================  ==============  ===================  ================  =====================
 
-No decision of the form reaches the target at 8 bits over the test's Vin range. From 7 V to 8 V the healthy slope is 3.5 to 4 LSB per sample, and even the best family stays between 89% and 96%. From about 9.5 V up the best family reaches 98% with a threshold chosen for that Vin. One setting must serve the whole range, though, and the best single setting over the 13 runs reaches at worst 68.98% for the whole-window fit at WINDOW 6 (RATIO 0x0E, SLOPE_MARGIN 0x36), 82.59% for a fit over the newest four at WINDOW 6 and 83.01% at WINDOW 4. The earlier estimate of about 93% for an ideal four-sample test assumed an exact baseline, where the replay uses the baseline that the design learns.
+No decision of the form reaches the target at 8 bits over the test's Vin range. From 7 V to 8 V the healthy slope is 3.5 to 4 LSB per sample, and even the best family stays between 89% and 96%. From about 9.5 V up the best family reaches 98% with a threshold chosen for that Vin. One setting must serve the whole range, though, and the best single setting over the 13 runs reaches at worst 68.98% for the whole-window fit at WINDOW 6 (RATIO 0x0E, SLOPE_MARGIN 0x36), 82.59% for a fit over the newest four at WINDOW 6 and 83.01% at WINDOW 4. The earlier estimate of about 93% for an ideal four-sample test assumed an exact baseline, where the replay uses the baseline that the design learns. Every best point used PERSIST 1, because each further sample of persistence spends one of the two samples that the target allows.
 
-The false-truncation figure, by contrast, can be met. With RATIO 0x11 and SLOPE_MARGIN 0x18, the whole-window fit cuts 1.2% to 1.5% of the clean cycles at 7.17 V, because RATIO lifts the threshold only 0.22 LSB per sample above a healthy slope of 3.5 there. The specification now raises SLOPE_MARGIN to 0x24 where RATIO adds less than a third of an LSB per sample (section "Tests and confirmation"). Over the 13 replayed s8 runs this gives at most 2 false cuts in 6,145 clean cycles (0.033%) and finds 66.45% to 96.23% of the knees, within 2.5 points of the best single setting and with more room on the false figure. At WINDOW 4 RATIO 0x13 already adds 0.66 LSB per sample, and the reset margin keeps the false cuts at or below 0.049% in every replayed run, so p2s8w4 is unchanged.
+The false-truncation figure, by contrast, can be met. With RATIO 0x11 and SLOPE_MARGIN 0x18, the whole-window fit finds 84.35% of the knees in the uncut replay at 7.17 V but cuts 1.23% of the clean cycles (1.46% in the test itself), because RATIO lifts the threshold only 0.22 LSB per sample above a healthy slope of 3.5 there. The specification now raises SLOPE_MARGIN to 0x24 where RATIO adds less than a third of an LSB per sample (section "Tests and confirmation"). Over the 13 replayed s8 runs this gives at most 2 false cuts in 6,145 clean cycles (0.033%) and finds 66.45% to 96.23% of the knees, within 2.5 points of the best single setting and with more room on the false figure. At WINDOW 4 RATIO 0x13 already adds 0.66 LSB per sample, and the reset margin keeps the false cuts at or below 0.049% in every replayed run, so p2s8w4 is unchanged.
 
 A fit over the newest four samples at any WINDOW would gain about 14 points at s8 over the whole Vin range, but it still falls well short of 98%. It would need a new setting and a change to the reference model, so it was not built.

@@ -450,6 +450,8 @@ Stimulus and scoring
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
+With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts.
+
 ``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured. A phase that falls short gets a lower knee and another half of the measuring time, up to three times.
 
 ``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut. So that the check cannot pass idly, the run also needs at least 200 cut and 200 uncut cycles per phase built, counted over all phases, and 20 uncut pulses per phase that came within 0.2 A of the knee.
