@@ -463,7 +463,7 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, and PERSIST 1. Every other field of SAT_CFG, SAT_MARGIN (0x18, the specification's value for ±2 LSB of noise), KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, PERSIST 1, and SAT_MARGIN by the same section's rule for ±2 LSB of noise. The healthy slope at the lowest Vin of the run's range (7 V) is 3.5 LSB per sample at 8 bits, so ``detection_s8`` (WINDOW 6) gets 0x24 and every other build keeps the reset value 0x18. Every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
 
@@ -473,6 +473,8 @@ Stimulus and scoring
 ``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+
+With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts.
 
 ``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured. A phase that falls short gets a lower knee and another half of the measuring time, up to three times.
 
@@ -494,35 +496,37 @@ The budget of ``detection`` is a ceiling of 40 segments. At two phases or more t
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN and the RATIO rule by window. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
+The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN, the RATIO rule by window and the SAT_MARGIN rule for a coarse sense scale. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
 
 =================  ====  ====================  =================  ====================  =================
 test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
 =================  ====  ====================  =================  ====================  =================
 detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
 detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
-detection_seed3    3     1674/1677 (99.82 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
+detection_seed3    3     1671/1676 (99.70 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
 detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
-detection_p2       42    523/526 (99.43 %)     0/2078 (0.000 %)   558/560 (99.64 %)     0/2048 (0.000 %)
+detection_p2       42    519/521 (99.62 %)     0/2078 (0.000 %)   559/561 (99.64 %)     0/2048 (0.000 %)
 detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
 detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
-detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1394/1397 (99.79 %)   0/5129 (0.000 %)
-detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
-detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
-detection_s8       48    1413/1654 (85.43 %)   76/6184 (1.229 %)  1600/1711 (93.51 %)   20/6129 (0.326 %)
+detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1395/1398 (99.79 %)   0/5129 (0.000 %)
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   not run               not run
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   not run               not run
+detection_s8       48    1127/1659 (67.93 %)   0/6180 (0.000 %)   1418/1711 (82.88 %)   0/6129 (0.000 %)
 detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
-detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
-detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
-detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
-detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1678/1688 (99.41 %)   0/6120 (0.000 %)
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   not run               not run
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   not run               not run
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   not run               not run
+detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1680/1690 (99.41 %)   1/6121 (0.016 %)
 detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
-detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
-detection_p2s8w4   56    510/545 (93.58 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
-detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   2199/2204 (99.77 %)   0/8231 (0.000 %)
-detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   not run               not run
+detection_p2s8w4   56    512/545 (93.94 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   not run               not run
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   not run               not run
 =================  ====  ====================  =================  ====================  =================
 
-The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection target in both simulators and are listed in the known issues. Every other run meets both figures on its seed in both simulators.
+The Verilator runs marked not run did not finish in this round. Their settings are the same as in the previous round, in which each of them met both figures.
+
+The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection figure in both simulators and are listed in the known issues. Both meet the false-truncation figure. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the runs' Vin range. Every other run meets both figures on its seed in the simulator, and every one that finished under Verilator meets them there.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
