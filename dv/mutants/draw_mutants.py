@@ -13,10 +13,12 @@ import re
 import subprocess
 import sys
 
+from run_mutants import locate
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 HEADER = ("# Deliberate test bugs, applied one at a time to a copy of the tree by run_mutants.py\n"
-          "id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\n")
+          "id\tunit\tfile\tanchor\tclass\toperator\told\tnew\ttest\n")
 
 # Fault operators: name, pattern, replacement
 OPERATORS = [
@@ -65,6 +67,19 @@ def candidates(unit):
     return rows
 
 
+def anchor_for(lines, index):
+    """Locating text for the line at index: none where its text is unique in the file, else
+    the nearest line above it that is unique, provided no copy of the text lies between."""
+    old = lines[index].strip()
+    if sum(text.strip() == old for text in lines) == 1:
+        return ""
+    for above in range(index - 1, -1, -1):
+        text = lines[above].strip()
+        if text and sum(text in other for other in lines) == 1:
+            return text if locate(lines, old, text)[0] == index else None
+    return None
+
+
 def shuf(items, count, seed):
     if count <= 0 or not items:
         return []
@@ -89,9 +104,7 @@ def main():
         TABLE.write_text(HEADER)
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()
             if line and not line.startswith(("#", "id\t"))]
-    taken = {(row[2], row[3]) for row in rows}
-    # Rows keep the line numbers of their draw, so a line is also taken when its text has a row
-    taken_text = {(row[2], row[6]) for row in rows}
+    taken = {(row[2], row[3], row[6]) for row in rows}
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     added = []
@@ -104,16 +117,17 @@ def main():
                 if picked == wanted:
                     break
                 file, number, operator, _ = pick.split(":")
-                text = (ROOT / file).read_text().splitlines()[int(number) - 1]
-                if (file, number) in taken or (file, text.strip()) in taken_text:
+                lines = (ROOT / file).read_text().splitlines()
+                text = lines[int(number) - 1]
+                anchor = anchor_for(lines, int(number) - 1)
+                if anchor is None or (file, anchor, text.strip()) in taken:
                     continue
                 _, pattern, replacement = next(op for op in OPERATORS if op[0] == operator)
                 new = re.sub(pattern, replacement, text, count=1)
                 if new == text:
                     continue
-                taken.add((file, number))
-                taken_text.add((file, text.strip()))
-                added.append([f"M{next_id:02d}", unit, file, number, kind, operator, text.strip(),
+                taken.add((file, anchor, text.strip()))
+                added.append([f"M{next_id:02d}", unit, file, anchor, kind, operator, text.strip(),
                               new.strip(), f"{unit}."])
                 next_id += 1
                 picked += 1

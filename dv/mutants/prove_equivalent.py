@@ -10,9 +10,10 @@ import pathlib
 import subprocess
 import sys
 
+from run_mutants import locate, read_table
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
-TABLE = HERE / "mutants.tsv"
 
 
 def main():
@@ -22,23 +23,20 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     options = parser.parse_args()
 
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
-            if line.startswith(options.ident + "\t")]
+    rows = [row for row in read_table() if row[0] == options.ident]
     template = HERE / "eqy" / f"{options.ident}.eqy"
     if len(rows) != 1 or not template.exists():
         print(f"{options.ident}: no single row or no eqy/{template.name}")
         return 1
-    ident, unit, file, line, klass, operator, old, new, test = rows[0]
+    ident, unit, file, anchor, klass, operator, old, new, test = rows[0]
 
-    # Same placement rule as the runner: the match nearest the recorded line
     work = pathlib.Path(options.build) / f"eqy-{ident}"
     work.mkdir(parents=True, exist_ok=True)
     lines = (ROOT / file).read_text().splitlines(keepends=True)
-    matches = [index for index, text in enumerate(lines) if text.strip() == old]
-    if not matches:
-        print(f"{ident}: line gone")
+    number, reason = locate(lines, old, anchor)
+    if number is None:
+        print(f"{ident}: {reason}")
         return 1
-    number = min(matches, key=lambda index: abs(index - (int(line) - 1)))
     lines[number] = lines[number].replace(old, new, 1)
     mutant = work / pathlib.Path(file).name
     mutant.write_text("".join(lines))

@@ -16,6 +16,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 WAIVED = pathlib.Path(__file__).with_name("waived.txt")
+COLUMNS = ["id", "unit", "file", "anchor", "class", "operator", "old", "new", "test"]
 
 
 def tracked_files():
@@ -24,8 +25,40 @@ def tracked_files():
     return [name for name in listing if not name.startswith("build/")]
 
 
+def locate(lines, old, anchor):
+    """Index of the row's line, or a reason why it has none.
+
+    Without an anchor the old text must stand on exactly one line of the file. With one,
+    the anchor must appear on exactly one line, and the row's line is the first line from
+    there on whose text is the old text.
+    """
+    if not anchor:
+        matches = [index for index, text in enumerate(lines) if text.strip() == old]
+        if not matches:
+            return None, "line gone"
+        if len(matches) > 1:
+            return None, f"old text on {len(matches)} lines"
+        return matches[0], ""
+    anchors = [index for index, text in enumerate(lines) if anchor in text]
+    if len(anchors) != 1:
+        return None, f"anchor on {len(anchors)} lines"
+    for index in range(anchors[0], len(lines)):
+        if lines[index].strip() == old:
+            return index, ""
+    return None, "line gone"
+
+
+def read_table():
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
+            if line.strip() and not line.startswith(("#", "id\t"))]
+    for row in rows:
+        if len(row) != len(COLUMNS):
+            sys.exit(f"{TABLE.name}: row {row[0]} has {len(row)} fields, not {len(COLUMNS)}")
+    return rows
+
+
 def run(row, build, timeout):
-    ident, unit, file, line, klass, operator, old, new, test = row
+    ident, unit, file, anchor, klass, operator, old, new, test = row
     copy = build / ident
     if copy.exists():
         shutil.rmtree(copy)
@@ -35,11 +68,9 @@ def run(row, build, timeout):
         shutil.copy2(ROOT / name, target)
     path = copy / file
     lines = path.read_text().splitlines(keepends=True)
-    # Edits above a row move its line; the row follows its text to the nearest match
-    matches = [index for index, text in enumerate(lines) if text.strip() == old]
-    if not matches:
-        return ident, "line gone", ""
-    number = min(matches, key=lambda index: abs(index - (int(line) - 1)))
+    number, reason = locate(lines, old, anchor)
+    if number is None:
+        return ident, reason, ""
     lines[number] = lines[number].replace(old, new, 1)
     path.write_text("".join(lines))
 
@@ -70,8 +101,7 @@ def main():
     parser.add_argument("units", nargs="*", help="units whose faults run; all when empty")
     options = parser.parse_args()
 
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()
-            if line.strip() and not line.startswith(("#", "id\t"))]
+    rows = read_table()
     if options.units:
         rows = [row for row in rows if row[1] in options.units]
     if not rows:
