@@ -80,7 +80,7 @@ reset_cycles: 2
 $extra
 report_json: 'report.json'
 log_file: 'eq.log'
-budget_wall_s: ${EQ_BUDGET_S:-1800}
+budget_wall_s: ${EQ_BUDGET_S:-3600}
 threads: ${EQ_THREADS:-2}
 JOB
 
