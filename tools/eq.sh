@@ -81,7 +81,7 @@ $extra
 report_json: 'report.json'
 log_file: 'eq.log'
 budget_wall_s: ${EQ_BUDGET_S:-3600}
-threads: ${EQ_THREADS:-2}
+threads: ${EQ_THREADS:-4}
 JOB
 
 cd "$work"
