@@ -74,7 +74,7 @@ formal: | $(BUILD)
 
 # Planted faults: see dv/mutants
 mutants: | $(BUILD)
-	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants $(MUTANTS)
+	python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants $(if $(JOBS),--jobs $(JOBS)) $(MUTANTS)
 
 $(BUILD):
 	mkdir -p $(BUILD)
@@ -83,57 +83,80 @@ clean:
 	rm -rf $(BUILD)
 
 # Layout, equivalence and gate-level runs of a release; outside CI
-UNITS := fg_regs fg_sense fg_satdet fg_vloop fg_phase fg_dpwm fg_seq
 SYNTH_NETLIST := $(BUILD)/synth/fg_top.v
 PNR_DIR := $(BUILD)/pnr
-PNR_RESULTS = $(PNR_DIR)/results/asap7/fg_top
-PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(PNR_DIR) \
-  UNIT_NETLIST=$(CURDIR)/$(SYNTH_NETLIST) NUM_CORES=4
+PNR_RESULTS = $(PNR_DIR)/results/asap7/fg_top/base
+ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v
 
-.PHONY: pnr eq eq-synth gls
+# The flow starts from its own synthesis results, which are the synthesized netlist and
+# fg_top.sdc copied in place; -o keeps it from redoing its synthesis over them
+PNR_START = $(abspath $(PNR_RESULTS))/1_2_yosys
+PNR_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+  TOP_NETLIST=$(abspath $(SYNTH_NETLIST)) NUM_CORES=$(PNR_CORES) \
+  -o $(PNR_START).v -o $(PNR_START).sdc
+PNR_CORES ?= 4
+
+.PHONY: pnr pnr-report eq eq-synth eq-route gls
 
 $(SYNTH_NETLIST): $(RTL_FILES) syn/fg_top.sdc $(SYNTH_SCRIPT) | $(BUILD)
 	$(SYNTH_TOP)
 
-# Each unit of the default build is placed and routed alone, one after another
-pnr: $(addprefix pnr-,$(UNITS))
-	python3 syn/check_layout.py $(PNR_DIR) $(UNITS)
+# The whole default build in one piece, at both corners
+pnr: $(SYNTH_NETLIST)
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_RESULTS)
+	cp $(SYNTH_NETLIST) $(PNR_START).v
+	cp syn/fg_top.sdc $(PNR_START).sdc
+	nice $(PNR_FLOW) $(PNR_ARGS) finish > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory pnr-report
 
-pnr-%: $(SYNTH_NETLIST)
-	rm -rf $(PNR_DIR)/*/asap7/fg_top/$*
-	mkdir -p $(PNR_DIR)
-	$(PNR_FLOW) $(PNR_ARGS) UNIT=$* finish > $(PNR_DIR)/$*.log 2>&1 \
-	  || { tail -n 40 $(PNR_DIR)/$*.log; exit 1; }
-	$(PNR_FLOW) $(PNR_ARGS) UNIT=$* run RUN_SCRIPT=$(CURDIR)/syn/unit_report.tcl \
-	  > $(PNR_DIR)/$*.report.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*.report.log; exit 1; }
+pnr-report:
+	python3 syn/check_layout.py $(PNR_DIR) $(PNR_DIR)/summary.txt
 
-# Equivalence in two steps: the synthesized top against the RTL, then every routed unit
-# against its module in that netlist
-eq: eq-synth $(addprefix eq-,$(UNITS))
+# Equivalence in two steps: the synthesized top against the RTL, then the routed top
+# against the synthesized one
+eq: eq-synth eq-route
 
 eq-synth: $(SYNTH_NETLIST)
-	$(EQ_RUN) rtl fg_top $(SYNTH_NETLIST) $(BUILD)/synth/stages $(BUILD)/eq/fg_top $(RTL_FILES)
+	$(EQ_RUN) rtl fg_top $(SYNTH_NETLIST) $(BUILD)/synth/stages $(BUILD)/eq/synth $(RTL_FILES)
 
-eq-%:
-	@test -f $(PNR_RESULTS)/$*/6_final.v || { echo "eq $*: no routed netlist, run make pnr"; exit 1; }
-	$(EQ_RUN) netlist $* $(SYNTH_NETLIST) $(PNR_RESULTS)/$*/6_final.v $(BUILD)/eq/$*
+eq-route:
+	@test -f $(ROUTED_NETLIST) || { echo "eq: no routed netlist, run make pnr"; exit 1; }
+	$(EQ_RUN) netlist fg_top $(SYNTH_NETLIST) $(ROUTED_NETLIST) $(BUILD)/eq/route
 
-# The synthesized default build in the top-level testbench, started from unknown state
-GLS_TESTS ?= regulate_trunc regulate sat_min_on
+# Top-level tests on the synthesized default build, started from unknown state,
+# GLS_JOBS at a time, each within GLS_BUDGET_S seconds of wall-clock time
+GLS_TESTS ?= regulate regulate_trunc sat_min_on detection
+GLS_BUDGET_S ?= 5400
+GLS_JOBS ?= 2
 GLS_DEFINES = +define+FG_GATES_PHASES=6 +define+FG_GATES_SAMPLE_WIDTH=10 +define+FG_GATES_WINDOW=6
+GLS_NETLIST = $(BUILD)/gls/fg_top_gates.v
 
-gls: $(SYNTH_NETLIST)
-	mkdir -p $(BUILD)/gls
-	sed -e 's/^module fg_top(/module fg_top_gates(/' $(SYNTH_NETLIST) > $(BUILD)/gls/fg_top_gates.v
+gls: $(GLS_NETLIST)
+	@$(MAKE) --no-print-directory -j$(GLS_JOBS) $(addprefix gls-,$(GLS_TESTS))
 	@status=0; for test in $(GLS_TESTS); do \
-	  mkdir -p $(BUILD)/gls/$$test; \
-	  ( cd $(BUILD)/gls/$$test && $(SIM_RUN) -F $(CURDIR)/dv/gls/files.f ../fg_top_gates.v \
-	      $(SIM_GATE_MODELS) $(GLS_DEFINES) $(SIM_TOP_FLAG) tb_top $(SIM_SEED_FLAG) 1 +TEST=$$test \
-	      > sim.log 2>&1 ); \
-	  if [ $$? -eq 0 ] && grep -q "^PASS $$test" $(BUILD)/gls/$$test/sim.log \
-	    && grep -q "^gate level: .* unknown in 0 clocks" $(BUILD)/gls/$$test/sim.log; then \
-	    echo "pass  gls.$$test"; \
-	  else \
-	    echo "FAIL  gls.$$test  see $(BUILD)/gls/$$test/sim.log"; status=1; \
-	  fi; \
+	  cat $(BUILD)/gls/$$test/result; grep -q "^pass" $(BUILD)/gls/$$test/result || status=1; \
 	done; exit $$status
+
+$(GLS_NETLIST): $(SYNTH_NETLIST)
+	mkdir -p $(BUILD)/gls
+	sed -e 's/^module fg_top(/module fg_top_gates(/' $(SYNTH_NETLIST) > $@
+	grep -q "^module fg_top_gates(" $@ || { echo "gls: no fg_top module in $(SYNTH_NETLIST)"; exit 1; }
+
+gls-%: $(GLS_NETLIST)
+	@rm -rf $(BUILD)/gls/$*
+	@mkdir -p $(BUILD)/gls/$*
+	@start=$$(date +%s); \
+	( cd $(BUILD)/gls/$* && timeout $(GLS_BUDGET_S) nice $(SIM_RUN) -F $(CURDIR)/dv/gls/files.f \
+	    ../fg_top_gates.v $(SIM_GATE_MODELS) $(GLS_DEFINES) $(SIM_TOP_FLAG) tb_top \
+	    $(SIM_SEED_FLAG) 1 +TEST=$* > sim.log 2>&1 ); status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 124 ]; then \
+	  echo "FAIL  gls.$*  over its budget of $(GLS_BUDGET_S) s" > $(BUILD)/gls/$*/result; \
+	elif [ $$status -eq 0 ] && grep -q "^PASS $*" $(BUILD)/gls/$*/sim.log \
+	    && grep -q "^gate level: .* unknown in 0 clocks" $(BUILD)/gls/$*/sim.log; then \
+	  echo "pass  gls.$*  $$seconds s" > $(BUILD)/gls/$*/result; \
+	else \
+	  echo "FAIL  gls.$*  see $(BUILD)/gls/$*/sim.log" > $(BUILD)/gls/$*/result; \
+	fi; cat $(BUILD)/gls/$*/result
