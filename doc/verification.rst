@@ -582,6 +582,7 @@ cover point                                   written in                        
 ``fg_regs_checker.c_commit``                  rtl/checkers/fg_regs_checker.sv   a commit copied into the pending set
 ``fg_regs_checker.c_wrap_before_ready``       rtl/checkers/fg_regs_checker.sv   a wrap inside PREP_CLOCKS that does not activate
 ``fg_regs_checker.c_activate``                rtl/checkers/fg_regs_checker.sv   a pending set activated
+``fg_regs_checker.c_activate_new_set``        rtl/checkers/fg_regs_checker.sv   an activation that changes the active set
 ``fg_regs_checker.c_write_in_flight``         rtl/checkers/fg_regs_checker.sv   a programmed-set write while a commit is in flight
 ``fg_regs_checker.c_log_full``                rtl/checkers/fg_regs_checker.sv   a full fault log
 ``fg_regs_checker.c_irq``                     rtl/checkers/fg_regs_checker.sv   ``irq`` rising
@@ -648,7 +649,7 @@ The ``a_`` assertions sit in ``fg_dpwm_checker`` and the ``ap_`` assertions of t
 
 Both jobs also hold helper assertions that make the induction go through. They tie internal state to our own trackers: the PWM state encoding, the timers against the run lengths of the gate enables, the preparation count against the clocks since the copy, and the pending set, which must be legal and equal to the copy while a commit is in flight. They say nothing at the ports, so they have no concurrent counterpart.
 
-The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. fg_shadow has no cover task, because the first activation cannot come before the first wrap at master count 449 of the reset PERIOD, which is far beyond a practical bounded depth. Activation is reached in simulation (``c_activate`` and ``c_wrap_before_ready``), and the only assumption of the job is the first reset, so no assumption can hide a trace.
+The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. The cover task of fg_shadow reaches a COMMIT write, its copy into the pending set, its activation on a wrap at least PREP_CLOCKS after the copy, and an activation that changes the active set. The first activation cannot come before the first wrap, at master count 449 of the reset PERIOD, so each event sets a flag that stays set and the task looks for the four flags only in steps 465 to 469. To keep so deep a search short, the task lets the bus act only in the first 16 clocks and holds the other units' inputs at zero. Those assumptions belong to the cover task alone. The proof itself assumes only the first reset, and an unreached cover fails ``make formal``. In simulation the same events are the cover points ``c_commit``, ``c_activate`` and ``c_activate_new_set``.
 
 We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
 

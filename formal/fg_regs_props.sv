@@ -152,6 +152,30 @@ module fg_regs_props
     end
   end
 
+  // Reachability of a commit, its copy and its activation on a wrap. The flags hold once
+  // set, so the cover task finds every event from its last steps, and it fails on any
+  // cover it can't reach, so the asserts above can't hold for want of a commit.
+  logic seen_commit = 1'b0;
+  logic seen_copy = 1'b0;
+  logic seen_activate = 1'b0;
+  logic seen_change = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (initialized && rst_n) begin
+      if (commit) seen_commit <= 1'b1;
+      if (own_armed && age == AGE_W'(1) && armed) seen_copy <= 1'b1;
+      if (activate && wrap && own_armed && age >= AGE_W'(PREP_CLOCKS)) seen_activate <= 1'b1;
+      if (rst_before && activate_before && active != active_before) seen_change <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cover (seen_commit);
+    cover (seen_copy);
+    cover (seen_activate);
+    cover (seen_change);
+  end
+
 endmodule
 
 bind fg_regs_commit fg_regs_props #(

@@ -131,6 +131,27 @@ module fg_shadow_formal
     if (!initialized) assume (!rst_n);
   end
 
+`ifdef FG_COVER
+  // The cover task lets the bus act only in the opening clocks and holds the other units
+  // idle. A commit there still activates at the first wrap, 450 clocks on, and the
+  // solver has nothing left to choose over that stretch.
+  localparam int OPENING_CLOCKS = 16;
+  logic [$clog2(OPENING_CLOCKS+1)-1:0] opening = '0;
+
+  always_ff @(posedge clk) begin
+    if (opening != OPENING_CLOCKS) opening <= opening + 1'b1;
+  end
+
+  always_comb begin
+    if (initialized) assume (rst_n);
+    if (opening == OPENING_CLOCKS) assume (!psel);
+    assume (duty == '0 && !ready && !nl_active && mask == '0 && offsets == '0);
+    assume (trims == '0 && shed == '0 && req == '0 && req_cycs == '0 && !run);
+    assume (kill == KILL_NONE && sample_drop == '0 && sample_err == '0);
+    assume (shed_event == '0 && !verr_early && fault == '0 && !pgood_in);
+  end
+`endif
+
   // (4) every frame is exactly the active PERIOD, so a set activated on a
   // wrap edge is first used with the master counter at zero
   always_ff @(posedge clk) begin

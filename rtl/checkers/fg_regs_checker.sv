@@ -170,6 +170,9 @@ module fg_regs_checker
   c_activate :
   cover property (@(posedge clk) disable iff (!rst_n) activate);
 
+  c_activate_new_set :
+  cover property (@(posedge clk) disable iff (!rst_n) activate ##1 active != $past(active));
+
   c_write_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
       psel && penable && pwrite && !pslverr && commit_armed);
