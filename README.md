@@ -53,7 +53,13 @@ make check
 
 which runs lint on the 18 tested builds (`make builds` lists them), the structural check of synthesis (`make elab`), the formal proofs (`make formal`), every unit and top-level test (`make test`), the planted faults (`make mutants`) and coverage (`make coverage`, which runs every test again under Verilator), and ends with one line `N passed, N failed`. `make test TESTS='satdet top.latency' JOBS=4` runs a selection. Tests listed in `dv/known_issues.txt` are run and reported but do not fail the check.
 
-Outside the check, `make synth` synthesizes the default build at the ASAP7 slow corner, `make pnr` places and routes each unit of that netlist at both corners, `make eq` proves the netlists equal to the RTL, and `make gls` runs top-level tests on the synthesized netlist from an unknown start state. The layout is done unit by unit because no reduced build that still interleaves stays under 40,000 cells (`syn/README.rst`).
+Outside the check, a release runs
+
+```
+make synth pnr eq gls
+```
+
+`make synth` synthesizes the default build at the ASAP7 slow corner, `make pnr` places and routes that netlist as one block and times it at the slow and the fast corner, `make eq` proves the routed netlist equal to the RTL, and `make gls` runs top-level tests on the synthesized netlist from an unknown start state. `syn/README.rst` describes the constraints and the layout, and `tools/README.rst` the tools behind each step.
 
 ## Measured results
 
@@ -73,28 +79,22 @@ Figures come from the make target named with them, on the default build unless a
 | load steps 3 A to 21 A and back with the nonlinear path | specification's bounds | step up 65.2 / 62.7 / 48.9 mV under at 300 kHz / 1 MHz / 4 MHz, inside the bounds; 300 kHz recovery misses under Verilator | `make test` (`top.nl_step_*`) |
 | DVFS ramps 0.55 V to 0.9 V with feed-forward | within 32 mV, `pgood` held | 28.6 mV (29.9 mV under Verilator) | `make test` (`top.dvfs_track`) |
 | precharged starts, 0 V to 0.82 V, 5 V and 12 V | 40 mV above the target, no discharge | highest 0.7459 V before RUN, no dip, no fault | `make test` (`top.precharge_levels`) |
-| invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded) | `make formal` |
+| invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded); the cover tasks reach every cover statement, in the shadow proof a commit, its copy and its activation at the first wrap, 450 clocks after reset | `make formal` |
 | line and branch coverage of the RTL | 90% with every cover point | 99.8% of lines, 98.5% of branch arms, all 39 planned cover points hit | `make coverage` |
 | planted faults | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent with eqy and waived | `make mutants` |
 | synthesis at 450 MHz, ASAP7 slow corner | no negative slack | met with 43 ps to spare by the layout estimate | `make synth` |
-| layout per unit, both corners | all nets routed, no DRC, no negative slack | met in every unit, table below | `make pnr` |
-| equivalence of the routed units with the RTL | proved | the synthesized top equal to the RTL, every routed unit equal to its synthesized module | `make eq` |
-| synthesized netlist from X | control outputs known after reset, one regulation test | every control output known after 21 reset clocks; `regulate` and `sat_min_on` pass, `regulate_trunc` fails as on the RTL | `make gls` |
+| layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
+| equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL, and the routed top equal to the synthesized one | `make eq` |
+| synthesized netlist from X | control outputs known after reset, one regulation test | every control output known after 21 reset clocks; `regulate`, `sat_min_on` and `detection` pass (1,668 of 1,668 knees within 2 samples, no false cut), `regulate_trunc` fails as on the RTL | `make gls` |
 | the whole check on 8 cores | near half an hour | 973 s, 578 checks passed and 0 failed | `make check` |
 
-Routed units from `make pnr` on the RTL before the last two changes, the pre-check's timed cut in fg_satdet and the split of fg_vloop and fg_phase into sub-modules, which were synthesized but not laid out again (slack in ps against the 2,222 ps clock; WC the slow corner, BC the fast one; cells without tap and filler cells):
+The routed top from `make pnr`, on the RTL of this revision (slack in ps against the 2,222 ps clock, with the parasitics extracted from the layout; WC is the slow corner, BC the fast one; cells and area without tap and filler cells).
 
-| unit | cells | area (um2) | setup WC | hold WC | setup BC | hold BC |
-| --- | --- | --- | --- | --- | --- | --- |
-| fg_regs | 25,017 | 3,044.3 | 50.0 | 82.0 | 189.8 | 14.1 |
-| fg_sense | 6,380 | 760.8 | 97.4 | 92.0 | 231.9 | 17.1 |
-| fg_satdet | 42,547 | 5,303.1 | 16.0 | 88.8 | 184.8 | 16.9 |
-| fg_vloop | 25,578 | 3,281.3 | 62.9 | 76.9 | 196.7 | 17.2 |
-| fg_phase | 30,376 | 3,795.2 | 52.0 | 89.1 | 190.7 | 17.6 |
-| fg_dpwm | 9,131 | 1,092.8 | 45.4 | 90.3 | 155.0 | 18.4 |
-| fg_seq | 1,254 | 133.8 | 120.3 | 68.0 | 233.4 | 19.9 |
+| cells | of them hold buffers | area (um2) | utilization | setup WC | hold WC | setup BC | hold BC |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| 100,929 | 5,819 | 13,999.5 | 48.0% | 105.3 | 53.9 | 592.8 | 13.9 |
 
-About 39,000 of the 47,000 cells that layout adds are hold buffers, because each unit is timed alone against an ideal port clock. The area figures are therefore high, and the clock skew between separately laid-out units is not measured.
+All 110,761 signal nets are routed and the router reports no DRC violation.
 
 ## Known issues
 
@@ -106,9 +106,9 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - The 300 kHz load step with the nonlinear path recovers in 14,007 clocks under Verilator against the specification's 12,000 (`top.nl_step_300k`). At 5 V in the nonlinear path leaves the rail about 40 mV low for more than 200,000 clocks after a 3 A to 21 A step (design review DR-37); the specified bounds are for 12 V only.
 - A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
 - `top.balance` was written for the first balance law and is kept as written; under the present law its settings leave 42.8% against 5%. `top.balance_step` measures the target with the specified setting.
-- Weaknesses of the checks: the balance part of the reference model was last brought to the reviewed law by the balance designer rather than by an independent verifier; the gate-level runs are zero-delay; the shadow-register proof has no cover task, so its activation is shown reachable in simulation only; the layout times each unit alone, so the skew between units is not measured.
+- Weaknesses of the checks: the balance part of the reference model was last brought to the reviewed law by the balance designer rather than by an independent verifier; the gate-level runs are zero-delay; the cover task of the shadow-register proof keeps the bus quiet after its first 16 clocks and the other units idle, so it shows the proof's own assumptions reachable but not every sequence of commits.
 - Not fixed from the design review: a truncated pulse's shortfall also counts the balance trim's part of the cut (DR-48). A 56 A load release at eight phases and 300 kHz trips OVP; no bound is stated for it.
 
 ## Release 1.0
 
-Release 1.0 is not stated yet. What stands between the block and it: detection at 8-bit samples, regulation through pre-check cuts during a load step (`top.regulate_trunc`), a layout of the final RTL, the frequency-change and start cases above, and a gate-level regulation test with truncation that passes. None of the known issues is a data corruption or a hang.
+Release 1.0 is not stated yet. What stands between the block and it: detection at 8-bit samples, regulation through pre-check cuts during a load step (`top.regulate_trunc`), the layout, equivalence and gate-level runs of the final RTL, the frequency-change and start cases above, and a gate-level regulation test with truncation that passes. None of the known issues is a data corruption or a hang.
