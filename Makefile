@@ -123,6 +123,8 @@ eq-synth: $(SYNTH_NETLIST)
 
 eq-route:
 	@test -f $(ROUTED_NETLIST) || { echo "eq: no routed netlist, run make pnr"; exit 1; }
+	@cmp -s $(PNR_START).v $(SYNTH_NETLIST) \
+	  || { echo "eq: the layout was made from another netlist, run make pnr"; exit 1; }
 	$(EQ_RUN) netlist fg_top $(SYNTH_NETLIST) $(ROUTED_NETLIST) $(BUILD)/eq/route
 
 # Top-level tests on the synthesized default build, started from unknown state,
