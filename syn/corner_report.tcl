@@ -1,12 +1,7 @@
-# Sign-off figures of one routed unit: timing per corner, size and wiring
+# Worst slack per corner, logic cells and unrouted nets of the final layout, run after
+# the final report
 
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
-
-set report [open $::env(REPORTS_DIR)/6_unit.rpt w]
-puts $report "unit $::env(DESIGN_NAME)"
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 # Worst setup and hold slack at each corner, with the path end
 foreach corner $::env(CORNERS) {
@@ -21,9 +16,12 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Logic cells and their area; tap and filler cells are left out
+# Logic cells and their area, without tap and filler cells. Hold repair names its
+# buffers hold<N>, so they are counted by name.
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
+set hold_buffers 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -31,11 +29,17 @@ foreach inst [$block getInsts] {
     continue
   }
   incr cells
+  if {[regexp {(^|/)hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   set area [expr {$area + [$master getWidth] * [$master getHeight]}]
 }
-set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy]}]
 puts $report "cells $cells"
+puts $report "hold_buffers $hold_buffers"
 puts $report [format "area %.1f" [expr {$area / $dbu / $dbu}]]
+puts $report [format "core_area %.1f" [expr {$core_area / $dbu / $dbu}]]
 
 # Signal nets with two or more pins and no wire
 set nets 0
