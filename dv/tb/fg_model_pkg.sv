@@ -127,6 +127,7 @@ package fg_model_pkg;
     int vdeb = 4;
     int release_th = 0;
     bit ss_taper = 0;
+    bit pre_track = 0;
     int ocp_limit = 'h1FFF;
     int ocp_deb = 4;
     int hiccup_time = 1024;
@@ -202,6 +203,7 @@ package fg_model_pkg;
       c.vdeb = vdeb;
       c.release_th = release_th;
       c.ss_taper = ss_taper;
+      c.pre_track = pre_track;
       c.ocp_limit = ocp_limit;
       c.ocp_deb = ocp_deb;
       c.hiccup_time = hiccup_time;
@@ -305,7 +307,7 @@ package fg_model_pkg;
         ADDR_PHASE_TIMING: return 32'hFFFF;
         ADDR_VREF_TARGET: return 32'h0FFF;
         ADDR_SLEW: return 32'hFFFF_FFFF;
-        ADDR_VPROT: return 32'h1FFF_FFFF;
+        ADDR_VPROT: return 32'h3FFF_FFFF;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
@@ -464,6 +466,7 @@ package fg_model_pkg;
       s.vdeb = w[19:16];
       s.release_th = w[27:20];
       s.ss_taper = w[28];
+      s.pre_track = w[29];
       w = get(ADDR_OCP);
       s.ocp_limit = int'(sext(w[13:0], 14));
       s.ocp_deb = w[19:16];
@@ -878,6 +881,8 @@ package fg_model_pkg;
     bit brake_pending;
     longint brake_e;
     longint brake_samples;
+    int brake_quiet;
+    int brake_age;
     longint hiccup_count;
     int retries;
     int ovp_count;
@@ -1046,6 +1051,8 @@ package fg_model_pkg;
       brake_armed = 0;
       brake_low = 0;
       brake_pending = 0;
+      brake_quiet = 0;
+      brake_age = 0;
       hiccup_count = 0;
       retries = 0;
       ovp_count = 0;
@@ -2549,29 +2556,51 @@ package fg_model_pkg;
     endfunction
 
     // Release brake: a sample acts on it only if the state is RUN in the clock
-    // it acts in and in the next one, and any other state clears it
+    // it acts in and in the next one, and any other state clears it. An
+    // engaged brake also lets go after 32 clocks without a sample or after
+    // 2048 clocks, counted from its first engaged clock.
     function void brake_step(int state_before);
-      if (seq != SEQ_RUN) begin
+      bit acted;
+      bit let_go;
+      if (seq != SEQ_RUN || state_before != SEQ_RUN) begin
         if (brake) kill_kind = (seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED) ? kill_kind : KILL_NONE;
         brake = 0;
         brake_armed = 0;
+        brake_quiet = 0;
+        brake_age = 0;
         return;
       end
-      if (!brake_pending || state_before != SEQ_RUN) return;
-      if (brake_e > -act.release_th) brake_armed = 1;
+      acted = brake_pending;
       if (brake) begin
-        if (brake_e >= brake_low + 2) begin
+        brake_armed = 0;
+        let_go = 0;
+        if (acted) begin
+          if (brake_e >= brake_low + 2) let_go = 1;
+          else if (brake_e < brake_low) brake_low = brake_e;
+        end
+        if ((!acted && brake_quiet == 31) || brake_age == 2047) let_go = 1;
+        if (let_go) begin
+          note($sformatf("release brake off, e %0d, quiet %0d, age %0d", brake_e, brake_quiet,
+                         brake_age));
           brake = 0;
           kill_kind = KILL_NONE;
-          note($sformatf("release brake off at e %0d", brake_e));
-        end else if (brake_e < brake_low) brake_low = brake_e;
-      end else if (act.release_th != 0 && brake_e <= -act.release_th && brake_armed) begin
-        brake = 1;
-        brake_armed = 0;
-        brake_low = brake_e;
-        brake_samples++;
-        kill_kind = KILL_LS_TIME;
-        note($sformatf("release brake on at e %0d", brake_e));
+          brake_quiet = 0;
+          brake_age = 0;
+        end else begin
+          brake_quiet = acted ? 0 : brake_quiet + 1;
+          brake_age++;
+        end
+      end else if (acted) begin
+        if (act.release_th != 0 && brake_e <= -act.release_th && brake_armed) begin
+          brake = 1;
+          brake_armed = 0;
+          brake_low = brake_e;
+          brake_quiet = 0;
+          brake_age = 0;
+          brake_samples++;
+          kill_kind = KILL_LS_TIME;
+          note($sformatf("release brake on at e %0d", brake_e));
+        end else if ((brake_e < 0 ? -brake_e : brake_e) <= act.pg_win) brake_armed = 1;
       end
     endfunction
 
@@ -2580,6 +2609,7 @@ package fg_model_pkg;
       int first;
       bit f[4];
       int ss;
+      int top;
 
       // The sequencer acts on an accepted error sample one clock after its valid
       if (seq_e_delayed) seq_sample(seq_e_d);
@@ -2633,6 +2663,8 @@ package fg_model_pkg;
 
       ss = act.ss_interval << taper;
       if (ss == 0) ss = 1;
+      top = act.pre_track ? act.vref_target + 4 * act.ovp_th : act.vref_target;
+      if (top > 4095) top = 4095;
       case (seq)
         SEQ_OFF: begin
           seq = SEQ_PREBIAS;
@@ -2641,15 +2673,15 @@ package fg_model_pkg;
           seq_to_soft = 0;
         end
         SEQ_PREBIAS: begin
-          if (seq_to_soft || vref == act.vref_target) begin
+          if (seq_to_soft || vref == top) begin
             seq = SEQ_SOFT_START;
             seq_to_soft = 0;
           end
-          ramp(ss);
+          ramp_to(top, act.ss_interval == 0 ? 1 : act.ss_interval);
         end
         SEQ_SOFT_START: begin
           if (vref == act.vref_target) seq = SEQ_RUN;
-          else ramp(ss);
+          else ramp_to(act.vref_target, ss);
         end
         SEQ_RUN: ramp(act.dvfs_interval == 0 ? 1 : act.dvfs_interval);
         SEQ_FAULT_WAIT: begin
@@ -2670,14 +2702,18 @@ package fg_model_pkg;
     endfunction
 
     function void ramp(int interval);
-      if (vref == act.vref_target) begin
+      ramp_to(act.vref_target, interval);
+    endfunction
+
+    function void ramp_to(int aim, int interval);
+      if (vref == aim) begin
         ramp_count = 0;
         return;
       end
       ramp_count++;
       if (ramp_count >= interval) begin
         ramp_count = 0;
-        vref += (act.vref_target > vref) ? 1 : -1;
+        vref += (aim > vref) ? 1 : -1;
       end
     endfunction
 

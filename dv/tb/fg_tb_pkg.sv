@@ -1222,6 +1222,8 @@ package fg_tb_pkg;
     int vdeb = 4;
     int release_th = 0;
     bit ss_taper = 0;
+    bit pre_track = 0;
+    int diode = 0;
     int ocp_limit = 'h1FFF;
     int ocp_deb = 4;
     int hiccup_time = 1024;
@@ -1275,8 +1277,9 @@ package fg_tb_pkg;
         "VREF_TARGET": return 32'(vref_target);
         "SLEW": return 32'((dvfs_interval << 16) | ss_interval);
         "VPROT":
-        return 32'((int'(ss_taper) << 28) | (release_th << 20) | (vdeb << 16) | (uvp_th << 8) |
-                   ovp_th);
+        return 32'((int'(pre_track) << 29) | (int'(ss_taper) << 28) | (release_th << 20) |
+                   (vdeb << 16) | (uvp_th << 8) | ovp_th);
+        "PRECHECK": return 32'(diode);
         "OCP": return 32'((ocp_deb << 16) | (ocp_limit & 'h3FFF));
         "HICCUP": return 32'((retry_max << 16) | hiccup_time);
         "PGOOD": return 32'((pg_deb << 8) | pg_win);
@@ -1474,6 +1477,7 @@ package fg_tb_pkg;
       cfg.blank = (period >= 225) ? 12 : 4;
       cfg.adc_lat = (period >= 225) ? 4 : 1;
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
+      cfg.diode = round_real(env.plant.vdiode / VIN_LSB);
 
       // Loop
       cfg.nl_en = 1;
@@ -1500,7 +1504,7 @@ package fg_tb_pkg;
       end
 
       // Phase management and balance
-      cfg.min_phases = num_phases < 2 ? num_phases : 2;
+      cfg.min_phases = (num_phases + 1) / 2;
       cfg.auto_phase = 1;
       cfg.add_th = current_code(6.0, sample_width);
       cfg.drop_th = current_code(2.0, sample_width);
@@ -1519,8 +1523,9 @@ package fg_tb_pkg;
       // running rail. The start, load-step and release tests use recommended_ramp.
       cfg.ss_interval = 48;
       cfg.ss_taper = 0;
+      cfg.pre_track = 1;
       cfg.dvfs_interval = 48;
-      cfg.release_th = 20;
+      cfg.release_th = 18;
       cfg.ovp_th = 64;
       cfg.uvp_th = 64;
       cfg.vdeb = 4;
@@ -1586,6 +1591,7 @@ package fg_tb_pkg;
       };
       foreach (names[k]) regs.write(names[k], cfg.word(names[k]));
       if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
+      if (cfg.diode != 0) regs.write_addr(ADDR_PRECHECK, cfg.word("PRECHECK"));
       for (int k = 0; k < 6; k++) begin
         regs.write_addr(ADDR_COEF_A + 12'(4 * k), 32'(cfg.coef_a[k]) & 32'h00FF_FFFF);
         regs.write_addr(ADDR_COEF_B + 12'(4 * k), 32'(cfg.coef_b[k]) & 32'h00FF_FFFF);

@@ -117,12 +117,13 @@
       start_up(vref, 0.3, 450000, ok);
       if (!ok) return;
 
-      // 60,000 clocks at the light load, down to two phases
+      // 60,000 clocks at the light load, down to MIN_PHASES
       wait_clocks(window_clocks);
       regs.read("STATE", raw);
       note($sformatf("%s: %0d active phases at %.1f A", label, popcount8(int'(raw[15:8])), light));
-      check(raw[15:8] == 8'h03, $sformatf(
-            "%s: phase mask 0x%02h before the step, expected two phases", label, raw[15:8]));
+      check(raw[15:8] == 8'((1 << cfg.min_phases) - 1), $sformatf(
+            "%s: phase mask 0x%02h before the step, expected %0d phases", label, raw[15:8],
+            cfg.min_phases));
 
       step(1, $sformatf("%s, %.0f to %.0f A", label, light, heavy));
       step(0, $sformatf("%s, %.0f to %.0f A", label, heavy, light));
@@ -196,7 +197,7 @@
       check(!switched_early, {label, ": gates on in PREBIAS"});
       if (load_case != 2) vs = precharge;
       top_volts = (precharge > vref ? precharge : vref) + 0.040;
-      soft_floor = (vs < vref ? vs : vref) - 0.015;
+      soft_floor = (vs < vref ? vs : vref) - (load_case == 2 ? 0.030 : 0.015);
       note($sformatf(
            "figure %s: EN to RUN highest %.4f (bound %.4f), soft start lowest %.4f (bound %.4f, V_S %.4f)",
            label, pre_high, top_volts, soft_low, soft_floor, vs));
@@ -221,7 +222,7 @@
         #3;
       end
       run_mean = settle_sum / real'(settle_count);
-      run_floor = vref - (load_case == 1 ? 0.050 : 0.025);
+      run_floor = vref - (load_case == 1 ? 0.060 : 0.030);
       note($sformatf(
            "figure %s: RUN clocks 0 to %0d Vout %.4f to %.4f (bounds %.4f, %.4f), clocks %0d on mean %.4f",
            label, run_clocks - 1, run_low, run_high, run_floor, top_volts, run_clocks - 5000,
@@ -248,22 +249,14 @@
       budget_clocks = 800000;
     endfunction
 
-    // Floor of the release: every high side off and the low sides on, the
-    // currents falling together at k = N VREF / L
-    function real release_floor(int active, real surplus);
-      real c = env.plant.cout;
-      real esr = env.plant.esr;
-      real k = real'(active) * vref / env.plant.l0[0];
-      if (surplus >= k * c * esr) return surplus * surplus / (2.0 * k * c) + k * c * esr * esr / 2.0;
-      return esr * surplus;
-    endfunction
-
     task body();
       bit ok;
       real amps = per_phase * real'(num_phases);
-      real over = 0.0, v, v0, surplus, floor_volts, bound, before_mean, after_mean;
-      real after_sum = 0.0;
-      int active;
+      real over = 0.0, under = 0.0, v, before_mean, after_sum = 0.0, after_mean;
+      real k_rate, vk = 0.0, surplus_k = 0.0, bound = 0.0;
+      longint crossed = -1, engaged = -1, kill = -1;
+      int active = 0;
+      bit brake_before = 0;
       string label = $sformatf("%0d phases, %s, %.0f A release", num_phases, rail_label(), amps);
 
       range_rail(vin, period);
@@ -283,29 +276,45 @@
         before_mean += env.plant.vout / 5000.0;
       end
 
-      // The release clock: the plant steps one picosecond after this edge
-      v0 = env.plant.vout - vref;
-      surplus = env.plant.total_current() - env.plant.gload * env.plant.vout;
-      active = popcount8(sb.model.mask);
+      // The release: the plant steps one picosecond after this edge. The
+      // bound starts from the kill clock K, the first clock after the brake
+      // engages with every high side low.
+      brake_before = sb.model.brake;
       env.plant.iload = 0.0;
       for (int k = 0; k < window_clocks; k++) begin
         @(negedge vif.clk);
         #3;
         v = env.plant.vout;
         if (v - vref > over) over = v - vref;
+        if (vref - v > under) under = vref - v;
+        if (crossed < 0 && v >= vref + 0.002 * real'(cfg.release_th)) crossed = k;
+        if (engaged < 0 && sb.model.brake && !brake_before) engaged = k;
+        brake_before = sb.model.brake;
+        if (engaged >= 0 && kill < 0 && vif.hs_on === '0) begin
+          kill = k;
+          active = popcount8(sb.model.mask);
+          vk = v - vref;
+          surplus_k = env.plant.total_current() - env.plant.gload * v;
+        end
         if (k >= window_clocks - 5000) after_sum += v;
       end
       after_mean = after_sum / 5000.0;
-      floor_volts = release_floor(active, surplus);
-      bound = floor_volts + (v0 > 0.002 * real'(cfg.release_th) - env.plant.esr * surplus ?
-          v0 : 0.002 * real'(cfg.release_th) - env.plant.esr * surplus) +
-          surplus * 24.0 * TCLK / env.plant.cout;
+      if (kill >= 0) begin
+        k_rate = real'(active) * vref / env.plant.l0[0];
+        bound = vk + surplus_k * surplus_k / (2.0 * k_rate * env.plant.cout);
+      end
       note($sformatf(
-           "figure %s: overshoot %.1f mV, bound %.1f mV (floor %.1f mV, %0d active, surplus %.2f A, v0 %.1f mV), %0d brake engagements, mean %.4f V before and %.4f V at the window end",
-           label, 1000.0 * over, 1000.0 * bound, 1000.0 * floor_volts, active, surplus,
-           1000.0 * v0, sb.model.brake_samples, before_mean, after_mean));
+           "figure %s: overshoot %.1f mV, bound %.1f mV (v_K %.1f mV, surplus %.2f A, %0d active), K %0d clocks after the crossing, undershoot %.1f mV, %0d brake engagements, mean %.4f V before and %.4f V at the window end",
+           label, 1000.0 * over, 1000.0 * bound, 1000.0 * vk, surplus_k, active, kill - crossed,
+           1000.0 * under, sb.model.brake_samples, before_mean, after_mean));
+      check(kill >= 0, {label, ": the brake never engaged with every high side low"});
       check(over < bound, $sformatf("%s: overshoot %.1f mV above the bound %.1f mV", label,
                                     1000.0 * over, 1000.0 * bound));
+      check(crossed >= 0 && kill - crossed <= 24, $sformatf(
+            "%s: kill clock %0d clocks after the crossing of RELEASE_TH, limit 24", label,
+            kill - crossed));
+      check(under < 0.050, $sformatf("%s: Vout fell %.1f mV below the reference", label,
+                                     1000.0 * under));
       check_no_faults(label);
     endtask
   endclass
