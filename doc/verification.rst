@@ -837,116 +837,118 @@ The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERI
 Loop over the input and switching range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step section over the whole input and switching range, with the recommended settings of the specification (section "Recommended settings"). ``rail_defaults`` in the testbench applies them by input range, so every top-level rail runs on them unless a test sets a field of its own, which it then says in a comment. The one exception is the start ramp. The recommended SS_INTERVAL 192 with SS_TAPER takes 386,000 clocks from 0 V to 0.75 V, so ``rail_defaults`` keeps SS_INTERVAL 48 without the taper, and the range tests add the recommended ramp (``recommended_ramp``). The scoreboard follows every run clock by clock, including the soft-start taper and the release brake.
+The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step section over the whole input and switching range, with the recommended settings of the specification (section "Recommended settings"), MIN_PHASES half the built phases, RELEASE_TH 18, PRE_TRACK and DIODE 140 included. ``rail_defaults`` in the testbench applies them by input range, so every top-level rail runs on them unless a test sets a field of its own, which it then says in a comment. The one exception is the start ramp. The recommended SS_INTERVAL 192 with SS_TAPER takes 386,000 clocks from 0 V to 0.75 V, so ``rail_defaults`` keeps SS_INTERVAL 48 without the taper, and the range tests add the recommended ramp (``recommended_ramp``). The scoreboard follows every run clock by clock, including the soft-start taper and the release brake.
 
-``step_*`` starts from 0.3 V with the light load on, regulates for 60,000 clocks at 3 A (two phases left, which the test checks), and then steps the constant load to 21 A and back, each for 60,000 clocks. It measures undershoot, overshoot and recovery as the load-step section defines them and checks them against its table, at 5 V, 7.2 V and 12 V in and at PERIOD 1500, 450 and 112. The step up must also leave every phase active. The 300 kHz case at 12 V runs with seeds 1, 2 and 3.
+``step_*`` starts from 0.3 V with the light load on, regulates for 60,000 clocks at 3 A (MIN_PHASES phases left, which the test checks), and then steps the constant load to 21 A and back, each for 60,000 clocks. It measures undershoot, overshoot and recovery as the load-step section defines them and checks them against its table, at 5 V, 7.2 V and 12 V in and at PERIOD 1500, 450 and 112. The step up must also leave every phase active. The 300 kHz case at 12 V runs with seeds 1, 2 and 3.
 
 ``start_*`` runs one start each, from enable to clock 60,000 of RUN, at PERIOD 112, 225, 450, 900 and 1500. There are three precharges (0 V, 0.40 V and 0.82 V, which is the target plus 70 mV), three loads (none, 3 A and 1 S from the first clock of RUN, and 3 A and 1 S from before EN) and two inputs (5 V and 12 V). For the leg of period i and precharge j the load is number (i + j) mod 3, and the input is 5 V when i + j is even, so every pair of levels of any two of the four factors meets in at least one of the fifteen runs. The test follows the model's state in every clock and checks the four rows of the start-bound table.
 
-``release_*`` starts unloaded, brings the load to 7 A per phase and 1 S after ``pgood`` and holds it for 40,000 clocks, and then drops the constant part to zero in one clock. The release bound B of the specification (section "Load release") is worked out from the plant at the release clock: the active phases from the model's mask, the surplus of the summed phase currents over the new load, and Vout. Over the following 60,000 clocks Vout must stay below VREF + B and no protection may trip. The runs cover two, six and eight phases, 5 V and 12 V, and PERIOD 1500 and 112.
+``release_*`` starts unloaded, brings the load to 7 A per phase and 1 S after ``pgood`` and holds it for 40,000 clocks, and then drops the constant part to zero in one clock. The release bound B of the specification (section "Load release") is worked out from the plant at the kill clock K, the first clock after the brake engages with every ``hs_on`` low: the active phases from the model's mask, the surplus of the summed phase currents over the new load, and Vout. Over the following 60,000 clocks Vout must stay below VREF + B and above VREF - 50 mV, K must come within 24 clocks of the first clock with Vout at VREF + 2 mV RELEASE_TH, and no protection may trip. The runs cover two, six and eight phases, 5 V and 12 V, and PERIOD 1500 and 112.
 
 Each run takes at most 800,000 clocks, and 25 to 60 s in the simulator on a loaded machine. The figures below were measured with ``make test TESTS='top.step_ top.start_[0-9] top.release_'`` (simulator) and ``make coverage`` with the same selection (Verilator). Voltages are in millivolts, recoveries in clocks.
 
 Load steps:
 
-================  ====  ======  ====  =========  ========  =======  =======  ==========  =========  =========  ======
-test              Vin   PERIOD  seed  run in     up under  up over  up rec.  down under  down over  down rec.  result
-================  ====  ======  ====  =========  ========  =======  =======  ==========  =========  =========  ======
-step_5v_300k      5     1500    1     simulator  85.2      91.8     8,883    21.3        40.2       56,432     fail
-                  5.0   1500          Verilator  no figure                                                      fail
-step_5v_1m        5     450     1     simulator  66.2      10.3     9,549    5.3         40.2       9,632      fail
-                  5.0   450           Verilator  no figure                                                      fail
-step_5v_4m        5     112     1     simulator  51.9      20.4     7,037    18.4        39.6       11,797     fail
-                                      Verilator  51.2      16.0     6,012    22.7        40.3       13,908     pass
-step_7v_300k      7.2   1500    1     simulator  72.7      56.4     12,976   19.5        39.5       51,400     fail
-                                      Verilator  73.3      68.2     9,287    16.0        47.9       57,184     pass
-step_7v_1m        7.2   450     1     simulator  66.6      16.4     11,867   5.1         39.2       8,753      pass
-                                      Verilator  64.7      1.6      17,548   0.0         45.3       13,361     pass
-step_7v_4m        7.2   112     1     simulator  51.3      22.3     7,282    19.8        35.2       12,471     fail
-                                      Verilator  50.1      14.5     5,745    22.8        40.1       14,132     pass
-step_12v_300k     12    1500    1     simulator  61.9      66.4     12,950   22.4        39.5       58,241     fail
-                                      Verilator  64.3      64.5     14,998   20.0        49.1       57,151     fail
-step_12v_300k_s2  12    1500    2     simulator  61.6      64.0     12,942   22.4        40.2       57,464     fail
-                                      Verilator  70.7      61.6     8,759    23.8        46.4       58,655     pass
-step_12v_300k_s3  12    1500    3     simulator  62.9      64.8     14,194   22.7        40.2       57,455     fail
-                                      Verilator  66.8      60.6     9,266    16.5        45.6       56,425     pass
-step_12v_1m       12    450     1     simulator  62.5      4.4      15,988   6.2         39.1       14,820     pass
-                  12.0  450           Verilator  no figure                                                      fail
-step_12v_4m       12    112     1     simulator  49.2      16.2     4,982    22.5        39.3       13,926     pass
-                  12.0  112           Verilator  no figure                                                      fail
-================  ====  ======  ====  =========  ========  =======  =======  ==========  =========  =========  ======
+================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
+test              Vin   PERIOD  seed  run in      up under  up over  up rec.  down under  down over  down rec.  result
+================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
+step_5v_300k      5     1500    1     simulator   67.6      56.1     8,304    22.1        35.7       54,911     fail
+                                      Verilator*  83.4      88.2     8,840    21.0        40.1       56,415     fail
+step_5v_1m        5     450     1     simulator   64.0      9.8      9,907    2.5         36.1       10,171     fail
+                                      Verilator*  66.3      10.1     10,087   6.0         39.8       10,171     fail
+step_5v_4m        5     112     1     simulator   51.4      15.0     5,525    13.9        35.4       11,200     pass
+                                      Verilator*  51.6      21.0     7,105    18.3        39.6       11,801     fail
+step_7v_300k      7.2   1500    1     simulator   57.0      51.1     9,240    20.1        35.7       54,682     fail
+                                      Verilator*  72.1      55.9     12,772   18.9        39.1       51,396     fail
+step_7v_1m        7.2   450     1     simulator   55.7      2.5      9,092    3.8         35.6       9,611      fail
+                                      Verilator*  60.6      1.1      8,824    4.9         39.3       8,887      fail
+step_7v_4m        7.2   112     1     simulator   47.2      10.2     4,518    14.8        35.1       11,911     pass
+                                      Verilator*  47.6      16.8     6,875    19.4        39.3       12,078     fail
+step_12v_300k     12    1500    1     simulator   56.7      50.5     9,706    23.2        37.6       58,979     fail
+                                      Verilator*  62.2      64.9     14,188   21.6        39.4       58,230     fail
+step_12v_300k_s2  12    1500    2     simulator   57.3      49.8     9,946    22.3        35.8       58,560     fail
+                                      Verilator*  62.4      65.8     12,733   22.4        39.4       59,000     fail
+step_12v_300k_s3  12    1500    3     simulator   56.9      51.0     9,947    22.7        37.2       58,228     fail
+                                      Verilator*  62.4      64.2     15,688   21.6        39.5       57,095     fail
+step_12v_1m       12    450     1     simulator   58.6      1.4      18,988   1.2         35.4       17,988     pass
+                                      Verilator*  62.9      4.1      15,838   5.9         40.0       14,601     pass
+step_12v_4m       12    112     1     simulator   50.1      13.6     5,149    15.4        35.3       12,879     pass
+                                      Verilator*  49.2      16.0     5,001    23.8        39.5       14,205     pass
+================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
 
-The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input in both simulators, because phase management drops the phases one by one from about 36,000 clocks after the step and each drop dips the rail by about 20 mV. The step-up recovery at PERIOD 1500 misses 12,000 clocks on every seed at 12 V in the simulator. At 5 V and PERIOD 1500 the step up overshoots and undershoots the 80 mV bounds. At PERIOD 112 the step-up overshoot is just above 20 mV at 5 V and 7.2 V in the simulator. At 5 V and PERIOD 450 and 112 in the simulator, phase management drops one of the six phases eight frames after the step up, at 21 A, so the mask check fails. Each of these is listed in ``dv/known_issues.txt``.
+Rows marked Verilator* ran one merge of the loop and start designs earlier, with MIN_PHASES 2, RELEASE_TH 20, no PRE_TRACK and the first arming rule of the brake; the simulator rows ran on the present design and settings. Under the present settings every step up meets its bounds in the simulator, 300 kHz included (12 V seeds 1 to 3 recover in 9,706, 9,946 and 9,947 clocks against 12,000). The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input (54,682 to 58,979 clocks), because phase management drops the phases one by one late in the window and each drop dips the rail. At 5 V and 7.2 V and PERIOD 450 phase management drops one of the six phases eight frames after the step up, at 21 A, so the check that every phase is active fails. Each of these is listed in ``dv/known_issues.txt``.
 
 Starts (P is the precharge in volts, V_S the output in the first soft-start clock, all others in volts):
 
-===============  ====  ======  ====  =========  =========  ==========  ====================  =======  =======  ========  ======
-test             Vin   PERIOD  P     load       run in     to RUN max  soft start min (V_S)  RUN min  RUN max  end mean  result
-===============  ====  ======  ====  =========  =========  ==========  ====================  =======  =======  ========  ======
-start_112_0v     5     112     0.0   none       simulator  0.7503      0.0000 (0.0000)       0.7494   0.7510   0.7501    pass
-                                                Verilator  no figure                                                     fail
-start_112_low    12    112     0.40  from RUN   simulator  0.7525      0.3980 (0.4000)       0.7024   0.7523   0.7487    pass
-                                                Verilator  no figure                                                     fail
-start_112_high   5     112     0.82  before EN  simulator  0.8180      0.1216 (0.1484)       0.7490   0.7513   0.7498    fail
-                                                Verilator  no figure                                                     fail
-start_225_0v     12    225     0.0   from RUN   simulator  0.7499      0.0000 (0.0000)       0.7062   0.7500   0.7492    pass
-                                                Verilator  no figure                                                     fail
-start_225_low    5     225     0.40  before EN  simulator  0.7503      0.0848 (0.0950)       0.7493   0.7506   0.7499    pass
-                                                Verilator  no figure                                                     fail
-start_225_high   12    225     0.82  none       simulator  0.8200      0.8200 (0.8200)       0.7486   0.8200   0.7498    pass
-                                                Verilator  no figure                                                     fail
-start_450_0v     5     450     0.0   before EN  simulator  0.7509      0.0000 (0.0000)       0.7483   0.7525   0.7495    pass
-                                                Verilator  no figure                                                     fail
-start_450_low    12    450     0.40  none       simulator  0.7519      0.4000 (0.4000)       0.7474   0.7527   0.7498    pass
-                                                Verilator  no figure                                                     fail
-start_450_high   5     450     0.82  from RUN   simulator  0.8200      0.8200 (0.8200)       0.7283   0.8200   0.7511    pass
-                                                Verilator  no figure                                                     fail
-start_900_0v     12    900     0.0   none       simulator  0.7510      0.0000 (0.0000)       0.7449   0.7529   0.7506    pass
-                                                Verilator  no figure                                                     fail
-start_900_low    5     900     0.40  from RUN   simulator  0.7511      0.3981 (0.4000)       0.7289   0.7640   0.7503    pass
-                                                Verilator  no figure                                                     fail
-start_900_high   12    900     0.82  before EN  simulator  0.8180      0.1463 (0.1484)       0.7451   0.7530   0.7495    pass
-                                                Verilator  no figure                                                     fail
-start_1500_0v    5     1500    0.0   from RUN   simulator  0.7528      0.0000 (0.0000)       0.7245   0.7676   0.7498    pass
-                                                Verilator  no figure                                                     fail
-start_1500_low   12    1500    0.40  before EN  simulator  0.7525      0.0943 (0.0950)       0.7422   0.7548   0.7500    pass
-                                                Verilator  no figure                                                     fail
-start_1500_high  5     1500    0.82  none       simulator  0.8200      0.8200 (0.8200)       0.7214   0.8200   0.7680    fail
-                                                Verilator  no figure                                                     fail
-===============  ====  ======  ====  =========  =========  ==========  ====================  =======  =======  ========  ======
+===============  ====  ======  ====  =========  ==========  ==========  ====================  =======  =======  ========  =======
+test             Vin   PERIOD  P     load       run in      to RUN max  soft start min (V_S)  RUN min  RUN max  end mean  result
+===============  ====  ======  ====  =========  ==========  ==========  ====================  =======  =======  ========  =======
+start_112_0v     5     112     0.0   none       simulator   0.7506      0.0000 (0.0000)       0.7498   0.7508   0.7504    pass
+                                                Verilator*  0.7503      0.0000 (0.0000)       0.7496   0.7511   0.7500    pass
+start_112_low    12    112     0.40  from RUN   simulator   0.7508      0.3980 (0.4000)       0.7023   0.7501   0.7489    pass
+                                                Verilator*  0.7525      0.3980 (0.4000)       0.7025   0.7518   0.7489    pass
+start_112_high   5     112     0.82  before EN  simulator   0.8180      0.1228 (0.1484)       0.7492   0.7505   0.7498    pass
+                                                Verilator*  0.8180      0.1218 (0.1484)       0.7487   0.7512   0.7498    fail
+start_225_0v     12    225     0.0   from RUN   simulator   0.7497      0.0000 (0.0000)       0.7080   0.7507   0.7499    pass
+                                                Verilator*  0.7504      0.0000 (0.0000)       0.7063   0.7503   0.7493    pass
+start_225_low    5     225     0.40  before EN  simulator   0.7503      0.0848 (0.0950)       0.7493   0.7508   0.7501    pass
+                                                Verilator*  0.7505      0.0847 (0.0950)       0.7491   0.7510   0.7498    pass
+start_225_high   12    225     0.82  none       simulator   0.8255      0.7495 (0.8200)       0.7487   0.7514   0.7495    pass
+                                                Verilator*  0.8200      0.8200 (0.8200)       0.7486   0.8200   0.7508    pass
+start_450_0v     5     450     0.0   before EN  simulator   0.7507      0.0000 (0.0000)       0.7489   0.7511   0.7502    pass
+                                                Verilator*  0.7502      0.0000 (0.0000)       0.7483   0.7523   0.7495    pass
+start_450_low    12    450     0.40  none       simulator   0.7506      0.4000 (0.4000)       0.7480   0.7516   0.7500    pass
+                                                Verilator*  0.7507      0.4000 (0.4000)       0.7471   0.7522   0.7498    pass
+start_450_high   5     450     0.82  from RUN   simulator   0.8457      0.7497 (0.8200)       0.7344   0.7574   0.7503    pass
+                                                Verilator*  0.8200      0.8200 (0.8200)       0.7283   0.8200   0.7510    pass
+start_900_0v     12    900     0.0   none       simulator   0.7513      0.0000 (0.0000)       0.7466   0.7524   0.7499    pass
+                                                Verilator*  0.7524      0.0000 (0.0000)       0.7455   0.7528   0.7495    pass
+start_900_low    5     900     0.40  from RUN   simulator   0.7513      0.3981 (0.4000)       0.7333   0.7598   0.7501    pass
+                                                Verilator*  0.7521      0.3981 (0.4000)       0.7278   0.7648   0.7500    pass
+start_900_high   12    900     0.82  before EN  simulator   0.8180      0.1463 (0.1484)       0.7466   0.7525   0.7502    pass
+                                                Verilator*  0.8180      0.1463 (0.1484)       0.7450   0.7536   0.7506    pass
+start_1500_0v    5     1500    0.0   from RUN   simulator   0.7522      0.0000 (0.0000)       0.7322   0.7602   0.7499    pass
+                                                Verilator*  0.7531      0.0000 (0.0000)       0.7255   0.7659   0.7499    pass
+start_1500_low   12    1500    0.40  before EN  simulator   0.7533      0.0943 (0.0950)       0.7424   0.7544   0.7497    pass
+                                                Verilator*  0.7528      0.0943 (0.0950)       0.7418   0.7539   0.7505    pass
+start_1500_high  5     1500    0.82  none       simulator   0.9006      0.7472 (0.8200)       0.7461   0.7541   0.7501    fail
+                                                Verilator*  0.8200      0.8200 (0.8200)       0.7235   0.8200   0.7686    fail
+===============  ====  ======  ====  =========  ==========  ==========  ====================  =======  =======  ========  =======
 
 Releases:
 
-==================  ======  ====  ======  =========  =========  =======  =======  ======  ======
-test                phases  Vin   PERIOD  run in     overshoot  bound B  floor F  brakes  result
-==================  ======  ====  ======  =========  =========  =======  =======  ======  ======
-release_p2_300k     2       12    1500    simulator  47.3       54.4     20.7     1       pass
-                                          Verilator  no figure                            fail
-release_p2_4m_5v    2       5     112     simulator  44.6       50.8     16.4     2       pass
-                                          Verilator  no figure                            fail
-release_p2_4m_12v   2       12    112     simulator  44.2       51.0     16.6     2       pass
-                                          Verilator  no figure                            fail
-release_p2_300k_5v  2       5     1500    simulator  52.3       59.3     26.5     1       pass
-                                          Verilator  no figure                            fail
-release_300k        6       12    1500    simulator  59.5       84.6     64.0     2       pass
-                                          Verilator  no figure                            fail
-release_300k_5v     6       5     1500    simulator  66.0       73.5     50.7     2       pass
-                                          Verilator  no figure                            fail
-release_4m          6       12    112     simulator  64.5       73.8     51.0     2       pass
-                                          Verilator  no figure                            fail
-release_4m_5v       6       5     112     simulator  65.1       74.0     51.3     2       pass
-                                          Verilator  no figure                            fail
-release_p8_300k     8       12    1500    simulator  71.1       81.6     63.8     3       pass
-                                          Verilator  no figure                            fail
-release_p8_300k_5v  8       5     1500    simulator  74.3       83.4     66.1     2       pass
-                                          Verilator  no figure                            fail
-release_p8_4m       8       12    112     simulator  73.9       85.6     68.7     2       pass
-                                          Verilator  no figure                            fail
-release_p8_4m_5v    8       5     112     simulator  75.1       85.3     68.3     1       pass
-                                          Verilator  no figure                            fail
-==================  ======  ====  ======  =========  =========  =======  =======  ======  ======
+==================  ======  ====  ======  ==========  =========  =======  ======  =======
+test                phases  Vin   PERIOD  run in      overshoot  bound B  brakes  result
+==================  ======  ====  ======  ==========  =========  =======  ======  =======
+release_p2_300k     2       12    1500    simulator   50.8       60.8     3       pass
+                                          Verilator*  47.6       54.7     1       pass
+release_p2_4m_5v    2       5     112     simulator   41.2       47.1     1       pass
+                                          Verilator*  43.9       50.7     2       pass
+release_p2_4m_12v   2       12    112     simulator   40.9       46.6     1       pass
+                                          Verilator*  43.8       50.6     2       pass
+release_p2_300k_5v  2       5     1500    simulator   48.6       57.9     2       pass
+                                          Verilator*  50.7       58.5     1       pass
+release_300k        6       12    1500    simulator   69.7       93.1     3       pass
+                                          Verilator*  59.6       84.9     2       pass
+release_300k_5v     6       5     1500    simulator   68.5       92.2     3       pass
+                                          Verilator*  67.5       73.3     2       pass
+release_4m          6       12    112     simulator   61.2       83.4     1       pass
+                                          Verilator*  62.4       73.5     2       pass
+release_4m_5v       6       5     112     simulator   61.4       83.5     1       pass
+                                          Verilator*  63.6       74.0     1       pass
+release_p8_300k     8       12    1500    simulator   96.8       135.1    4       pass
+                                          Verilator*  78.5       82.1     4       pass
+release_p8_300k_5v  8       5     1500    simulator   88.3       122.9    3       pass
+                                          Verilator*  75.1       84.1     2       pass
+release_p8_4m       8       12    112     simulator   70.7       101.5    1       pass
+                                          Verilator*  76.5       85.4     1       pass
+release_p8_4m_5v    8       5     112     simulator   69.9       100.3    1       pass
+                                          Verilator*  75.9       85.5     1       pass
+==================  ======  ====  ======  ==========  =========  =======  ======  =======
 
-Every release stays below its bound in both simulators, with one to three brake engagements. At PERIOD 112 the rail is still 10 to 25 mV low at the end of the 60,000 clocks after the release, because the duty that holds an unloaded rail at 4 MHz is lower by most of DT_LH, and the integrator takes longer than the window to follow. The release bound says nothing about it, so the test only prints it.
+Every release stays below its bound B in the simulator, the kill clock K comes within 24 clocks of the crossing of RELEASE_TH, Vout stays above VREF - 50 mV, and no protection trips. The brake engaged one to four times per release. At PERIOD 112 the rail can still sit 15 to 25 mV low at the end of the 60,000 clocks after the release, because the duty that holds an unloaded rail at 4 MHz is lower by most of DT_LH and the integrator takes longer than the window to follow. The release bounds say nothing about that, so the test only prints it.
+
+Every start meets the start bounds in the simulator except ``start_1500_high``, where PRE_TRACK lets the reference climb towards the OVP level and Vout reaches 0.9006 V before RUN against 0.86 V.
 
 Existing tests under the recommended settings
 """""""""""""""""""""""""""""""""""""""""""""
