@@ -953,20 +953,18 @@ Every start meets the start bounds in the simulator except ``start_1500_high``, 
 Existing tests under the recommended settings
 """""""""""""""""""""""""""""""""""""""""""""
 
-Moving every rail to the recommended settings changed the result of these tests in the simulator (``make test`` on the top-level lists):
+Moving every rail to the recommended settings changed the result of these tests in the simulator (``make test`` on the top-level lists, at the present merge unless said otherwise):
 
-- ``nl_step_300k`` now misses the step-up recovery at PERIOD 1500 by 5 clocks (12,005 against 12,000).
 - ``hiccup_latch`` restarts from an output that rang to -0.515 V after its latched OVP, and the restart trips OVP in soft start. The precharge is outside the start bounds.
-- ``commit_every_pos``, ``start_offsets`` and ``uvp_ocp_random`` check the starts or faults of every enabled phase, and AUTO_PHASE left two phases. They test a fixed mask, so they keep AUTO_PHASE clear and say so, and they pass again.
-- ``drop_while_trunc`` tests one drop of a truncating phase, and ``balance_mask`` and ``shed_hold`` step the mask one phase at a time. The nonlinear path and the recommended ADD_TH brought every phase back at once, so these tests keep the nonlinear path off (``shed_hold`` switches it on itself), and ``drop_while_trunc`` also keeps AUTO_PHASE clear until it arms its drop and ADD_TH at full scale.
-- The ``duty_res`` tests measure the on-times of a held command, which a trim, the nonlinear term, the brake or a phase drop would move. They keep the balance, the nonlinear path and the brake off and the mask fixed, and pass again (``duty_res`` 0.0598 clocks, ``duty_res_p1`` within the limit, in the simulator).
-- ``balance``, listed as a known issue under the first balance law, passes with the recommended balance setting.
+- ``commit_every_pos``, ``start_offsets`` and ``uvp_ocp_random`` check the starts or faults of every enabled phase, and AUTO_PHASE left MIN_PHASES phases. They test a fixed mask, so they keep AUTO_PHASE clear and say so, and they pass again.
+- ``drop_while_trunc`` tests one drop of a truncating phase, and ``balance_mask`` and ``shed_hold`` step the mask one phase at a time. The nonlinear path and the recommended ADD_TH brought every phase back at once, so these tests keep the nonlinear path off (``shed_hold`` switches it on itself), and ``drop_while_trunc`` also keeps AUTO_PHASE clear until it arms its drop and ADD_TH at full scale. ``drop_while_trunc`` and ``balance_mask`` pass again.
+- The ``duty_res`` tests measure the on-times of a held command, which a trim, the nonlinear term, the brake or a phase drop would move. They keep the balance, the nonlinear path and the brake off and the mask fixed, and ``duty_res`` passes again with 0.0598 clocks.
+- ``balance``, listed as a known issue under the first balance law, passed with the recommended balance setting one merge earlier.
+- ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
 
-Under Verilator ``nl_step_1m`` overshoots the step up by 20.0 mV against 20 mV, and ``nl_step_300k`` still has three phases before its step.
+One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. These tests were not run again at the present merge, so whether the recommended settings change their result is open. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
 
-The pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs also fail on this branch, with scoreboard mismatches at pre-check cuts. The reference model of the pre-check has moved to the rule with the current at the rise and the stale-sample checks, while the RTL on this branch does not yet have that rule, so these runs say nothing about the settings and have to be repeated once the two meet. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) miss 98 % without a mismatch, and belong to the same repeat. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
-
-``precharge_4mhz`` still fails, now with the figures in ``dv/known_issues.txt``. The range tests show that the recommended ramp with the taper meets the start bounds at PERIOD 112.
+``precharge_4mhz`` still fails, with the figures in ``dv/known_issues.txt``. Under Verilator ``precharge_levels`` (1.5 million clocks) ran into the runner's wall-clock limit of 480 s on the loaded machine one merge earlier, and was not run again.
 
 Not run
 -------
