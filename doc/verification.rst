@@ -845,7 +845,7 @@ The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step 
 
 ``release_*`` starts unloaded, brings the load to 7 A per phase and 1 S after ``pgood`` and holds it for 40,000 clocks, and then drops the constant part to zero in one clock. The release bound B of the specification (section "Load release") is worked out from the plant at the kill clock K, the first clock after the brake engages with every ``hs_on`` low: the active phases from the model's mask, the surplus of the summed phase currents over the new load, and Vout. Over the following 60,000 clocks Vout must stay below VREF + B and above VREF - 50 mV, K must come within 24 clocks of the first clock with Vout at VREF + 2 mV RELEASE_TH, and no protection may trip. The runs cover two, six and eight phases, 5 V and 12 V, and PERIOD 1500 and 112.
 
-Each run takes at most 800,000 clocks, and 25 to 60 s in the simulator on a loaded machine. The figures below were measured with ``make test TESTS='top.step_ top.start_[0-9] top.release_'`` (simulator) and ``make coverage`` with the same selection (Verilator). Voltages are in millivolts, recoveries in clocks.
+Each run takes at most 800,000 clocks, and 20 to 85 s in the simulator and 2 to 8 minutes under Verilator on a loaded machine. The figures below were measured with ``make test TESTS='top.step_ top.start_[0-9] top.release_'`` (simulator) and ``make coverage`` with the same selection (Verilator). Voltages are in millivolts, recoveries in clocks.
 
 Load steps:
 
