@@ -485,24 +485,22 @@ detection_p2       42    519/521 (99.62 %)     0/2078 (0.000 %)   559/561 (99.64
 detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
 detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
 detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1395/1398 (99.79 %)   0/5129 (0.000 %)
-detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   not run               not run
-detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   not run               not run
+detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
+detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
 detection_s8       48    1127/1659 (67.93 %)   0/6180 (0.000 %)   1418/1711 (82.88 %)   0/6129 (0.000 %)
 detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
-detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   not run               not run
-detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   not run               not run
-detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   not run               not run
+detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
+detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
+detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
 detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1680/1690 (99.41 %)   1/6121 (0.016 %)
 detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
-detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   not run               not run
+detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
 detection_p2s8w4   56    512/545 (93.94 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
-detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   not run               not run
-detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   not run               not run
+detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   2199/2204 (99.77 %)   0/8231 (0.000 %)
+detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
 =================  ====  ====================  =================  ====================  =================
 
-The Verilator runs marked not run did not finish in this round. Their settings are the same as in the previous round, in which each of them met both figures.
-
-The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection figure in both simulators and are listed in the known issues. Both meet the false-truncation figure. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the runs' Vin range. Every other run meets both figures on its seed in the simulator, and every one that finished under Verilator meets them there.
+The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection figure in both simulators and are listed in the known issues. Both meet the false-truncation figure. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the runs' Vin range. Every other run meets both figures on its seed in both simulators.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 

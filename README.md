@@ -63,7 +63,7 @@ Figures come from the make target named with them, on the default build unless a
 | --- | --- | --- | --- |
 | truncation latency, confirming sample's valid to `hs_on` low | at most 6 clocks | 5 clocks on every phase at 300 kHz, 1 MHz and 4 MHz, at all 18 builds and three seeds of the default build | `make test`, `make coverage` (`top.latency*`) |
 | knee within 2 samples / false truncations, default build, seeds 1 to 3 | 98% / 0.1% | 99.76% to 100% / 0 false in about 6,150 clean cycles per run, both simulators | `make test`, `make coverage` (`top.detection`, `_seed2`, `_seed3`) |
-| the same at every other build but the 8-bit ones | 98% / 0.1% | 99.41% to 100% / at most 1 false cut (0.016%), both simulators (the Verilator runs of `detection_p7`, `detection_p8`, `detection_s11`, `detection_s12`, `detection_w4`, `detection_w8`, `detection_p8s12w8`, `detection_p1s10w5` had not finished) | `make test`, `make coverage` (`top.detection_*`) |
+| the same at every other build but the 8-bit ones | 98% / 0.1% | 98.71% to 100% / at most 1 false cut (0.050%), both simulators | `make test`, `make coverage` (`top.detection_*`) |
 | the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 67.93% / 0 false in 6180 (82.88% / 0 in 6129 under Verilator), p2s8w4 93.94% / 0 false (96.83% / 0 under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
 | best detection within 2 samples at 0.1% false that any decision of the required form reaches at 8-bit samples, Vin 7 V to 8 V | 98% | 89.09% to 95.27% per recorded run, 89.88% at the 7.17 V of `detection_s8` | `dv/scripts/detect_bound.py` on streams recorded with `+SAT_DUMP` (design review, section "Decision bound at 8-bit samples") |
 | peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases | `make test` (`top.peak_fallback*`) |
