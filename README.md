@@ -75,6 +75,7 @@ Figures come from the make target named with them, on the default build unless a
 | pre-check cut position against the plant's crossing, DIODE 140, noiseless | at most one clock early, none late | none late anywhere; 12 V: 0 or 1 clock early at 300 kHz, 1 MHz and 4 MHz; 5 V: 4 MHz 1, 1 MHz 0 or 1 in band, 300 kHz up to 2 in band (25 of 232), up to 3 with the rail more than 10 mV low; both simulators | `make test`, `make coverage` (`top.precheck_position_*`) |
 | regulation through pre-check cuts, 18 A step, every knee at 7 A | 0.750 V within 10 mV, `pgood` held | 0.7508 V (450), 0.5537 V (112, 0.55 V out), 0.7525 V (1500), `pgood` held; the two first fail a pre-step check (known issues) | `make test`, `make coverage` (`top.regulate_trunc*`) |
 | the same at every other build but the 8-bit ones | 98% / 0.1% | 99.41% to 100% / at most 1 false cut (0.016%), both simulators (the Verilator runs of `detection_p7`, `detection_p8`, `detection_s11`, `detection_s12`, `detection_w4`, `detection_w8`, `detection_p8s12w8`, `detection_p1s10w5` had not finished) | `make test`, `make coverage` (`top.detection_*`) |
+| the same at every other build but the 8-bit ones | 98% / 0.1% | 98.71% to 100% / at most 1 false cut (0.050%), both simulators | `make test`, `make coverage` (`top.detection_*`) |
 | the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 67.93% / 0 false in 6180 (82.88% / 0 in 6129 under Verilator), p2s8w4 93.94% / 0 false (96.83% / 0 under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
 | best detection within 2 samples at 0.1% false that any decision of the required form reaches at 8-bit samples, Vin 7 V to 8 V | 98% | 89.09% to 95.27% per recorded run, 89.88% at the 7.17 V of `detection_s8` | `dv/scripts/detect_bound.py` on streams recorded with `+SAT_DUMP` (design review, section "Decision bound at 8-bit samples") |
 | peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases | `make test` (`top.peak_fallback*`) |
