@@ -876,7 +876,7 @@ step_12v_4m       12    112     1     simulator   50.1      13.6     5,149    15
                                       Verilator*  49.2      16.0     5,001    23.8        39.5       14,205     pass
 ================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
 
-Rows marked Verilator* ran one merge of the loop and start designs earlier, with MIN_PHASES 2, RELEASE_TH 20, no PRE_TRACK and the first arming rule of the brake; the simulator rows ran on the present design and settings. Under the present settings every step up meets its bounds in the simulator, 300 kHz included (12 V seeds 1 to 3 recover in 9,706, 9,946 and 9,947 clocks against 12,000). The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input (54,682 to 58,979 clocks), because phase management drops the phases one by one late in the window and each drop dips the rail. At 5 V and 7.2 V and PERIOD 450 phase management drops one of the six phases eight frames after the step up, at 21 A, so the check that every phase is active fails. Each of these is listed in ``dv/known_issues.txt``.
+Rows marked Verilator* ran one merge of the loop and start designs earlier, with MIN_PHASES 2, RELEASE_TH 20, no PRE_TRACK and the first arming rule of the brake; the simulator rows ran on the present design and settings. Under the present settings every step up meets its bounds in the simulator, 300 kHz included (12 V seeds 1 to 3 recover in 9,706, 9,946 and 9,947 clocks against 12,000). Under Verilator at the same merge the same three steps recover in 16,691, 16,214 and 16,208 clocks, so the 300 kHz target is not met in both simulators. The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input (54,682 to 58,979 clocks), because phase management drops the phases one by one late in the window and each drop dips the rail. At 5 V and 7.2 V and PERIOD 450 phase management drops one of the six phases eight frames after the step up, at 21 A, so the check that every phase is active fails. Each of these is listed in ``dv/known_issues.txt``.
 
 Starts (P is the precharge in volts, V_S the output in the first soft-start clock, all others in volts):
 
