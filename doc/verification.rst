@@ -853,30 +853,30 @@ Load steps:
 test              Vin   PERIOD  seed  run in      up under  up over  up rec.  down under  down over  down rec.  result
 ================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
 step_5v_300k      5     1500    1     simulator   67.6      56.1     8,304    22.1        35.7       54,911     fail
-                                      Verilator*  83.4      88.2     8,840    21.0        40.1       56,415     fail
+                                      Verilator   67.1      56.9     10,036   30.3        36.6       57,903     fail
 step_5v_1m        5     450     1     simulator   64.0      9.8      9,907    2.5         36.1       10,171     fail
-                                      Verilator*  66.3      10.1     10,087   6.0         39.8       10,171     fail
+                                      Verilator   64.0      9.5      9,996    2.0         35.9       10,439     fail
 step_5v_4m        5     112     1     simulator   51.4      15.0     5,525    13.9        35.4       11,200     pass
-                                      Verilator*  51.6      21.0     7,105    18.3        39.6       11,801     fail
+                                      Verilator   51.1      15.4     5,554    15.0        35.3       11,576     pass
 step_7v_300k      7.2   1500    1     simulator   57.0      51.1     9,240    20.1        35.7       54,682     fail
-                                      Verilator*  72.1      55.9     12,772   18.9        39.1       51,396     fail
+                                      Verilator   58.8      50.5     9,230    19.4        35.7       54,689     fail
 step_7v_1m        7.2   450     1     simulator   55.7      2.5      9,092    3.8         35.6       9,611      fail
-                                      Verilator*  60.6      1.1      8,824    4.9         39.3       8,887      fail
+                                      Verilator   56.1      2.5      9,184    3.1         35.8       9,518      fail
 step_7v_4m        7.2   112     1     simulator   47.2      10.2     4,518    14.8        35.1       11,911     pass
-                                      Verilator*  47.6      16.8     6,875    19.4        39.3       12,078     fail
+                                      Verilator   46.6      10.5     4,705    15.6        35.0       12,208     pass
 step_12v_300k     12    1500    1     simulator   56.7      50.5     9,706    23.2        37.6       58,979     fail
-                                      Verilator*  62.2      64.9     14,188   21.6        39.4       58,230     fail
+                                      Verilator   58.6      45.9     16,691   22.0        36.7       58,223     fail
 step_12v_300k_s2  12    1500    2     simulator   57.3      49.8     9,946    22.3        35.8       58,560     fail
-                                      Verilator*  62.4      65.8     12,733   22.4        39.4       59,000     fail
+                                      Verilator   57.2      46.0     16,214   23.4        37.9       58,978     fail
 step_12v_300k_s3  12    1500    3     simulator   56.9      51.0     9,947    22.7        37.2       58,228     fail
-                                      Verilator*  62.4      64.2     15,688   21.6        39.5       57,095     fail
+                                      Verilator   56.9      45.1     16,208   22.9        35.7       58,578     fail
 step_12v_1m       12    450     1     simulator   58.6      1.4      18,988   1.2         35.4       17,988     pass
-                                      Verilator*  62.9      4.1      15,838   5.9         40.0       14,601     pass
+                                      Verilator   59.2      3.0      19,514   1.4         35.2       15,165     pass
 step_12v_4m       12    112     1     simulator   50.1      13.6     5,149    15.4        35.3       12,879     pass
-                                      Verilator*  49.2      16.0     5,001    23.8        39.5       14,205     pass
+                                      Verilator   49.5      13.5     5,207    16.0        35.6       13,066     pass
 ================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
 
-Rows marked Verilator* ran one merge of the loop and start designs earlier, with MIN_PHASES 2, RELEASE_TH 20, no PRE_TRACK and the first arming rule of the brake; the simulator rows ran on the present design and settings. Under the present settings every step up meets its bounds in the simulator, 300 kHz included (12 V seeds 1 to 3 recover in 9,706, 9,946 and 9,947 clocks against 12,000). Under Verilator at the same merge the same three steps recover in 16,691, 16,214 and 16,208 clocks, so the 300 kHz target is not met in both simulators. The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input (54,682 to 58,979 clocks), because phase management drops the phases one by one late in the window and each drop dips the rail. At 5 V and 7.2 V and PERIOD 450 phase management drops one of the six phases eight frames after the step up, at 21 A, so the check that every phase is active fails. Each of these is listed in ``dv/known_issues.txt``.
+Both simulators ran the present design and settings. Under the present settings every step up meets its bounds in the simulator, 300 kHz included (12 V seeds 1 to 3 recover in 9,706, 9,946 and 9,947 clocks against 12,000). Under Verilator at the same merge the same three steps recover in 16,691, 16,214 and 16,208 clocks, so the 300 kHz target is not met in both simulators. The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input in both simulators (54,682 to 58,979 clocks in the simulator), because phase management drops the phases one by one late in the window and each drop dips the rail. At 5 V and 7.2 V and PERIOD 450 phase management drops one of the six phases eight frames after the step up, at 21 A, so the check that every phase is active fails. Each of these is listed in ``dv/known_issues.txt``.
 
 Starts (P is the precharge in volts, V_S the output in the first soft-start clock, all others in volts):
 
@@ -884,35 +884,35 @@ Starts (P is the precharge in volts, V_S the output in the first soft-start cloc
 test             Vin   PERIOD  P     load       run in      to RUN max  soft start min (V_S)  RUN min  RUN max  end mean  result
 ===============  ====  ======  ====  =========  ==========  ==========  ====================  =======  =======  ========  =======
 start_112_0v     5     112     0.0   none       simulator   0.7506      0.0000 (0.0000)       0.7498   0.7508   0.7504    pass
-                                                Verilator*  0.7503      0.0000 (0.0000)       0.7496   0.7511   0.7500    pass
+                                                Verilator   0.7505      0.0000 (0.0000)       0.7499   0.7509   0.7506    pass
 start_112_low    12    112     0.40  from RUN   simulator   0.7508      0.3980 (0.4000)       0.7023   0.7501   0.7489    pass
-                                                Verilator*  0.7525      0.3980 (0.4000)       0.7025   0.7518   0.7489    pass
+                                                Verilator   0.7512      0.3980 (0.4000)       0.7024   0.7505   0.7488    pass
 start_112_high   5     112     0.82  before EN  simulator   0.8180      0.1228 (0.1484)       0.7492   0.7505   0.7498    pass
-                                                Verilator*  0.8180      0.1218 (0.1484)       0.7487   0.7512   0.7498    fail
+                                                Verilator   0.8180      0.1230 (0.1484)       0.7495   0.7507   0.7501    pass
 start_225_0v     12    225     0.0   from RUN   simulator   0.7497      0.0000 (0.0000)       0.7080   0.7507   0.7499    pass
-                                                Verilator*  0.7504      0.0000 (0.0000)       0.7063   0.7503   0.7493    pass
+                                                Verilator   0.7502      0.0000 (0.0000)       0.7081   0.7507   0.7500    pass
 start_225_low    5     225     0.40  before EN  simulator   0.7503      0.0848 (0.0950)       0.7493   0.7508   0.7501    pass
-                                                Verilator*  0.7505      0.0847 (0.0950)       0.7491   0.7510   0.7498    pass
+                                                Verilator   0.7496      0.0847 (0.0950)       0.7489   0.7512   0.7501    pass
 start_225_high   12    225     0.82  none       simulator   0.8255      0.7495 (0.8200)       0.7487   0.7514   0.7495    pass
-                                                Verilator*  0.8200      0.8200 (0.8200)       0.7486   0.8200   0.7508    pass
+                                                Verilator   0.8253      0.7499 (0.8200)       0.7484   0.7514   0.7495    pass
 start_450_0v     5     450     0.0   before EN  simulator   0.7507      0.0000 (0.0000)       0.7489   0.7511   0.7502    pass
-                                                Verilator*  0.7502      0.0000 (0.0000)       0.7483   0.7523   0.7495    pass
+                                                Verilator   0.7503      0.0000 (0.0000)       0.7489   0.7512   0.7502    pass
 start_450_low    12    450     0.40  none       simulator   0.7506      0.4000 (0.4000)       0.7480   0.7516   0.7500    pass
-                                                Verilator*  0.7507      0.4000 (0.4000)       0.7471   0.7522   0.7498    pass
+                                                Verilator   0.7505      0.4000 (0.4000)       0.7479   0.7519   0.7503    pass
 start_450_high   5     450     0.82  from RUN   simulator   0.8457      0.7497 (0.8200)       0.7344   0.7574   0.7503    pass
-                                                Verilator*  0.8200      0.8200 (0.8200)       0.7283   0.8200   0.7510    pass
+                                                Verilator   0.8457      0.7497 (0.8200)       0.7343   0.7573   0.7499    pass
 start_900_0v     12    900     0.0   none       simulator   0.7513      0.0000 (0.0000)       0.7466   0.7524   0.7499    pass
-                                                Verilator*  0.7524      0.0000 (0.0000)       0.7455   0.7528   0.7495    pass
+                                                Verilator   0.7512      0.0000 (0.0000)       0.7462   0.7525   0.7502    pass
 start_900_low    5     900     0.40  from RUN   simulator   0.7513      0.3981 (0.4000)       0.7333   0.7598   0.7501    pass
-                                                Verilator*  0.7521      0.3981 (0.4000)       0.7278   0.7648   0.7500    pass
+                                                Verilator   0.7510      0.3981 (0.4000)       0.7340   0.7595   0.7499    pass
 start_900_high   12    900     0.82  before EN  simulator   0.8180      0.1463 (0.1484)       0.7466   0.7525   0.7502    pass
-                                                Verilator*  0.8180      0.1463 (0.1484)       0.7450   0.7536   0.7506    pass
+                                                Verilator   0.8180      0.1463 (0.1484)       0.7466   0.7524   0.7500    pass
 start_1500_0v    5     1500    0.0   from RUN   simulator   0.7522      0.0000 (0.0000)       0.7322   0.7602   0.7499    pass
-                                                Verilator*  0.7531      0.0000 (0.0000)       0.7255   0.7659   0.7499    pass
+                                                Verilator   0.7534      0.0000 (0.0000)       0.7313   0.7600   0.7503    pass
 start_1500_low   12    1500    0.40  before EN  simulator   0.7533      0.0943 (0.0950)       0.7424   0.7544   0.7497    pass
-                                                Verilator*  0.7528      0.0943 (0.0950)       0.7418   0.7539   0.7505    pass
+                                                Verilator   0.7540      0.0943 (0.0950)       0.7435   0.7545   0.7495    pass
 start_1500_high  5     1500    0.82  none       simulator   0.9006      0.7472 (0.8200)       0.7461   0.7541   0.7501    fail
-                                                Verilator*  0.8200      0.8200 (0.8200)       0.7235   0.8200   0.7686    fail
+                                                Verilator   0.9004      0.7462 (0.8200)       0.7461   0.7538   0.7495    fail
 ===============  ====  ======  ====  =========  ==========  ==========  ====================  =======  =======  ========  =======
 
 Releases:
@@ -921,34 +921,34 @@ Releases:
 test                phases  Vin   PERIOD  run in      overshoot  bound B  brakes  result
 ==================  ======  ====  ======  ==========  =========  =======  ======  =======
 release_p2_300k     2       12    1500    simulator   50.8       60.8     3       pass
-                                          Verilator*  47.6       54.7     1       pass
+                                          Verilator   49.3       58.7     3       pass
 release_p2_4m_5v    2       5     112     simulator   41.2       47.1     1       pass
-                                          Verilator*  43.9       50.7     2       pass
+                                          Verilator   41.2       47.1     1       pass
 release_p2_4m_12v   2       12    112     simulator   40.9       46.6     1       pass
-                                          Verilator*  43.8       50.6     2       pass
+                                          Verilator   41.3       47.1     1       pass
 release_p2_300k_5v  2       5     1500    simulator   48.6       57.9     2       pass
-                                          Verilator*  50.7       58.5     1       pass
+                                          Verilator   48.0       56.9     2       pass
 release_300k        6       12    1500    simulator   69.7       93.1     3       pass
-                                          Verilator*  59.6       84.9     2       pass
+                                          Verilator   64.5       86.5     1       pass
 release_300k_5v     6       5     1500    simulator   68.5       92.2     3       pass
-                                          Verilator*  67.5       73.3     2       pass
+                                          Verilator   68.5       91.8     3       pass
 release_4m          6       12    112     simulator   61.2       83.4     1       pass
-                                          Verilator*  62.4       73.5     2       pass
+                                          Verilator   60.8       82.5     1       pass
 release_4m_5v       6       5     112     simulator   61.4       83.5     1       pass
-                                          Verilator*  63.6       74.0     1       pass
+                                          Verilator   61.7       83.7     1       pass
 release_p8_300k     8       12    1500    simulator   96.8       135.1    4       pass
-                                          Verilator*  78.5       82.1     4       pass
+                                          Verilator   93.3       130.5    5       pass
 release_p8_300k_5v  8       5     1500    simulator   88.3       122.9    3       pass
-                                          Verilator*  75.1       84.1     2       pass
+                                          Verilator   89.9       124.8    3       pass
 release_p8_4m       8       12    112     simulator   70.7       101.5    1       pass
-                                          Verilator*  76.5       85.4     1       pass
+                                          Verilator   71.4       101.4    1       pass
 release_p8_4m_5v    8       5     112     simulator   69.9       100.3    1       pass
-                                          Verilator*  75.9       85.5     1       pass
+                                          Verilator   69.8       100.3    1       pass
 ==================  ======  ====  ======  ==========  =========  =======  ======  =======
 
-Every release stays below its bound B in the simulator, the kill clock K comes within 24 clocks of the crossing of RELEASE_TH, Vout stays above VREF - 50 mV, and no protection trips. The brake engaged one to four times per release. At PERIOD 112 the rail can still sit 15 to 25 mV low at the end of the 60,000 clocks after the release, because the duty that holds an unloaded rail at 4 MHz is lower by most of DT_LH and the integrator takes longer than the window to follow. The release bounds say nothing about that, so the test only prints it.
+Every release stays below its bound B in both simulators, the kill clock K comes within 24 clocks of the crossing of RELEASE_TH, Vout stays above VREF - 50 mV, and no protection trips. The brake engaged one to four times per release. At PERIOD 112 the rail can still sit 15 to 25 mV low at the end of the 60,000 clocks after the release, because the duty that holds an unloaded rail at 4 MHz is lower by most of DT_LH and the integrator takes longer than the window to follow. The release bounds say nothing about that, so the test only prints it.
 
-Every start meets the start bounds in the simulator except ``start_1500_high``, where PRE_TRACK lets the reference climb towards the OVP level and Vout reaches 0.9006 V before RUN against 0.86 V.
+Every start meets the start bounds in both simulators except ``start_1500_high``, where PRE_TRACK lets the reference climb towards the OVP level and Vout reaches 0.9006 V before RUN against 0.86 V.
 
 Existing tests under the recommended settings
 """""""""""""""""""""""""""""""""""""""""""""
@@ -960,7 +960,7 @@ Moving every rail to the recommended settings changed the result of these tests 
 - ``drop_while_trunc`` tests one drop of a truncating phase, and ``balance_mask`` and ``shed_hold`` step the mask one phase at a time. The nonlinear path and the recommended ADD_TH brought every phase back at once, so these tests keep the nonlinear path off (``shed_hold`` switches it on itself), and ``drop_while_trunc`` also keeps AUTO_PHASE clear until it arms its drop and ADD_TH at full scale. ``drop_while_trunc`` and ``balance_mask`` pass again.
 - The ``duty_res`` tests measure the on-times of a held command, which a trim, the nonlinear term, the brake or a phase drop would move. They keep the balance, the nonlinear path and the brake off and the mask fixed, and ``duty_res`` passes again with 0.0598 clocks.
 - ``balance``, listed as a known issue under the first balance law, passed with the recommended balance setting one merge earlier.
-- ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
+- ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass in the simulator. Under Verilator ``nl_step_1m`` overshoots the step up by 20.0 mV against 20 mV and ``nl_step_300k`` has three phases before its step, where it expects two. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
 
 One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. These tests were not run again at the present merge, so whether the recommended settings change their result is open. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
 
