@@ -1524,7 +1524,7 @@ package fg_tb_pkg;
 
     // Compensator set that the recommended settings run at an input
     function string recommended_set(real vin);
-      return vin < 8.5 ? "vin5" : "vin12";
+      return vin < 10.6 ? "vin5" : "vin12";
     endfunction
 
     // Default rail: the recommended settings of the input's range at the given
@@ -1562,7 +1562,7 @@ package fg_tb_pkg;
       for (int k = 0; k < 6; k++) cfg.coef_a[k] = coef[k];
       if (!load_coef("vin5", coef)) fail("no coefficient set vin5");
       for (int k = 0; k < 6; k++) cfg.coef_b[k] = coef[k];
-      cfg.coef_sel = vin < 8.5;
+      cfg.coef_sel = vin < 10.6;
       if (coef_set != recommended_set(vin)) begin
         if (!load_coef(coef_set, coef)) fail({"no coefficient set ", coef_set});
         for (int k = 0; k < 6; k++) begin
