@@ -194,41 +194,6 @@ The start and release cases at the edges of the input and switching range found 
      - None in fg_seq, because a precharge below 0 V is outside the start bounds and the kick is the nonlinear path's. Passed to the loop.
      - Top-level ``hiccup_latch``, listed as a known issue.
 
-Review of the pre-check, loss and start changes
------------------------------------------------
-
-The changed plan was reviewed by one reviewer who had no part in it and had the requirements and the plan. The rows below are the findings on the start and release part.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 28 7 30 29
-
-   * - id
-     - failing case
-     - severity
-     - fix
-     - covered by
-   * - DR-75
-     - The release bound took the surplus current at the release clock, but pulses in flight and starts before the kill keep raising it. An ideal switching model of the board peaked at 87.0 mV at eight phases against a B of 79.7 mV, so the test could fail on a correct design, and B_max of the OVP_TH rule was not an upper bound either.
-     - medium
-     - The bound starts from the clock in which the kill reaches the gates, B = v_K + ΔI_K^2 / (2 k C), with a time limit of 24 clocks from the threshold crossing to that clock. B_max takes the largest surplus over a switching period, and the rule asks for OVP_TH of at least 63 on the reference board, which the recommended 64 meets.
-     - Top-level ``release_*`` tests at two, six and eight phases, 300 kHz and 4 MHz, 5 V and 12 V in.
-   * - DR-76
-     - The brake had no exit without an error sample. With every low side on, L / 8 and C ring with a quarter period of 2,370 clocks, so a gap in the error valids during a brake would take the output to 0 V and below.
-     - medium
-     - The brake lets go after 32 clocks without a sample and after 2048 clocks of hold, and stays disarmed until a sample inside the pgood window.
-     - Sequencer unit test ``brake`` (a gap of 40 clocks and a brake that never turns), ``random``.
-   * - DR-77
-     - The recommended NL_THRESH equals RELEASE_TH, so after the brake lets go at P + 2 the nonlinear path still holds the command at zero and the low sides on, and the rail undershot by 41 mV after an eight-phase release. Arming on any sample above -RELEASE_TH also let a rail coming down from above engage the brake on noise.
-     - low
-     - The brake arms only on a sample inside the pgood window. The undershoot after a release is bounded at 50 mV in the release tests. The hand-over to the nonlinear path is the loop's, and it is kept, because the loop measured that a path acting on positive errors only, or one that stops at the turn, made the 300 kHz step up worse.
-     - Top-level ``release_*`` tests, sequencer unit test ``brake``.
-   * - DR-78
-     - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
-     - medium
-     - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
-     - None yet; listed as an open case.
-
 Review of the later changes
 ---------------------------
 
@@ -411,22 +376,22 @@ The prediction from the current at the rise, its window rule and its stale-sampl
      - severity
      - fix
      - covered by
-   * - DR-P1
+   * - DR-50
      - The pre-check predicted from the newest off-time sample, taken ADC_LAT + DT_LH + 1 clocks or more before the rise, while the current kept falling. On the regulation board the peak came out about 6 LSB high, so pulses that never reached the 7 A knee were cut by a clock (DR-49).
      - high
      - The sample is moved down by the off-time slope, the reference times 1/L, over the clocks from its strobe to the rise, and an optional DIODE setting adds the body diode's share in DT_LH. The gap and the run length are exact integers.
      - Detector tests ``precheck_cut``, ``precheck_lead``, ``precheck_dt0``, ``precheck_dt6``, ``precheck_lat1``, ``precheck_lat9``, ``precheck_fall``, ``precheck_dt40`` and ``precheck_s8`` against the model, top-level tests ``precheck_crossing`` and ``precheck_position_*``.
-   * - DR-P2
+   * - DR-51
      - In the peak-fallback test the rail sags to 0.15 V to 0.49 V against a 0.55 V reference, because the load is more than the limited phases carry. A fall and a rise worked out from the reference then put the prediction several LSB low, and 398 of 824 saturating pulses went uncut.
      - high
      - A cycle whose newest error sample puts Vout more than PG_WIN below the reference takes the sample itself as the current at the rise. A variant that let the current rise as if Vout were zero held a dipped rail at 0.677 V with ``pgood`` low, and a window taken from ``pgood`` stays cautious for PG_DEB samples after the rail is back, so neither was kept.
      - Top-level test ``peak_fallback`` (no saturating pulse uncut), detector tests ``precheck_lat9`` and ``precheck_fall`` with error samples outside the window.
-   * - DR-P3
+   * - DR-52
      - At 300 kHz and 5 V with a 135-clock on-time in peak mode, the floor of E_p over the run and the rounding of the sample made the prediction up to about 2.5 LSB low, and some cuts came one clock after the crossing.
      - medium
      - The pre-check works in 1/256 LSB, rounds its rise up and its falls down, and counts the sample half an LSB high, so every rounding of the rule is towards an early cut.
      - Top-level tests ``precheck_position_300k``, ``_1m`` and ``_4m``, detector tests against the model.
-   * - DR-P4
+   * - DR-53
      - A sample taken under an old period, ADC_LAT, knee or KNEE_MARGIN, or before the phase's last pulse, could cancel a pulse of the new setting. After a commit from 300 kHz to 4 MHz with the knee lowered to 5 A, samples of 5.4 A to 9 A from the 300 kHz ripple cancelled the first 4 MHz pulses.
      - high
      - No pre-check when the newest sample is an on-time sample, belongs to an older cycle or is more than about 60 clocks old. The first cycle after reset or after a commit activation first made no pre-check either, and now predicts without the fall (DR-70).
@@ -471,6 +436,26 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - The rise is min(131071, ceil(P / 1024)). The architecture lays out the pipeline stage by stage, with the first compare five clocks after the start and its request in the sixth.
      - Detector test ``precheck_clamp`` against the model, which reaches the clamp but not the exact boundary P = 2^27 - 1.
+   * - DR-75
+     - The release bound took the surplus current at the release clock, but pulses in flight and starts before the kill keep raising it. An ideal switching model of the board peaked at 87.0 mV at eight phases against a B of 79.7 mV, so the test could fail on a correct design, and B_max of the OVP_TH rule was not an upper bound either.
+     - medium
+     - The bound starts from the clock in which the kill reaches the gates, B = v_K + ΔI_K^2 / (2 k C), with a time limit of 24 clocks from the threshold crossing to that clock. B_max takes the largest surplus over a switching period, and the rule asks for OVP_TH of at least 63 on the reference board, which the recommended 64 meets.
+     - Top-level ``release_*`` tests at two, six and eight phases, 300 kHz and 4 MHz, 5 V and 12 V in.
+   * - DR-76
+     - The brake had no exit without an error sample. With every low side on, L / 8 and C ring with a quarter period of 2,370 clocks, so a gap in the error valids during a brake would take the output to 0 V and below.
+     - medium
+     - The brake lets go after 32 clocks without a sample and after 2048 clocks of hold, and stays disarmed until a sample inside the pgood window.
+     - Sequencer unit test ``brake`` (a gap of 40 clocks and a brake that never turns), ``random``.
+   * - DR-77
+     - The recommended NL_THRESH equals RELEASE_TH, so after the brake lets go at P + 2 the nonlinear path still holds the command at zero and the low sides on, and the rail undershot by 41 mV after an eight-phase release. Arming on any sample above -RELEASE_TH also let a rail coming down from above engage the brake on noise.
+     - low
+     - The brake arms only on a sample inside the pgood window. The undershoot after a release is bounded at 50 mV in the release tests. The hand-over to the nonlinear path is the loop's, and it is kept, because the loop measured that a path acting on positive errors only, or one that stops at the turn, made the 300 kHz step up worse.
+     - Top-level ``release_*`` tests, sequencer unit test ``brake``.
+   * - DR-78
+     - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
+     - medium
+     - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
+     - None yet; listed as an open case.
    * - DR-79
      - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step misses it. Each phase that AUTO_PHASE drops after the step moves the interleave offsets of the others later, their longer low-side times take about 5.5 A out of the inductors, and Vout dips by about 20 mV from about 36,000 clocks on. The 5 V step up at PERIOD 1500 also missed its 12,000 clocks once (17,032 under Verilator on one seed).
      - medium
@@ -481,8 +466,6 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
-     - A frame takes no positive integral step for a phase that reported a truncated pulse since the previous frame. The shortfall part is not fixed, because the report and the loop's shortfall rule belong to the PWM and the voltage loop, and it is listed with them.
-     - Phase test ``trunc_hold`` (a phase truncating every cycle 10 % below the others keeps its integrator at or below zero and its proportional trim).
 
 Decision bound at 8-bit samples
 -------------------------------
