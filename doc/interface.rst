@@ -644,6 +644,8 @@ FAULT_WAIT     kill held, reference zero, for HICCUP_TIME x 256 clocks, then bac
 LATCHED        kill held until EN is cleared.
 =============  ===================================================================================
 
+The sequencer runs in SOFT_START and RUN, the two states in which the phases switch, and wherever this document asks whether the sequencer runs, either of them is meant.
+
 A precharged output therefore starts without a false OVP. Soft start begins from the duty that holds the present reference on an unloaded rail, so a precharged output is neither discharged through the low sides nor pushed up (see the loop's preload). The pre-bias top is VREF_TARGET when PRE_TRACK is clear. With PRE_TRACK set it is ``min(4095, VREF_TARGET + 4 * OVP_TH)``, the OVP level in reference codes. An output above VREF_TARGET but below the top then keeps the gates off until the reference has climbed to it, and soft start ramps it down to the target. Without PRE_TRACK such an output passes through soft start in one clock and is brought down by the loop in run, where the nonlinear path sees the whole difference at once. An output above the top starts soft start at the top and trips OVP. Clearing EN in any state returns to OFF, and a fault in the same clock as EN low is dropped. EN seen in clock c gives PREBIAS from clock c + 1.
 
 The reference steps by one code towards its aim, up or down, whenever the ramp timer reaches the interval I. The aim is the pre-bias top in PREBIAS and VREF_TARGET otherwise. The timer starts at zero in the first PREBIAS clock E, counts every clock, and restarts at each step, so without the taper below the reference reaches code k in clock E + k I. The timer carries over from PREBIAS into SOFT_START. In run I is DVFS_INTERVAL, the timer rests while the reference equals the target, and the first step comes DVFS_INTERVAL clocks after the target moves. In PREBIAS I is SS_INTERVAL, and the timer rests while the reference equals the top. In SOFT_START I is ``SS_INTERVAL * 2^s``, where s is the taper of the previous clock. With SS_TAPER set it is taken from D = ``|VREF_TARGET - vref_code|`` of that clock: 4 for D up to 16, 3 up to 32, 2 up to 64, 1 up to 128 and 0 above. It is zero when SS_TAPER was clear in that clock and in the first clock after reset. An interval of zero acts as one. The reference is zero from the first clock of OFF, FAULT_WAIT and LATCHED.
