@@ -410,7 +410,7 @@ resistive drop at 7 A, off-time fall        3 % of F k             early   0.03 
 resistive drop on the rise, 5 A to 10 A     0.4 to 0.8 % of R J    early   0.04 (J 28)      0.6 to 1.2 (J 135)
 Vout PG_WIN (32 mV) under the reference     0.019 (J + k)          late    0.12 (J 28)      1.1 (J 135)
 inductance off its INV_L by 20 %            20 % of F k            either  0.2              0.5
-the same on the rise, until C has learned    0.2 J clocks           either  5.6 (J 28)       27 (J 135)
+the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
 The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must cover the peak sense noise plus ``0.25 (R / 256) J`` for the longest peak-mode run J, which is at least 12 LSB at 4 MHz and 12 V on the reference board with inductors at ±20 %. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Out of the window, or in a cycle that is not settled, the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.

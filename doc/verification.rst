@@ -804,30 +804,30 @@ Results
 
 The figures below were measured with ``make coverage`` in the full ``make check`` of a clean checkout on 8 cores (973 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (eight of them under Verilator), so they are reported and not counted. Both targets were met and all 39 planned cover points were hit.
 
-=======================  =========  =====  ===========  =====
-file                     lines      %      branch arms  %
-=======================  =========  =====  ===========  =====
-fg_dpwm.sv               8/8        100.0  4/4          100.0
-fg_dpwm_phase.sv         163/163    100.0  44/44        100.0
-fg_phase.sv              261/261    100.0  82/82        100.0
-fg_phase_avg.sv          85/85      100.0  30/30        100.0
-fg_phase_mean.sv         12/12      100.0  2/2          100.0
-fg_regs.sv               356/356    100.0  41/45        91.1
-fg_regs_commit.sv        116/116    100.0  36/36        100.0
-fg_regs_log.sv           41/41      100.0  20/20        100.0
-fg_regs_recip.sv         17/17      100.0  4/4          100.0
-fg_satdet.sv             52/52      100.0  15/16        93.8
-fg_satdet_lane.sv        231/234    98.7   63/64        98.4
-fg_satdet_phase.sv       141/143    98.6   66/68        97.1
-fg_sense.sv              117/117    100.0  40/40        100.0
-fg_seq.sv                96/96      100.0  51/51        100.0
+=======================  ============  =====  ===========  =====
+file                     lines         %      branch arms  %
+=======================  ============  =====  ===========  =====
+fg_dpwm.sv               8/8           100.0  4/4          100.0
+fg_dpwm_phase.sv         163/163       100.0  44/44        100.0
+fg_phase.sv              261/261       100.0  82/82        100.0
+fg_phase_avg.sv          85/85         100.0  30/30        100.0
+fg_phase_mean.sv         12/12         100.0  2/2          100.0
+fg_regs.sv               356/356       100.0  41/45        91.1
+fg_regs_commit.sv        116/116       100.0  36/36        100.0
+fg_regs_log.sv           41/41         100.0  20/20        100.0
+fg_regs_recip.sv         17/17         100.0  4/4          100.0
+fg_satdet.sv             52/52         100.0  15/16        93.8
+fg_satdet_lane.sv        231/234       98.7   63/64        98.4
+fg_satdet_phase.sv       141/143       98.6   66/68        97.1
+fg_sense.sv              117/117       100.0  40/40        100.0
+fg_seq.sv                96/96         100.0  51/51        100.0
 fg_top.sv                no statement
-fg_vloop.sv              288/288    100.0  88/90        97.8
-fg_vloop_ff.sv           48/48      100.0  18/18        100.0
-fg_vloop_mul.sv          16/16      100.0  no branch
-fg_vloop_preload.sv      72/72      100.0  44/44        100.0
-total                    2120/2125  99.8   648/658      98.5
-=======================  =========  =====  ===========  =====
+fg_vloop.sv              288/288       100.0  88/90        97.8
+fg_vloop_ff.sv           48/48         100.0  18/18        100.0
+fg_vloop_mul.sv          16/16         100.0  no branch
+fg_vloop_preload.sv      72/72         100.0  44/44        100.0
+total                    2120/2125     99.8   648/658      98.5
+=======================  ============  =====  ===========  =====
 
 The waivers of ``dv/coverage_waivers.txt`` take out 11 points (fg_phase.sv 4, fg_regs.sv 3, fg_seq.sv 4), each with its reason there. The missed points need tests that do not exist yet:
 
