@@ -88,6 +88,7 @@
     int duty_low;
     int duty_high;
     int trace_reads;
+    bit fixed_mask;
 
     function new(string name);
       super.new(name);
@@ -189,6 +190,7 @@
       int wanted = period;
       void'($value$plusargs("PERIOD=%d", wanted));
       rail_defaults(12.0, 0.75, period, 150e-9, "vin12");
+      if (fixed_mask) cfg.auto_phase = 0;
       env.plant.spread(0.2, 1);
       env.plant.iload = 0.1 * 10.0 * real'(num_phases);
       reset_dut();
@@ -212,6 +214,8 @@
     function new(string name = "char_spread");
       super.new(name);
       budget_clocks = 1200000;
+      // Every phase is characterized, so the mask stays fixed
+      fixed_mask = 1;
     endfunction
 
     task body();

@@ -1029,6 +1029,528 @@
     endtask
   endclass
 
+  // Loop tests that check every shortfall against the Shortfall rule: the
+  // least newest loss over the active phases, taken on the sample after F + 6.
+  // They hold the phase mask fixed, because that rule counts a loss only when
+  // every active phase was cut.
+  class fg_shortfall_test extends fg_loop_test;
+    longint sample_clock[$];
+    longint sample_error[$];
+    longint taken_clock[$];
+    longint taken_value[$];
+    longint seen_accept = -1;
+    longint seen_taken = -1;
+    bit logging;
+    longint report_at[8][$];
+    longint report_loss[8][$];
+    int mismatches;
+    int lossy_samples;
+    int engaged_lossy;
+    longint largest;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // Accepted samples and the losses the model took, sampled every clock
+    task start_log();
+      fork
+        forever begin
+          @(negedge vif.clk);
+          #3;
+          if (logging) log_step();
+        end
+      join_none
+    endtask
+
+    function void log_step();
+      if (sb.model.last_accept != seen_accept) begin
+        seen_accept = sb.model.last_accept;
+        sample_clock.push_back(seen_accept);
+        sample_error.push_back(sb.model.seq_e);
+      end
+      if (sb.model.sf_last_clock != seen_taken) begin
+        seen_taken = sb.model.sf_last_clock;
+        taken_clock.push_back(seen_taken);
+        taken_value.push_back(sb.model.sf_last);
+      end
+    endfunction
+
+    // N of one report, converted with the period of its own start
+    function longint newest_loss(fg_cycle c);
+      longint clocks = (c.ton > c.delivered) ? longint'(c.ton - c.delivered) : 0;
+      longint trim = (c.trim > 0) ? longint'(c.trim) : 0;
+      longint value = clocks * (((longint'(1) << 32) / c.period) / 256) - 256 * trim;
+      return (value > 0) ? value : 0;
+    endfunction
+
+    function void collect_reports(longint from);
+      foreach (report_at[p]) begin
+        report_at[p].delete();
+        report_loss[p].delete();
+      end
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        if (!c.reported || c.report_clock < from || !cfg.phase_en[c.phase]) continue;
+        report_at[c.phase].push_back(c.report_clock);
+        report_loss[c.phase].push_back(newest_loss(c));
+      end
+    endfunction
+
+    // N_q as held in a clock: written on the edge that ends F + 2
+    function longint held_loss(int q, longint clock);
+      for (int i = report_at[q].size() - 1; i >= 0; i--)
+        if (report_at[q][i] + 3 <= clock) return report_loss[q][i];
+      return 0;
+    endfunction
+
+    // C of a report in clock F, the least N over the mask in F + 3
+    function longint least_loss(longint report);
+      longint least = -1;
+      for (int q = 0; q < num_phases; q++) begin
+        longint value;
+        if (!cfg.phase_en[q]) continue;
+        value = held_loss(q, report + 3);
+        if (least < 0 || value < least) least = value;
+      end
+      return (least < 0) ? 0 : least;
+    endfunction
+
+    // sf of a sample in clock t whose predecessor came in clock previous:
+    // each phase's newest report with t_prev < F + 6 <= t replaces its pending
+    // loss
+    function longint expected_shortfall(longint t, longint previous);
+      longint sum = 0;
+      longint sf;
+      int active = popcount8(int'(cfg.phase_en));
+      longint recip = (2 * 65536 / active + 1) / 2;
+      for (int p = 0; p < num_phases; p++) begin
+        for (int i = report_at[p].size() - 1; i >= 0; i--) begin
+          longint report = report_at[p][i];
+          if (report + 6 > t) continue;
+          if (report + 6 > previous) sum += least_loss(report) >>> cfg.aw_shift;
+          break;
+        end
+      end
+      sf = (sum * recip) >>> 8;
+      return (sf > (longint'(1) << 32)) ? (longint'(1) << 32) : sf;
+    endfunction
+
+    function longint taken_at(longint t);
+      foreach (taken_clock[k]) if (taken_clock[k] == t) return taken_value[k];
+      return 0;
+    endfunction
+
+    // Every sample with its valid in [from, to] against the rule. The
+    // scoreboard holds the design's commands to the model's, so a design that
+    // dropped or kept a loss the rule gives would fail there as well.
+    function void check_samples(longint from, longint to, string label);
+      mismatches = 0;
+      lossy_samples = 0;
+      engaged_lossy = 0;
+      largest = 0;
+      collect_reports(from - 4 * cfg.period - 64);
+      for (int i = 1; i < sample_clock.size(); i++) begin
+        longint t = sample_clock[i];
+        longint expected, seen;
+        longint magnitude = (sample_error[i] < 0) ? -sample_error[i] : sample_error[i];
+        bit engaged = cfg.nl_en && magnitude > cfg.nl_thresh;
+        if (t < from || t > to) continue;
+        expected = expected_shortfall(t, sample_clock[i-1]);
+        if (engaged && expected > 0) engaged_lossy++;
+        if (engaged) expected = 0;
+        if (expected > 0) lossy_samples++;
+        if (expected > largest) largest = expected;
+        seen = taken_at(t);
+        if (seen != expected) begin
+          mismatches++;
+          if (mismatches <= 5)
+            note($sformatf("%s: sample at %0d took %0d, the rule gives %0d%s", label, t, seen,
+                           expected, engaged ? " (engaged)" : ""));
+        end
+      end
+      note($sformatf(
+           "%s: %0d samples with a loss by the rule, largest %.6f duty, %0d engaged samples with a loss pending, %0d mismatches",
+           label, lossy_samples, real'(largest) / 4294967296.0, engaged_lossy, mismatches));
+      check(mismatches == 0, $sformatf("%s: %0d samples took another loss than the rule gives",
+                                       label, mismatches));
+    endfunction
+
+    task read_duty_for(int clocks);
+      bit [31:0] raw;
+      longint stop = env.clock + clocks;
+      while (env.clock < stop) begin
+        regs.read("DUTY", raw);
+        wait_clocks(7);
+      end
+    endtask
+  endclass
+
+  // nl_shortfall with every phase cut: load steps on 10 A knees with the mask
+  // fixed, so engaged samples find a loss by the least-loss rule and drop it
+  class fg_test_nl_shortfall_all extends fg_shortfall_test;
+    real vref = 0.75;
+
+    function new(string name = "nl_shortfall_all");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task body();
+      bit ok;
+      int truncations;
+      longint from;
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      slow_timing(1500);
+      // Every active phase must be cut for a loss to count, so the mask stays fixed
+      cfg.auto_phase = 0;
+      cfg.nl_en = 1;
+      cfg.nl_thresh = 8;
+      cfg.nl_gain = 'h0100;
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = 10.0;
+      env.plant.iload = 6.0;
+      start_watch();
+      start_log();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+      zero_counts();
+      watching = 1;
+      watch_clear();
+      logging = 1;
+      from = sb.model.now + 100;
+      for (int k = 0; k < 4; k++) begin
+        env.plant.iload = 24.0;
+        read_duty_for(12000);
+        env.plant.iload = 6.0;
+        read_duty_for(12000);
+      end
+      logging = 0;
+      read_truncations(truncations);
+      check_samples(from, sb.model.now, "load steps");
+      note($sformatf("%0d truncations, %0d nonlinear samples, Vout %.4f to %.4f", truncations,
+                     sb.model.nl_samples, vmin, vmax));
+      check(engaged_lossy >= 3, $sformatf(
+            "only %0d engaged samples found a loss pending by the rule", engaged_lossy));
+      check(lossy_samples >= 3 && largest >= 65536, $sformatf(
+            "%0d samples took a loss, largest %0d, below one command LSB", lossy_samples, largest));
+      check(inside_protection(vref, vmin, vmax), "Vout left the OVP/UVP thresholds");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // sf_gap with every phase cut: the inductors of every phase saturate at
+  // 8 A for the four periods of the gap, below the 11.8 A peak of 24 A at
+  // PERIOD 1500, and the first sample after the gap takes the least newest
+  // loss once per phase
+  class fg_test_sf_gap_all extends fg_shortfall_test;
+    real vref = 0.75;
+    real gap_knee = 8.0;
+
+    function new(string name = "sf_gap_all");
+      string text;
+      super.new(name);
+      if ($value$plusargs("GAP_KNEE=%s", text)) gap_knee = text.atoreal();
+      budget_clocks = 220000;
+    endfunction
+
+    task body();
+      bit ok;
+      longint from, gap_from, gap_to, first = -1, previous = -1, expected;
+      real summed = 0.0;
+
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      slow_timing(1500);
+      // Every active phase must be cut for a loss to count, so the mask stays fixed
+      cfg.auto_phase = 0;
+      // The sag of the gap engages the nonlinear path, which drops the loss
+      // (nl_shortfall_all covers that), so the path stays off
+      cfg.nl_en = 0;
+      cfg.aw_shift = 3;
+      env.plant.iload = 24.0;
+      start_watch();
+      start_log();
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+      watching = 1;
+      watch_clear();
+      logging = 1;
+      from = sb.model.now;
+      read_duty_for(10000);
+
+      // The gap, then the samples after it
+      gap_from = sb.model.now;
+      env.eadc.enabled = 0;
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = gap_knee;
+      wait_clocks(4 * 1500);
+      gap_to = sb.model.now;
+      env.eadc.enabled = 1;
+      env.eadc.next_valid = env.clock + 1;
+      wait_clocks(8);
+      for (int p = 0; p < num_phases; p++) env.plant.isat_nominal[p] = 100.0;
+      read_duty_for(2000);
+      logging = 0;
+
+      check_samples(from, sb.model.now, "gap");
+      foreach (sample_clock[i]) begin
+        if (sample_clock[i] > gap_to && first < 0) first = sample_clock[i];
+        if (sample_clock[i] <= gap_from) previous = sample_clock[i];
+      end
+      check(first > gap_to && first < gap_to + 8, "no sample right after the gap");
+      check(truncated_between(gap_from, gap_to) >= 3 * num_phases, $sformatf(
+            "%0d pulses cut in the gap", truncated_between(gap_from, gap_to)));
+      expected = expected_shortfall(first, previous);
+
+      // What every loss of the gap would have given, for the note only
+      for (int p = 0; p < num_phases; p++)
+        foreach (report_at[p][i])
+          if (report_at[p][i] + 6 > previous && report_at[p][i] + 6 <= first)
+            summed += real'(least_loss(report_at[p][i]) >>> cfg.aw_shift);
+      note($sformatf(
+           "first sample after the gap at %0d takes %.6f duty by the rule (model %.6f), every loss of the gap would give %.6f",
+           first, real'(expected) / 4294967296.0, real'(taken_at(first)) / 4294967296.0,
+           summed * real'((2 * 65536 / popcount8(int'(cfg.phase_en)) + 1) / 2) / 256.0 /
+               4294967296.0));
+      check(expected >= 65536, $sformatf(
+            "the rule gives the sample after the gap %0d, below one command LSB", expected));
+      check(taken_at(first) == expected, "the sample after the gap took another loss than the rule");
+      wait_clocks(20000);
+      note($sformatf("Vout %.4f to %.4f from the gap on", vmin, vmax));
+      check(inside_protection(vref, vmin, vmax), "Vout left the OVP/UVP thresholds");
+      check_no_faults("end of run");
+    endtask
+  endclass
+
+  // freq_change_commit with every phase cut: the last old-period pulse of
+  // each phase sees full-scale codes, so the peak test (or the pre-check at
+  // 4 MHz) cuts it, and the error samples are held off to the activation.
+  // The first sample under the new period takes the least loss, converted
+  // with the old period.
+  class fg_test_freq_change_commit_all extends fg_shortfall_test;
+    real vref = 0.75;
+    real load = 22.7;
+    longint copy_latency;
+
+    function new(string name = "freq_change_commit_all");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    task settle(int clocks, string label);
+      watch_clear();
+      read_duty_for(clocks);
+      note($sformatf("%s: Vout %.4f to %.4f", label, vmin, vmax));
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f left the OVP/UVP thresholds", label, vmin, vmax));
+    endtask
+
+    // Activation of a commit copied in clock copy, in model clocks
+    function longint activation_after(longint copy);
+      longint t = sb.model.now + 1;
+      int m = sb.model.master;
+      int period = sb.model.act.period;
+      while (!(m == period - 1 && t - copy >= PREP_CLOCKS)) begin
+        t++;
+        m = (m == period - 1) ? 0 : m + 1;
+      end
+      return t;
+    endfunction
+
+    // Start of each phase's last old-period pulse before an activation
+    function longint last_start(longint activation, int old_period, int p);
+      return activation - (old_period - 1 - sb.model.offset[p]);
+    endfunction
+
+    function longint earliest_start(longint activation, int old_period);
+      longint earliest = activation;
+      for (int p = 0; p < num_phases; p++)
+        if (last_start(activation, old_period, p) < earliest)
+          earliest = last_start(activation, old_period, p);
+      return earliest;
+    endfunction
+
+    // Force the earliest phase left in order, after the window before it. At
+    // 4 MHz the window covers the off-time sample of the pre-check, which
+    // cancels the pulse. At the slow periods it opens three quarters into the
+    // on-time, so the cut is small and the rail stays out of UVP.
+    task force_next(ref longint order[$], input longint activation, input int old_period);
+      int p = 0;
+      longint next = activation;
+      longint from;
+      longint on_clocks = (longint'(sb.model.duty) * old_period) >>> 16;
+      if (env.adc.force_phase >= 0) wait_until_clock(env.adc.force_until + 1);
+      for (int q = 0; q < num_phases; q++) if (order[q] < order[p]) p = q;
+      for (int q = 0; q < num_phases; q++)
+        if (q != p && order[q] > order[p] && order[q] - 6 < next) next = order[q] - 6;
+      from = (old_period < 225) ? order[p] - 4 : order[p] + 1 + cfg.dt_lh + (3 * on_clocks) / 4;
+      if (next > from + 16) next = from + 16;
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from  = from + MODEL_CLOCK_OFFSET;
+      env.adc.force_until = next + MODEL_CLOCK_OFFSET;
+      env.adc.force_phase = p;
+      order[p] = longint'(1) << 62;
+    endtask
+
+    task commit_all(int old_period, int new_period, string label);
+      longint activation, predicted, order[$], from, first = -1, previous = -1, expected, first_error;
+      bit [31:0] value;
+      int cut = 0;
+
+      // Commit where every phase's last old-period pulse still lies ahead,
+      // with the first forced window set up before the write
+      while (earliest_start(activation_after(sb.model.now + copy_latency), old_period) <=
+             sb.model.now + 8)
+        wait_clocks(1);
+      watch_clear();
+      from = sb.model.now;
+      predicted = activation_after(sb.model.now + copy_latency);
+      for (int p = 0; p < num_phases; p++) order.push_back(last_start(predicted, old_period, p));
+      force_next(order, predicted, old_period);
+      regs.write("COMMIT", 1);
+      activation = activation_after(sb.model.copy_clock);
+      check(activation == predicted, $sformatf(
+            "%s: activation at %0d, predicted %0d before the write", label, activation, predicted));
+
+      // The other phases in start order. Only the last cut counts (the others
+      // find an uncut newest pulse), so the samples are held off from its
+      // window to the activation.
+      for (int k = 1; k < num_phases; k++) force_next(order, activation, old_period);
+      env.eadc.next_valid = activation + MODEL_CLOCK_OFFSET + 2;
+      wait_until_clock(env.adc.force_until + 1);
+      env.adc.force_phase = -1;
+      wait_until_clock(activation + MODEL_CLOCK_OFFSET + 2);
+      regs.read("COMMIT", value);
+      check(!value[0], {label, ": commit still in flight after its activation"});
+      sync_models();
+      check(last_activation() == activation + 1, $sformatf(
+            "%s: activation at %0d, predicted %0d", label, last_activation() - 1, activation));
+      read_duty_for(600);
+      cut = truncated_between(earliest_start(activation, old_period), activation);
+
+      check_samples(from - 2000, sb.model.now, label);
+      foreach (sample_clock[i]) begin
+        if (sample_clock[i] > activation && first < 0) begin
+          first = sample_clock[i];
+          first_error = sample_error[i];
+        end
+        if (sample_clock[i] <= activation) previous = sample_clock[i];
+      end
+      expected = expected_shortfall(first, previous);
+      check(!(cfg.nl_en && (first_error > cfg.nl_thresh || -first_error > cfg.nl_thresh)),
+            $sformatf("%s: the first sample after the activation (error %0d) engages the nonlinear path and drops the loss",
+                      label, first_error));
+
+      note($sformatf(
+           "%s: activation at %0d, %0d pulses cut before it, first sample at %0d takes %.6f duty by the rule (model %.6f), about %.6f if converted with the new period",
+           label, activation, cut, first, real'(expected) / 4294967296.0,
+           real'(taken_at(first)) / 4294967296.0,
+           real'(expected) * real'(old_period) / real'(new_period) / 4294967296.0));
+      check(cut >= num_phases, $sformatf("%s: %0d pulses cut, not every phase", label, cut));
+      check(first > activation && first < activation + 16, {label, ": no sample after the activation"});
+      check(expected >= 65536, $sformatf("%s: the rule gives the first sample %0d, below one command LSB",
+                                         label, expected));
+      check(taken_at(first) == expected, {label, ": the first sample took another loss than the rule"});
+      check(inside_protection(vref, vmin, vmax), $sformatf(
+            "%s: Vout %.4f to %.4f around the activation", label, vmin, vmax));
+    endtask
+
+    task leg(int from_period, string label);
+      bit ok;
+      rail_defaults(12.0, vref, from_period, 150e-9, "vin12");
+      slow_timing(from_period);
+      // Every active phase must be cut for a loss to count, so the mask stays fixed
+      cfg.auto_phase = 0;
+      // The sag of the cuts engages the nonlinear path, which drops the loss
+      // (nl_shortfall_all covers that), so the path stays off
+      cfg.nl_en = 0;
+      cfg.peak_backstop = 1;
+      for (int p = 0; p < num_phases; p++) begin
+        env.plant.isat_nominal[p] = 12.0;
+        cfg.knee_init[p] = current_code(13.5, sample_width);
+      end
+      env.plant.iload = load;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      logging = 1;
+      settle(30000, label);
+
+      // Clocks from a COMMIT write to its copy, measured on a commit that changes nothing
+      copy_latency = sb.model.now;
+      regs.write("COMMIT", 1);
+      copy_latency = sb.model.copy_clock - copy_latency;
+      wait_clocks(3 * from_period);
+
+      fast_timing();
+      program_settings();
+      commit_all(from_period, 112, $sformatf("%s to 4 MHz", label));
+      settle(30000, $sformatf("%s to 4 MHz, after the activation", label));
+      check_regulation(vref, 0.010, 8000, $sformatf("%s to 4 MHz", label));
+
+      slow_timing(from_period);
+      program_settings();
+      commit_all(112, from_period, $sformatf("4 MHz to %s", label));
+      settle(30000, $sformatf("4 MHz to %s, after the activation", label));
+      check_regulation(vref, 0.010, 8000, $sformatf("4 MHz to %s", label));
+      logging = 0;
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      start_watch();
+      start_log();
+      watching = 1;
+      leg(1500, "300 kHz");
+      leg(450, "1 MHz");
+    endtask
+  endclass
+
+  // DVFS ramp at PERIOD 112 on a light rail: a 1 S load and no current
+  // source, with the feed-forward on. Vout stays within the specified
+  // distance of the reference and pgood stays high for the 60,000 clocks
+  // after each target commit.
+  class fg_test_dvfs_light extends fg_test_dvfs_track;
+    function new(string name = "dvfs_light");
+      super.new(name);
+      budget_clocks = 600000;
+    endfunction
+
+    task run_light(real vin);
+      bit ok;
+      string label = $sformatf("%.0f V in, PERIOD 112, 1 S load", vin);
+      rail_defaults(vin, 0.55, 450, 150e-9, vin < 8.0 ? "vin5" : "vin12");
+      slow_timing(450);
+      cfg.ff_en = 1;
+      env.plant.iload = 0.0;
+      env.plant.gload = 1.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 80000, ok);
+      if (!ok) return;
+      fast_timing();
+      apply_settings();
+      wait_clocks(30000);
+      check(vif.pgood === 1'b1, {label, ": pgood low before the ramps"});
+      ramp(0.9, {label, ", up"});
+      ramp(0.55, {label, ", down"});
+      check_no_faults(label);
+      regs.write("CTRL", 0);
+    endtask
+
+    task body();
+      start_watch();
+      run_light(5.0);
+      run_light(12.0);
+    endtask
+  endclass
+
   function automatic fg_test_base create_loop_test(string name);
     case (name)
       "dvfs_ramp": begin
@@ -1073,6 +1595,22 @@
       end
       "windup_min_off": begin
         fg_test_windup_min_off t = new();
+        return t;
+      end
+      "nl_shortfall_all": begin
+        fg_test_nl_shortfall_all t = new();
+        return t;
+      end
+      "sf_gap_all": begin
+        fg_test_sf_gap_all t = new();
+        return t;
+      end
+      "freq_change_commit_all": begin
+        fg_test_freq_change_commit_all t = new();
+        return t;
+      end
+      "dvfs_light": begin
+        fg_test_dvfs_light t = new();
         return t;
       end
       default: return null;
