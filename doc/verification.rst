@@ -213,67 +213,71 @@ Top-level tests
 
 ``tb_top`` runs the default build unless the line gives ``-G`` parameters. The plant is a real-valued buck with one inductor per phase, and its inductors saturate at a set current. The scoreboard checks the ports against ``fg_model_pkg`` in every clock, and each test adds its own checks on the converter.
 
-====================  =======================================================================================
-test                  checks
-====================  =======================================================================================
-regulate              start-up, regulation within 10 mV, load steps up and down, pgood
-regulate_trunc        regulation through pre-check and peak cuts after an 18 A step with every knee at 7 A, 0.750 V within 10 mV and pgood held
-regulate_trunc_4m     the same at 4 MHz, 12 V in and 0.55 V out with a 5.1 A knee
-regulate_trunc_300k   the same at 300 kHz with a 12.5 A knee
-random_init           start-up and regulation after a reset from a random start state
-reset_mid_traffic     resets with random bus and input traffic, then an access in the first clock after reset
-latency               truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
-commit_every_pos      a commit at every position of the frame activates on the right wrap
-max_duty_4mhz         maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
-blank_knee            a knee inside blanking is cut by the peak backstop
-sat_min_on            truncation against MIN_ON 24
-sample_gaps           dropped and spurious current samples on a saturating rail
-ovp_random            OVP at random points of the cycle under the dead-time monitor
-uvp_ocp_random        UVP and OCP at random points, every gate low, retry after a short hiccup
-fault_soft_start      OVP acts in soft start, UVP is masked there, and pre-bias masks both
-fault_commit_shed     faults a few clocks either side of a commit activation and of a shed
-hiccup_latch          two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
-precharge_start       enable into a precharged output without OVP or a dip
-start_offsets         start positions against the interleave offsets for several periods and masks
-dvfs_ramp             reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
-freq_change           PERIOD changed by commit in both directions while the detector is cutting
-freq_change_pending   the same with a detection pending at the activation
-freq_pending_down     4 MHz to 300 kHz under 22.7 A, with COMMIT written at the first pre-check cut after a step, then regulation and pgood at 300 kHz
-freq_change_commit    300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
-nl_step_300k          3 A to 21 A and back with the nonlinear path on the reference board, against the specified bounds (also ``_1m`` and ``_4m``)
-nl_shortfall          samples with the nonlinear path engaged that find a loss pending drop it
-sf_gap                a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
-windup_min_off        at 4 MHz with MIN_OFF 87 samples above the on-time bound hold the history, and the rail returns inside the pgood window
-precharge_levels      starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
-precharge_4mhz        starts from 0 V at PERIOD 112 and 5 V and 12 V in, no dip or protection, regulation once loaded
-dvfs_track            DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
-step_*                3 A to 21 A and back at 5 V, 7.2 V and 12 V in and PERIOD 1500, 450 and 112, against the load-step bounds (see Loop over the input and switching range)
-start_*               starts at PERIOD 112 to 1500 from 0 V and from precharges below and above the target, unloaded or loaded, against the start bounds
-release_*             releases of 7 A per phase at two, six and eight phases, 5 V and 12 V, PERIOD 1500 and 112, against the release bound
-adc_lat_4mhz          PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
-sat_fault_2ph         two phases saturating together take a saturation fault and latch (two phases)
-drop_while_trunc      AUTO_PHASE drops a phase that is truncating every cycle
-shed_drop_same_frame  a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
-balance               every phase within 5 % of the mean with power stages spread by 20 %
-balance_step          the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
-balance_mask          drops, adds and a shed under the balance law, with the trims of leaving and joining phases
-shed_hold             a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
-duty_res              every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
-plant_step            the plant's differential-mode step against the hand figure
-detection             detection within two samples and false truncations (see below)
-peak_fallback         the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
-precheck_crossing     placement of pre-check requests from forced off-time samples at DT_LH 8 and 4, with Vout in the window and 100 mV below the reference
-precheck_stale        a full-scale sample still cuts a phase's first pulse after an activation, and one older than 60 clocks cuts nothing
-precheck_commit       300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
-precheck_position     where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
-====================  =======================================================================================
+======================  =======================================================================================
+test                    checks
+======================  =======================================================================================
+regulate                start-up, regulation within 10 mV, load steps up and down, pgood
+regulate_trunc          regulation through pre-check and peak cuts after an 18 A step with every knee at 7 A, 0.750 V within 10 mV and pgood held
+regulate_trunc_4m       the same at 4 MHz, 12 V in and 0.55 V out with a 5.1 A knee
+regulate_trunc_300k     the same at 300 kHz with a 12.5 A knee
+random_init             start-up and regulation after a reset from a random start state
+reset_mid_traffic       resets with random bus and input traffic, then an access in the first clock after reset
+latency                 truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
+commit_every_pos        a commit at every position of the frame activates on the right wrap
+max_duty_4mhz           maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
+blank_knee              a knee inside blanking is cut by the peak backstop
+sat_min_on              truncation against MIN_ON 24
+sample_gaps             dropped and spurious current samples on a saturating rail
+ovp_random              OVP at random points of the cycle under the dead-time monitor
+uvp_ocp_random          UVP and OCP at random points, every gate low, retry after a short hiccup
+fault_soft_start        OVP acts in soft start, UVP is masked there, and pre-bias masks both
+fault_commit_shed       faults a few clocks either side of a commit activation and of a shed
+hiccup_latch            two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
+precharge_start         enable into a precharged output without OVP or a dip
+start_offsets           start positions against the interleave offsets for several periods and masks
+dvfs_ramp               reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
+freq_change             PERIOD changed by commit in both directions while the detector is cutting
+freq_change_pending     the same with a detection pending at the activation
+freq_pending_down       4 MHz to 300 kHz under 22.7 A, with COMMIT written at the first pre-check cut after a step, then regulation and pgood at 300 kHz
+freq_change_commit      300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
+nl_step_300k            3 A to 21 A and back with the nonlinear path on the reference board, against the specified bounds (also ``_1m`` and ``_4m``)
+nl_shortfall            samples with the nonlinear path engaged that find a loss pending drop it
+sf_gap                  a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
+nl_shortfall_all        nl_shortfall with the mask fixed, so load steps cut every phase, and every sample's loss checked against the Shortfall rule
+freq_change_commit_all  freq_change_commit with the newest old-period pulse of every phase cut, and the first sample under the new period checked against the rule
+sf_gap_all              sf_gap with every phase saturating at 8 A for the gap only, and the first sample after it checked against the rule
+windup_min_off          at 4 MHz with MIN_OFF 87 samples above the on-time bound hold the history, and the rail returns inside the pgood window
+precharge_levels        starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
+precharge_4mhz          starts from 0 V at PERIOD 112 and 5 V and 12 V in, no dip or protection, regulation once loaded
+dvfs_track              DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
+dvfs_light              the same ramps at PERIOD 112 with a 1 S load only, at 5 V and 12 V
+step_*                  3 A to 21 A and back at 5 V, 7.2 V and 12 V in and PERIOD 1500, 450 and 112, against the load-step bounds (see Loop over the input and switching range)
+start_*                 starts at PERIOD 112 to 1500 from 0 V and from precharges below and above the target, unloaded or loaded, against the start bounds
+release_*               releases of 7 A per phase at two, six and eight phases, 5 V and 12 V, PERIOD 1500 and 112, against the release bound
+adc_lat_4mhz            PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
+sat_fault_2ph           two phases saturating together take a saturation fault and latch (two phases)
+drop_while_trunc        AUTO_PHASE drops a phase that is truncating every cycle
+shed_drop_same_frame    a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
+balance                 every phase within 5 % of the mean with power stages spread by 20 %
+balance_step            the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
+balance_mask            drops, adds and a shed under the balance law, with the trims of leaving and joining phases
+shed_hold               a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
+duty_res                every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
+plant_step              the plant's differential-mode step against the hand figure
+detection               detection within two samples and false truncations (see below)
+peak_fallback           the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
+precheck_crossing       placement of pre-check requests from forced off-time samples at DT_LH 8 and 4, with Vout in the window and 100 mV below the reference
+precheck_stale          a full-scale sample still cuts a phase's first pulse after an activation, and one older than 60 clocks cuts nothing
+precheck_commit         300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
+precheck_position       where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
+======================  =======================================================================================
 
 The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.
 
 Phase current characterization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The characterization tests are in ``tests_char.txt``. They measure rather than judge, so each one passes when its figures were produced and are finite, and prints them. ``char_spread`` starts six phases at 12 V to 0.75 V with L and the power-stage resistance spread by ±20 %, balance off. It measures the plant's phase means at 30 % and 40 % load after five L/R time constants, and then records every phase's whole-cycle current and delivered on-time over 100 cycles while it reads DUTY back to back (one read every three clocks). It repeats the last two steps with the balance law of the first two designs (BAL_GAIN 32, AVG_SHIFT 2). Rails at 4 MHz trip OVP in soft start, so every run starts at PERIOD 450 and commits its own period in run.
+The characterization tests are in ``tests_char.txt``. They measure rather than judge, so each one passes when its figures were produced and are finite, and prints them. ``char_spread`` starts six phases at 12 V to 0.75 V with L and the power-stage resistance spread by ±20 %, balance off. It measures the plant's phase means at 30 % and 40 % load after five L/R time constants, and then records every phase's whole-cycle current and delivered on-time over 100 cycles while it reads DUTY back to back (one read every three clocks). It repeats the last two steps with the balance law of the first two designs (BAL_GAIN 32, AVG_SHIFT 2). Rails at 4 MHz trip OVP in soft start, so every run starts at PERIOD 450 and commits its own period in run. ``char_spread`` holds the phase mask fixed (AUTO_PHASE 0), because it characterizes every phase.
 
 We first checked the plant against a hand calculation. For two identical phases the difference of their currents obeys ``L d(i0 - i1)/dt = Vin (d0 - d1) - R (i0 - i1)``, so a one-clock step of one phase's on-time moves the difference by ``Vin / (PERIOD R)`` with time constant L/R. With Vin 12 V, L 150 nH and R = 0.6 mΩ + 3 mΩ, that is 41.7 µs and 7.41 A at PERIOD 450. ``char_plant`` drives the plant alone, open loop, and finds the time constant from the area above the step response.
 
@@ -939,7 +943,11 @@ step_12v_1m       12    450     1     simulator   58.6      1.4      18,988   1.
                                       Verilator   59.2      3.0      19,514   1.4         35.2       15,165     pass
 step_12v_4m       12    112     1     simulator   50.1      13.6     5,149    15.4        35.3       12,879     pass
                                       Verilator   49.5      13.5     5,207    16.0        35.6       13,066     pass
+step_8v5_1m       8.5   450     1     simulator   52.7      1.2      8,820    3.4         35.6       8,882      fail
+                                      Verilator   52.9      1.1      8,640    3.3         35.5       8,883      fail
 ================  ====  ======  ====  ==========  ========  =======  =======  ==========  =========  =========  =======
+
+``step_8v5_1m`` was measured alone with ``TESTS='top.step_8v5_1m$'`` in both simulators, on the vin5 set that the recommended settings use below 10.6 V.
 
 Both simulators ran the present design and settings. Under the present settings every step up meets its bounds in the simulator, 300 kHz included (12 V seeds 1 to 3 recover in 9,706, 9,946 and 9,947 clocks against 12,000). Under Verilator at the same merge the same three steps recover in 16,691, 16,214 and 16,208 clocks, so the 300 kHz target is not met in both simulators. The step-down recovery at PERIOD 1500 misses 25,000 clocks at every input in both simulators (54,682 to 58,979 clocks in the simulator), because phase management drops the phases one by one late in the window and each drop dips the rail. At 5 V and 7.2 V and PERIOD 450 phase management drops one of the six phases eight frames after the step up, at 21 A, so the check that every phase is active fails. Each of these is listed in ``dv/known_issues.txt``.
 
@@ -1027,7 +1035,25 @@ Moving every rail to the recommended settings changed the result of these tests 
 - ``balance``, listed as a known issue under the first balance law, passed with the recommended balance setting one merge earlier.
 - ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass in the simulator. Under Verilator ``nl_step_1m`` overshoots the step up by 20.0 mV against 20 mV and ``nl_step_300k`` has three phases before its step, where it expects two. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
 
-One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. These tests were not run again at the present merge, so whether the recommended settings change their result is open. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
+One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. These tests were not run again at the present merge, so whether the recommended settings change their result is open. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it. ``nl_shortfall`` passes under it, with 11 of 867 engaged samples finding a loss pending (simulator).
+
+Under the least-loss rule a loss counts only when the newest pulse of every active phase was cut, so the tests ``nl_shortfall_all``, ``freq_change_commit_all`` and ``sf_gap_all`` hold the phase mask fixed and cut every phase. Each one rebuilds the loss that the Shortfall rule gives every sample from the cycle reports (the least newest loss over the active phases at F + 3, less 256 times the positive trim, taken by the first sample from F + 6 on, shifted by AW_SHIFT and scaled by CR) and compares it with the loss the reference model took, while the scoreboard holds the design's commands to the model's. ``freq_change_commit_all`` and ``sf_gap_all`` turn the nonlinear path off, because the sag of their cuts engages it and an engaged sample drops the loss, which ``nl_shortfall_all`` covers. The figures come from ``make test`` and ``make coverage`` with ``TESTS='top.nl_shortfall_all$ top.freq_change_commit_all$ top.sf_gap_all$'`` and the seeds of ``dv/tb/tests_loop.txt``. Every sample matched the rule in both simulators.
+
+=======================  ==========================================  ===============  ===============
+test                     case                                        simulator        Verilator
+=======================  ==========================================  ===============  ===============
+nl_shortfall_all         engaged samples that drop a pending loss    13               10
+nl_shortfall_all         largest loss taken                          0.000303 duty    0.000417 duty
+sf_gap_all               first sample after the gap                  0.000441 duty    0.000586 duty
+freq_change_commit_all   first sample, 300 kHz to 4 MHz              0.000236 duty    0.000250 duty
+freq_change_commit_all   first sample, 4 MHz to 300 kHz              0.000860 duty    0.000847 duty
+freq_change_commit_all   first sample, 1 MHz to 4 MHz                0.000046 duty    0.000046 duty
+freq_change_commit_all   first sample, 4 MHz to 1 MHz                0.000920 duty    0.000930 duty
+=======================  ==========================================  ===============  ===============
+
+Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000899 duty instead of 0.000441. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (308 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,031) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (13 samples off the rule, 9,880 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much.
+
+``dvfs_light`` runs the ramps of ``dvfs_track`` at PERIOD 112 with a 1 S load only and fails. Vout lies up to 45.2 mV from the reference DAC voltage in the simulator and 45.2 mV under Verilator, against 32 mV, and ``pgood`` falls in every window. In the ramp down at 12 V in, the design also cuts MIN_ON pulses of the three phases still active that the reference model does not cut (335 scoreboard mismatches in the simulator and 461 under Verilator, the first at model clock 361,441). The figures are in ``dv/known_issues.txt``.
 
 ``precharge_4mhz`` still fails, with the figures in ``dv/known_issues.txt``. Under Verilator ``precharge_levels`` (1.5 million clocks) ran into the runner's wall-clock limit of 480 s on the loaded machine one merge earlier, and was not run again.
 
