@@ -1250,9 +1250,7 @@
     real gap_knee = 8.0;
 
     function new(string name = "sf_gap_all");
-      string text;
       super.new(name);
-      if ($value$plusargs("GAP_KNEE=%s", text)) gap_knee = text.atoreal();
       budget_clocks = 220000;
     endfunction
 
