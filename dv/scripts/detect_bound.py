@@ -63,7 +63,14 @@ class Run:
         for row in pulses:
             (phase, rise, fall, truncated, cut, in_pulse, confirm, knee, post, useful,
              saturated, isat, cyc, base, expected, ratio, curv_min, persist, margin,
-             armed) = row
+             armed) = row[:20]
+            # A pulse whose ramp was saturated before its knee sample is not scored, as in
+            # the test. Older dumps lack the two fields and are scored as before.
+            band_run, low_saturated = row[20:22] if len(row) >= 22 else (2, 0)
+            if knee >= 0:
+                scored = knee < 2 or band_run >= 2
+            else:
+                scored = not low_saturated
             got = samples.get((phase, rise), {})
             count = max(got) + 1 if got else 0
             if any(i not in got for i in range(count)):
@@ -72,7 +79,7 @@ class Run:
                 x=np.array([got[i] for i in range(count)], dtype=np.int64),
                 truncated=truncated, cut=cut, in_pulse=in_pulse, confirm=confirm, knee=knee,
                 post=post, useful=useful, base=base, ratio=ratio, curv_min=curv_min,
-                persist=persist, margin=margin, armed=armed))
+                persist=persist, margin=margin, armed=armed, scored=scored))
         self.name = path
 
 
@@ -146,6 +153,8 @@ def score_fires(cycles, fires):
     """The test's scoring of one fire index per cycle."""
     eligible = detected = clean = false = 0
     for cycle, fire in zip(cycles, fires):
+        if not cycle["scored"]:
+            continue
         cut = fire is not None and fire < cycle["useful"]
         knee = cycle["knee"]
         if knee < 0 or (cut and fire < knee):
@@ -169,7 +178,8 @@ class Table:
     """Per-cycle statistics in padded arrays, for one or more runs."""
 
     def __init__(self, runs, longest):
-        cycles = [c for run in runs for c in run.cycles if c["armed"] and c["base"] > 0]
+        cycles = [c for run in runs for c in run.cycles
+                  if c["armed"] and c["base"] > 0 and c["scored"]]
         self.count = len(cycles)
         self.length = max(len(c["x"]) for c in cycles)
         self.x = np.zeros((self.count, self.length), dtype=float)

@@ -418,6 +418,8 @@ package fg_tb_pkg;
     bit      ambiguous;
     real     rise_current;
     int      useful;
+    int      band_run;
+    bit      low_saturated;
   } fg_pulse_t;
 
   typedef struct {
@@ -481,11 +483,12 @@ package fg_tb_pkg;
       return;
     end
     $fdisplay(dump_fd,
-              "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d %0d %0d %0d",
+              "P %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
               pulse.phase, pulse.rise, pulse.fall, pulse.truncated, int'(pulse.cut),
               pulse.confirm_in_pulse, pulse.confirm_index, pulse.knee_index, pulse.post_blank,
               pulse.useful, int'(pulse.saturated), isat, c.cyc, c.baseline, c.expected, c.ratio,
-              c.curv_min, c.persist, c.slope_margin, int'(c.slope_mode && c.armed));
+              c.curv_min, c.persist, c.slope_margin, int'(c.slope_mode && c.armed), pulse.band_run,
+              int'(pulse.low_saturated));
   endfunction
 
   class fg_phase_track;
@@ -500,6 +503,8 @@ package fg_tb_pkg;
     real peak;
     real rise_current;
     int useful;
+    int band_run;
+    bit low_saturated;
     bit saturated;
     longint first_hit;
     bit ambiguous;
@@ -665,6 +670,8 @@ package fg_tb_pkg;
           t.peak = plant.il[p];
           t.rise_current = plant.il[p];
           t.useful = 0;
+          t.band_run = 0;
+          t.low_saturated = 0;
           t.saturated = 0;
           t.first_hit = -1;
           t.ambiguous = 0;
@@ -700,7 +707,18 @@ package fg_tb_pkg;
       index = -1;
       if (post_blank) begin
         index = t.post_blank;
-        if (amps >= isat && t.knee_index < 0) t.knee_index = index;
+
+        // Samples between minus and plus the knee current, up to the knee sample. The
+        // plant's inductor is saturated below that band too, and at every current when
+        // the knee current is zero or below.
+        if (t.knee_index < 0) begin
+          if (amps >= isat) t.knee_index = index;
+          else if (amps > -isat) t.band_run++;
+          else begin
+            t.band_run = 0;
+            t.low_saturated = 1;
+          end
+        end
         t.post_blank++;
         if (expected_width[p] > 0 && now + adc_lat + TRUNC_LAT < t.rise + expected_width[p])
           t.useful++;
@@ -745,6 +763,8 @@ package fg_tb_pkg;
       pulse.first_hit = t.first_hit;
       pulse.rise_current = t.rise_current;
       pulse.useful = t.useful;
+      pulse.band_run = t.band_run;
+      pulse.low_saturated = t.low_saturated;
       pulse.ambiguous = t.ambiguous;
 
       // The record whose predicted fall is this fall ended the pulse. Older open

@@ -410,6 +410,7 @@
     int false_cuts;
     int false_prechecks;
     int late_or_missed;
+    int ramp_saturated;
     bit knees_on;
 
     function new(string name = "detection");
@@ -420,7 +421,19 @@
     function void score();
       foreach (env.mon.pulses[k]) begin
         fg_pulse_t pulse = env.mon.pulses[k];
-        bit before_knee = pulse.truncated &&
+        bit before_knee;
+
+        // A knee is a bend up from the healthy slope. A ramp that was saturated at one
+        // of the two samples before its knee sample, or at any sample of a pulse
+        // without one, shows no bend to the fit, so the pulse is neither saturating
+        // nor clean. This takes every pulse whose knee current is zero or below.
+        if (pulse.knee_index >= 0 ? pulse.knee_index >= 2 && pulse.band_run < 2
+            : pulse.low_saturated) begin
+          ramp_saturated++;
+          continue;
+        end
+
+        before_knee = pulse.truncated &&
             (pulse.knee_index < 0 || (pulse.confirm_in_pulse && pulse.confirm_index < pulse.knee_index));
         if (pulse.knee_index < 0 || before_knee) begin
           clean++;
@@ -573,6 +586,8 @@
            100.0 * rate,
            late_or_missed
            ));
+      note($sformatf("%0d pulses saturated on the ramp before the knee sample, not scored",
+                     ramp_saturated));
       note($sformatf(
            "%0d unsaturated cycles, %0d cut (%.3f%%), %0d of them by a pre-check",
            clean,
