@@ -472,9 +472,11 @@ Stimulus and scoring
 
 ``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
 
-A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
-With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts.
+The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A.
+
+With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts. Each pulse of a dump carries the count of its samples in the band before the knee sample and whether one lay below the band, and the script scores with the band rule. Recordings made before these two fields were added, among them those of the design review, are scored without it. A run with the dump, or with ``+FG_SB_TRACE``, does not repeat the run without it cycle for cycle. At ``detection_p2`` before the band rule, the list run found 473 of 490 knees and the recording 474 of 492, so a recording shows the same behaviour on other cycles.
 
 ``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured. A phase that falls short gets a lower knee and another half of the measuring time, up to three times.
 
@@ -501,28 +503,30 @@ The figures below come from the detection list (``dv/tb/tests_detect.txt``), run
 =================  ====  ====================  =================  ====================  =================
 test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
 =================  ====  ====================  =================  ====================  =================
-detection          1     1668/1668 (100.00 %)  0/6172 (0.000 %)   1709/1709 (100.00 %)  0/6132 (0.000 %)
-detection_seed2    2     1670/1670 (100.00 %)  0/6159 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
-detection_seed3    3     1671/1676 (99.70 %)   0/6149 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
-detection_p1       41    326/326 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
-detection_p2       42    519/521 (99.62 %)     0/2078 (0.000 %)   559/561 (99.64 %)     0/2048 (0.000 %)
-detection_p3       43    865/865 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
-detection_p4       44    1114/1114 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
-detection_p5       45    1379/1379 (100.00 %)  0/5144 (0.000 %)   1395/1398 (99.79 %)   0/5129 (0.000 %)
-detection_p7       46    1973/1973 (100.00 %)  0/7173 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
-detection_p8       47    2240/2240 (100.00 %)  0/8206 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
-detection_s8       48    1127/1659 (67.93 %)   0/6180 (0.000 %)   1418/1711 (82.88 %)   0/6129 (0.000 %)
-detection_s9       49    1645/1645 (100.00 %)  0/6196 (0.000 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
-detection_s11      50    1720/1720 (100.00 %)  0/6116 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
-detection_s12      51    1718/1718 (100.00 %)  0/6122 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
-detection_w4       52    1708/1708 (100.00 %)  0/6127 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
-detection_w5       53    1729/1729 (100.00 %)  0/6111 (0.000 %)   1680/1690 (99.41 %)   1/6121 (0.016 %)
-detection_w7       54    1700/1700 (100.00 %)  0/6140 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
-detection_w8       55    1621/1626 (99.69 %)   1/6190 (0.016 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
-detection_p2s8w4   56    512/545 (93.94 %)     0/2068 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
-detection_p8s12w8  57    2261/2271 (99.56 %)   1/8149 (0.012 %)   2199/2204 (99.77 %)   0/8231 (0.000 %)
-detection_p1s10w5  4     305/305 (100.00 %)    0/2028 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
+detection          1     1667/1667 (100.00 %)  0/6173 (0.000 %)   1672/1672 (100.00 %)  0/6144 (0.000 %)
+detection_seed2    2     1671/1671 (100.00 %)  0/6161 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
+detection_seed3    3     1596/1596 (100.00 %)  0/6152 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
+detection_p1       41    325/325 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
+detection_p2       42    457/457 (100.00 %)    1/2079 (0.048 %)   556/556 (100.00 %)    0/2015 (0.000 %)
+detection_p3       43    866/866 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
+detection_p4       44    1105/1105 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
+detection_p5       45    1380/1380 (100.00 %)  0/5147 (0.000 %)   1395/1398 (99.79 %)   0/5129 (0.000 %)
+detection_p7       46    1933/1933 (100.00 %)  0/7172 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
+detection_p8       47    2243/2243 (100.00 %)  0/8207 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
+detection_s8       48    1113/1636 (68.03 %)   0/6181 (0.000 %)   1418/1711 (82.88 %)   0/6129 (0.000 %)
+detection_s9       49    1623/1624 (99.94 %)   1/6195 (0.016 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
+detection_s11      50    1669/1669 (100.00 %)  0/6118 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
+detection_s12      51    1715/1715 (100.00 %)  0/6125 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
+detection_w4       52    1699/1699 (100.00 %)  0/6128 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
+detection_w5       53    1727/1727 (100.00 %)  0/6113 (0.000 %)   1680/1690 (99.41 %)   1/6121 (0.016 %)
+detection_w7       54    1699/1699 (100.00 %)  0/6141 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
+detection_w8       55    1546/1546 (100.00 %)  0/6190 (0.000 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
+detection_p2s8w4   56    487/534 (91.20 %)     0/2070 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
+detection_p8s12w8  57    2111/2111 (100.00 %)  1/8149 (0.012 %)   2142/2142 (100.00 %)  0/8167 (0.000 %)
+detection_p1s10w5  4     301/301 (100.00 %)    0/2029 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
 =================  ====  ====================  =================  ====================  =================
+
+The simulator columns were measured with the band rule of "Stimulus and scoring". Under Verilator, ``detection``, ``detection_p2`` and ``detection_p8s12w8`` were run with it too, and the other rows are from the run before it, which scored every pulse with a knee sample.
 
 The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection figure in both simulators and are listed in the known issues. Both meet the false-truncation figure. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the runs' Vin range. Every other run meets both figures on its seed in both simulators.
 
@@ -1027,7 +1031,7 @@ Moving every rail to the recommended settings changed the result of these tests 
 - ``balance``, listed as a known issue under the first balance law, passed with the recommended balance setting one merge earlier.
 - ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
 
-One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. These tests were not run again at the present merge, so whether the recommended settings change their result is open. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
+One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. The recommended dead time of 4 brought this out, and the design was not the cause. The late and missed knees were pulses whose ramp was saturated before the knee sample, which the test now leaves unscored (see "Stimulus and scoring"), and both runs meet the figure again. At 8-bit samples and WINDOW 4 the recommended dead time also lowered ``detection_p2s8w4`` from 94.31 % (the same seed in the simulator with the pinned rail's dead times set to 8) to 91.20 % (``make test``), with no such pulse in the run. The misses gather where the knee current lies just below the knee sample, but that drop is not explained yet (known issues). ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
 
 ``precharge_4mhz`` still fails, with the figures in ``dv/known_issues.txt``. Under Verilator ``precharge_levels`` (1.5 million clocks) ran into the runner's wall-clock limit of 480 s on the loaded machine one merge earlier, and was not run again.
 

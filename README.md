@@ -68,15 +68,12 @@ Figures come from the make target named with them, on the default build unless a
 | what | target | measured | target that measured it |
 | --- | --- | --- | --- |
 | truncation latency, confirming sample's valid to `hs_on` low | at most 6 clocks | 5 clocks on every phase at 300 kHz, 1 MHz and 4 MHz, at all 18 builds and three seeds of the default build | `make test`, `make coverage` (`top.latency*`) |
-| knee within 2 samples / false truncations, default build, seeds 1 to 3 | 98% / 0.1% | 99.76% to 100% / 0 false in about 6,150 clean cycles per run, both simulators | `make test`, `make coverage` (`top.detection`, `_seed2`, `_seed3`) |
-| the same at every other build but the 8-bit ones | 98% / 0.1% | 98.71% to 100% / at most 1 false cut (0.05%) | `make test` (`top.detection_*`) |
-| the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 85.43% / 1.229%, p2s8w4 93.58% / 0%, not met | `make test` (`top.detection_s8`, `_p2s8w4`) |
+| knee within 2 samples / false truncations, default build, seeds 1 to 3 | 98% / 0.1% | 100% / 0 false in about 6,150 clean cycles per run in the simulator, 99.76% to 100% / 0 false under Verilator | `make test`, `make coverage` (`top.detection`, `_seed2`, `_seed3`) |
+| the same at every other build but the 8-bit ones | 98% / 0.1% | 99.94% to 100% / at most 1 false cut (0.048%) in the simulator, 98.71% to 100% / at most 1 false cut (0.050%) under Verilator | `make test`, `make coverage` (`top.detection_*`) |
+| the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 68.03% / 0 false in 6181 (82.88% / 0 in 6129 under Verilator), p2s8w4 91.20% / 0 false in 2070 (96.83% / 0 under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
 | peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases, both simulators | `make test`, `make coverage` (`top.peak_fallback*`) |
 | pre-check cut position against the plant's crossing, DIODE 140, noiseless | at most one clock early, none late | none late anywhere; 12 V: 0 or 1 clock early at 300 kHz, 1 MHz and 4 MHz; 5 V: 4 MHz 1, 1 MHz 0 or 1 in band, 300 kHz up to 2 in band (25 of 232), up to 3 with the rail more than 10 mV low; both simulators | `make test`, `make coverage` (`top.precheck_position_*`) |
 | regulation through pre-check cuts, 18 A step, every knee at 7 A | 0.750 V within 10 mV, `pgood` held | 0.7508 V (450), 0.5537 V (112, 0.55 V out), 0.7525 V (1500), `pgood` held; the two first fail a pre-step check (known issues) | `make test`, `make coverage` (`top.regulate_trunc*`) |
-| the same at every other build but the 8-bit ones | 98% / 0.1% | 99.41% to 100% / at most 1 false cut (0.016%), both simulators (the Verilator runs of `detection_p7`, `detection_p8`, `detection_s11`, `detection_s12`, `detection_w4`, `detection_w8`, `detection_p8s12w8`, `detection_p1s10w5` had not finished) | `make test`, `make coverage` (`top.detection_*`) |
-| the same at every other build but the 8-bit ones | 98% / 0.1% | 98.71% to 100% / at most 1 false cut (0.050%), both simulators | `make test`, `make coverage` (`top.detection_*`) |
-| the same at 8-bit samples (s8, p2s8w4) | 98% / 0.1% | s8 67.93% / 0 false in 6180 (82.88% / 0 in 6129 under Verilator), p2s8w4 93.94% / 0 false (96.83% / 0 under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
 | best detection within 2 samples at 0.1% false that any decision of the required form reaches at 8-bit samples, Vin 7 V to 8 V | 98% | 89.09% to 95.27% per recorded run, 89.88% at the 7.17 V of `detection_s8` | `dv/scripts/detect_bound.py` on streams recorded with `+SAT_DUMP` (design review, section "Decision bound at 8-bit samples") |
 | peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating cycle cut | 0 uncut pulses at the knee, 6 and 8 phases | `make test` (`top.peak_fallback*`) |
 | current balance, 30% load or more, 200 cycles after a step, inductors spread 20%, 2 to 8 phases, 300 kHz to 4 MHz | within 5% of the mean | worst 3.38% (8 phases, 300 kHz), both simulators; 1 MHz at most 0.31%, 4 MHz at most 0.23% | `make test`, `make coverage` (`top.balance_step*`) |
@@ -109,14 +106,13 @@ All 110,761 signal nets are routed and the router reports no DRC violation.
 
 Each failing test below runs in `make check`, is listed in `dv/known_issues.txt` with its figures, and does not fail the check.
 
-- Detection at 8-bit samples misses both figures at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise): 85.43% within 2 samples with 1.229% false at s8, and 93.58% with no false cut at p2s8w4 (96.83% under Verilator). Two design attempts (a noise margin on the ratio test, then the settings rule by window) did not close it. By an estimate the design review gives, even an ideal four-sample ratio test reaches about 93% there (`top.detection_s8`, `top.detection_p2s8w4`).
 - The peak-mode pre-check cuts up to two clocks before the plant's crossing at 5 V in for a 135-clock rise held in peak mode by a long blanking time (the resistive drop on the rise is not in the prediction), and up to three when the rail sits more than 10 mV below its reference, where it counts no off-time fall on purpose (`top.precheck_position_300k`, `_1m`). With DIODE at its reset value the body diode's share makes cuts up to two clocks early at 5 V (`top.precheck_position_*_diode0`, a measurement of the reset value). No cut lands late.
 - The pre-check can hold a dipped rail down (design review DR-71, not fixed): out of its window it counts no off-time fall, so the limited phases carry 0.65 to 0.85 A less over six phases at the recommended settings, and a load step into that band that undershoots past PG_WIN can stay below the window until UVP. The cure is a Vout taken from the error sample, which needs the error LSB in reference codes as a setting.
 - `top.regulate_trunc` and `top.regulate_trunc_4m` regulate through the step with `pgood` held, but fail their check that no pulse was cut before the step: with the recommended phase settings the 6 A rail runs on two phases at the end of soft start, and those pulses reach the 7 A knee.
 - `top.nl_shortfall` and `top.freq_change_commit` cut one phase only, which the loss rule no longer counts, so they no longer reach their case. `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The load-step bounds hold at 5 V, 7.2 V and 12 V with the recommended settings, except the recovery after the step down at 300 kHz: each phase that AUTO_PHASE drops later in the window moves the interleave offsets of the others, and the longer low-side times take about 5.5 A out of the inductors, so Vout dips about 20 mV and the recovery is 50,700 to 60,000 clocks against 25,000.
 - A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
-- Detection at 8-bit samples misses the 98% figure at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise). With SLOPE_MARGIN raised by the specification's rule for a coarse scale, s8 finds 67.93% of knees within 2 samples with no false cut (82.88% under Verilator, whose random Vin is higher), and p2s8w4 93.94% with no false cut (96.83% under Verilator). The false-truncation figure is met at both. The design review computes the bound on recorded streams: no decision of the requirements' form (a ratio on a least-squares slope over 4 to WINDOW samples, the curvature check and persistence, alone or together) reaches 98% at 0.1% false from 7 V to 8 V, and the best reaches 89.88% at the 7.17 V of s8 (`top.detection_s8`, `top.detection_p2s8w4`).
+- Detection at 8-bit samples misses the 98% figure at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise). With SLOPE_MARGIN raised by the specification's rule for a coarse scale, s8 finds 68.03% of knees within 2 samples with no false cut (82.88% under Verilator, whose random Vin is higher), and p2s8w4 91.20% with no false cut (96.83% under Verilator). At p2s8w4 the recommended dead time of 4 cost about three points against 8, for a reason not yet found. The false-truncation figure is met at both. The design review computes the bound on recorded streams: no decision of the requirements' form (a ratio on a least-squares slope over 4 to WINDOW samples, the curvature check and persistence, alone or together) reaches 98% at 0.1% false from 7 V to 8 V, and the best reaches 89.88% at the 7.17 V of s8 (`top.detection_s8`, `top.detection_p2s8w4`).
 - Regulation through pre-check cuts falls short. With every knee at 7 A, an 18 A load step makes the peak-mode pre-check cut pulses at the predicted crossing of the limit, and the rail settles at 0.713 V against 0.75 V ± 10 mV, where it holds 0.743 V with the pre-check off. Each cut still lowers the loop's history by its shortfall, and the prediction from the newest off-time sample cuts earlier than the real knee (`top.regulate_trunc`, design review DR-49). Before the timed cut, the pre-check cancelled whole pulses and the same step ended in UVP. So the gate-level run has no passing regulation test with truncation.
 - A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, collapses into UVP: the pre-check cancels the first 4 MHz pulses, and the integrator of the test's coefficient set cannot win their loss back (`top.freq_change_pending`, kept as written; `top.freq_change_commit` is the corrected test and passes). `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The 300 kHz load step with the nonlinear path recovers in 14,007 clocks under Verilator against the specification's 12,000 (`top.nl_step_300k`). At 5 V in the nonlinear path leaves the rail about 40 mV low for more than 200,000 clocks after a 3 A to 21 A step (design review DR-37); the specified bounds are for 12 V only.
