@@ -1031,7 +1031,7 @@ Moving every rail to the recommended settings changed the result of these tests 
 - ``balance``, listed as a known issue under the first balance law, passed with the recommended balance setting one merge earlier.
 - ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
 
-One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. The recommended dead time of 4 brought this out, and the design was not the cause. The late and missed knees were pulses whose ramp was saturated before the knee sample, which the test now leaves unscored (see "Stimulus and scoring"), and both runs meet the figure again. At 8-bit samples and WINDOW 4 the recommended dead time also lowered ``detection_p2s8w4`` from 94.31 % (the same seed in the simulator with the pinned rail's dead times set to 8) to 91.20 % (``make test``), with no such pulse in the run. The misses gather where the knee current lies just below the knee sample, but that drop is not explained yet (known issues). ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
+One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. The recommended dead time of 4 brought this out, and the design was not the cause. The late and missed knees were pulses whose ramp was saturated before the knee sample, which the test now leaves unscored (see "Stimulus and scoring"), and both runs meet the figure again. At 8-bit samples and WINDOW 4 the recommended dead time also lowered ``detection_p2s8w4`` from 94.31 % (the same seed in the simulator with the pinned rail's dead times set to 8) to 91.20 % (``make test``), with no such pulse in the run. At seeds 101 to 103 the same pair of runs gave 84.71 % and 86.79 %, 93.22 % and 89.27 %, and 90.91 % and 90.85 % (dead time 4 first), so that drop lies within the spread of this build between runs and does not follow the dead time. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
 
 ``precharge_4mhz`` still fails, with the figures in ``dv/known_issues.txt``. Under Verilator ``precharge_levels`` (1.5 million clocks) ran into the runner's wall-clock limit of 480 s on the loaded machine one merge earlier, and was not run again.
 

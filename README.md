@@ -112,7 +112,7 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - `top.nl_shortfall` and `top.freq_change_commit` cut one phase only, which the loss rule no longer counts, so they no longer reach their case. `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The load-step bounds hold at 5 V, 7.2 V and 12 V with the recommended settings, except the recovery after the step down at 300 kHz: each phase that AUTO_PHASE drops later in the window moves the interleave offsets of the others, and the longer low-side times take about 5.5 A out of the inductors, so Vout dips about 20 mV and the recovery is 50,700 to 60,000 clocks against 25,000.
 - A start from 0 V at 4 MHz with the preload's dead-time lead set stays inside its start bounds, but after RUN the unloaded rail rises to 0.81 V and under 3 A sits up to 68 mV low (`top.precharge_4mhz`). The specification bounds starts at PERIOD 450 only.
-- Detection at 8-bit samples misses the 98% figure at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise). With SLOPE_MARGIN raised by the specification's rule for a coarse scale, s8 finds 68.03% of knees within 2 samples with no false cut (82.88% under Verilator, whose random Vin is higher), and p2s8w4 91.20% with no false cut (96.83% under Verilator). At p2s8w4 the recommended dead time of 4 cost about three points against 8, for a reason not yet found. The false-truncation figure is met at both. The design review computes the bound on recorded streams: no decision of the requirements' form (a ratio on a least-squares slope over 4 to WINDOW samples, the curvature check and persistence, alone or together) reaches 98% at 0.1% false from 7 V to 8 V, and the best reaches 89.88% at the 7.17 V of s8 (`top.detection_s8`, `top.detection_p2s8w4`).
+- Detection at 8-bit samples misses the 98% figure at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise). With SLOPE_MARGIN raised by the specification's rule for a coarse scale, s8 finds 68.03% of knees within 2 samples with no false cut (82.88% under Verilator, whose random Vin is higher), and p2s8w4 91.20% with no false cut (96.83% under Verilator). At p2s8w4 the recommended dead time of 4 gave three points less than 8 on the listed seed, which lies within the build's spread between runs (three more seeds moved by -2.1, +4.0 and +0.1 points). The false-truncation figure is met at both. The design review computes the bound on recorded streams: no decision of the requirements' form (a ratio on a least-squares slope over 4 to WINDOW samples, the curvature check and persistence, alone or together) reaches 98% at 0.1% false from 7 V to 8 V, and the best reaches 89.88% at the 7.17 V of s8 (`top.detection_s8`, `top.detection_p2s8w4`).
 - Regulation through pre-check cuts falls short. With every knee at 7 A, an 18 A load step makes the peak-mode pre-check cut pulses at the predicted crossing of the limit, and the rail settles at 0.713 V against 0.75 V ± 10 mV, where it holds 0.743 V with the pre-check off. Each cut still lowers the loop's history by its shortfall, and the prediction from the newest off-time sample cuts earlier than the real knee (`top.regulate_trunc`, design review DR-49). Before the timed cut, the pre-check cancelled whole pulses and the same step ended in UVP. So the gate-level run has no passing regulation test with truncation.
 - A commit from 300 kHz to 4 MHz under 22.7 A, with the 5 A knee committed together with the period, collapses into UVP: the pre-check cancels the first 4 MHz pulses, and the integrator of the test's coefficient set cannot win their loss back (`top.freq_change_pending`, kept as written; `top.freq_change_commit` is the corrected test and passes). `top.freq_change` is kept as written and fails because its 64 A step is more than six knee-limited phases can carry.
 - The 300 kHz load step with the nonlinear path recovers in 14,007 clocks under Verilator against the specification's 12,000 (`top.nl_step_300k`). At 5 V in the nonlinear path leaves the rail about 40 mV low for more than 200,000 clocks after a 3 A to 21 A step (design review DR-37); the specified bounds are for 12 V only.
