@@ -1039,8 +1039,6 @@ Moving every rail to the recommended settings changed the result of these tests 
 - ``balance``, listed as a known issue under the first balance law, passed with the recommended balance setting one merge earlier.
 - ``nl_step_300k``, ``nl_step_1m`` and ``nl_step_4m`` pass in the simulator. Under Verilator ``nl_step_1m`` overshoots the step up by 20.0 mV against 20 mV and ``nl_step_300k`` has three phases before its step, where it expects two. One merge earlier, with MIN_PHASES 2, ``nl_step_300k`` missed its recovery by 5 clocks in the simulator and had three phases before its step under Verilator, and ``nl_step_1m`` overshot by 20.0 mV against 20 mV under Verilator.
 
-One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. These tests were not run again at the present merge, so whether the recommended settings change their result is open. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it. ``nl_shortfall`` passes under it, with 11 of 867 engaged samples finding a loss pending (simulator).
-
 Under the least-loss rule a loss counts only when the newest pulse of every active phase was cut, so the tests ``nl_shortfall_all``, ``freq_change_commit_all`` and ``sf_gap_all`` hold the phase mask fixed and cut every phase. Each one rebuilds the loss that the Shortfall rule gives every sample from the cycle reports (the least newest loss over the active phases at F + 3, less 256 times the positive trim, taken by the first sample from F + 6 on, shifted by AW_SHIFT and scaled by CR) and compares it with the loss the reference model took, while the scoreboard holds the design's commands to the model's. ``freq_change_commit_all`` and ``sf_gap_all`` turn the nonlinear path off, because the sag of their cuts engages it and an engaged sample drops the loss, which ``nl_shortfall_all`` covers. The figures come from ``make test`` and ``make coverage`` with ``TESTS='top.nl_shortfall_all$ top.freq_change_commit_all$ top.sf_gap_all$'`` and the seeds of ``dv/tb/tests_loop.txt``. Every sample matched the rule in both simulators.
 
 =======================  ==========================================  ===============  ===============
@@ -1058,7 +1056,7 @@ freq_change_commit_all   first sample, 4 MHz to 1 MHz                0.000920 du
 Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000899 duty instead of 0.000441. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (308 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,031) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (13 samples off the rule, 9,880 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much.
 
 ``dvfs_light`` runs the ramps of ``dvfs_track`` at PERIOD 112 with a 1 S load only and fails. Vout lies up to 45.2 mV from the reference DAC voltage in the simulator and 45.2 mV under Verilator, against 32 mV, and ``pgood`` falls in every window. In the ramp down at 12 V in, the design also cuts MIN_ON pulses of the three phases still active that the reference model does not cut (335 scoreboard mismatches in the simulator and 461 under Verilator, the first at model clock 361,441). The figures are in ``dv/known_issues.txt``.
-One merge earlier, the pre-check tests (``peak_fallback``, ``regulate_trunc_4m``, ``freq_change_pending_down``, ``blank_knee``) and most ``detection`` and some ``latency`` runs failed with scoreboard mismatches at pre-check cuts, because the reference model of the pre-check had moved to the rule with the current at the rise while the RTL of that merge had not. ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) missed 98 % without a mismatch in the same run. The recommended dead time of 4 brought this out, and the design was not the cause. The late and missed knees were pulses whose ramp was saturated before the knee sample, which the test now leaves unscored (see "Stimulus and scoring"), and both runs meet the figure again. At 8-bit samples and WINDOW 4 the recommended dead time also lowered ``detection_p2s8w4`` from 94.31 % (the same seed in the simulator with the pinned rail's dead times set to 8) to 91.20 % (``make test``), with no such pulse in the run. At seeds 101 to 103 the same pair of runs gave 84.71 % and 86.79 %, 93.22 % and 89.27 %, and 90.91 % and 90.85 % (dead time 4 first), so that drop lies within the spread of this build between runs and does not follow the dead time. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
+With the recommended dead time of 4, ``detection_p2`` (96.53 % within two samples) and ``detection_p8s12w8`` (97.99 %) first missed 98 % without a scoreboard mismatch, and the design was not the cause. The late and missed knees were pulses whose ramp was saturated before the knee sample, which the test now leaves unscored (see "Stimulus and scoring"), and both runs meet the figure again. At 8-bit samples and WINDOW 4 the recommended dead time also lowered ``detection_p2s8w4`` from 94.31 % (the same seed in the simulator with the pinned rail's dead times set to 8) to 91.20 % (``make test``), with no such pulse in the run. At seeds 101 to 103 the same pair of runs gave 84.71 % and 86.79 %, 93.22 % and 89.27 %, and 90.91 % and 90.85 % (dead time 4 first), so that drop lies within the spread of this build between runs and does not follow the dead time. ``freq_change_commit`` and ``sf_gap`` were written for the loss rule before the least-loss rule and fail their own checks under it.
 
 ``precharge_4mhz`` still fails, with the figures in ``dv/known_issues.txt``. Under Verilator ``precharge_levels`` (1.5 million clocks) ran into the runner's wall-clock limit of 480 s on the loaded machine one merge earlier, and was not run again.
 
