@@ -697,9 +697,9 @@ The brake acts on accepted error samples. A sample whose valid comes in clock t 
 - A sample with ``e <= -RELEASE_TH`` engages an armed brake. The brake keeps P, the lowest e of the samples since it engaged, starting with this one.
 - While the brake is engaged, a sample with ``e >= P + 2`` releases it. Any other sample lowers P to its e when that is lower.
 - The brake is also released after 32 consecutive clocks of its engagement without a sample, and after 2048 clocks of engagement, on the edge that ends the 32nd or 2048th clock. Clock g, the first clock in which STATE[3] is high, counts as the first of both.
-- The brake is disarmed while it is engaged, so after a release it engages again only after a sample inside the ``pgood`` window. It is released and disarmed in every clock in which the state is not RUN.
+- The brake is disarmed while it is engaged, so after a release it engages again only after a sample inside the ``pgood`` window. The sample that releases the brake acts while it is engaged and does not arm it, even when it lies inside the window. It is released and disarmed in every clock in which the state is not RUN.
 
-Only a release from regulation engages the brake. An output that enters run far from the target, or that is coming down from above it, is left to the loop. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it. With every low side on, L / N and C form a tank with a quarter period of about 2,400 clocks at eight phases on the reference board, so a brake held without error samples would pull the output towards 0 V. The two time limits keep the hold short of that. A fault in the same clock takes the kill over with its own kind.
+Only a release from regulation engages the brake. An output that enters run far from the target, or that is coming down from above it, is left to the loop. The releasing sample arms nothing because the error is often still near the window when the brake lets go. In a DVFS ramp down at light load with the recommended PG_WIN 16 and RELEASE_TH 18, for example, the error can sit between -16 and -18 for thousands of clocks, and a release at -16 that armed the brake would let the next sample at -18 engage it again, so the phases would be held off through much of the ramp. The brake lets go two LSB (4 mV) past the peak. By then the inductor currents are close to the new load, and holding the low sides longer would only drive them below it. With every low side on, L / N and C form a tank with a quarter period of about 2,400 clocks at eight phases on the reference board, so a brake held without error samples would pull the output towards 0 V. The two time limits keep the hold short of that. A fault in the same clock takes the kill over with its own kind.
 
 The samples taken under the brake clear the loop's pending losses without using them (see Shortfall), because the pulses that the brake cuts were cut on purpose.
 

@@ -161,10 +161,13 @@ module fg_seq
     end
   end
 
+  // The sample that releases the brake was taken while it was engaged, so it does not arm it
+  // again. A release inside the pgood window would otherwise re-engage on the next sample
+  // past RELEASE_TH and chatter through a slow ramp down.
   always_ff @(posedge clk) begin
     if (!rst_n || state_next != SEQ_RUN || brake_d) begin
       brake_armed <= 1'b0;
-    end else if (loop.err_valid && in_run && pg_inside) begin
+    end else if (loop.err_valid && in_run && pg_inside && !brake_q) begin
       brake_armed <= 1'b1;
     end
   end

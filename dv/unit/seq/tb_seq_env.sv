@@ -318,8 +318,9 @@ module tb_seq_env
       else if (ocp_seen[p]) m_ocp[p] = ocp_over[p] ? ((m_ocp[p] < 15) ? m_ocp[p] + 1 : 15) : 0;
     end
 
-    // Release brake: armed by a sample above the threshold in run, engaged by
-    // the next one at or below it, released two codes past the lowest error
+    // Release brake: armed by a sample inside the pgood window in run, engaged
+    // by a later one at or below the threshold, released two codes past the
+    // lowest error; the releasing sample was taken while engaged and arms nothing
     release_hit = (c.release_th != 0) && (err <= -int'(c.release_th));
     brake_next  = m_brake;
     if (next != SEQ_RUN) brake_next = 1'b0;
@@ -331,7 +332,7 @@ module tb_seq_env
     if (m_brake && !brake_next && next == SEQ_RUN && !(err_valid && err >= m_peak + 2))
       brake_timeouts++;
     if (next != SEQ_RUN || brake_next) m_armed = 1'b0;
-    else if (err_valid && in_run && in_window) m_armed = 1'b1;
+    else if (err_valid && in_run && in_window && !m_brake) m_armed = 1'b1;
     if (!m_brake) begin
       m_quiet = 0;
       m_age   = 0;
@@ -833,6 +834,18 @@ module tb_seq_env
     expect_true(m_brake, "brake not engaged after re-arming");
     send_error(0);
     expect_true(!m_brake, "brake held after the error came back");
+
+    // A release inside the pgood window leaves the brake disarmed, as on a slow ramp
+    // down that keeps the error near the threshold
+    send_error(-2);
+    send_error(-21);
+    expect_true(m_brake, "brake not engaged before the release in the window");
+    send_error(-16);
+    expect_true(!m_brake, "brake held past the turn in the window");
+    send_error(-21);
+    expect_true(!m_brake && seq.kill == KILL_NONE, "brake armed by its own releasing sample");
+    send_error(-21);
+    expect_true(!m_brake, "brake engaged without a sample in the window");
 
     // OVP while braked takes the kill over
     send_error(-1);
