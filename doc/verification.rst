@@ -74,40 +74,42 @@ fg_satdet
 
 The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
 
-===============  ===========================================================================
-test             checks
-===============  ===========================================================================
-knee_sweep       a knee at every post-blanking position, from 1 to 22 samples per pulse
-four_samples     exactly four post-blanking samples per pulse, the least that can confirm
-long_adc         ADC_LAT 31 with long pulses
-mode_lat1/31     short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
-vref_ramp        a moving reference and Vin, which move the expected slope
-persist4         PERSIST 4
-detect_w4/6/8    detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
-detect_s8w4      the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
-learn            knee learning and the load of learned knees
-learn_round      with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
-learn_round_s5   the same at BASE_SHIFT 5
-learn_steep      cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
-steep_run        the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
-lock_in          knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
-first_drop       a cycle that loses its first post-blanking sample does not teach the correction
-drops            dropped samples inside the fit window
-reset_mid        resets in mid-traffic with the peak backstop on
-random_init      normal operation after a reset from a random start state
-limit_older      peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
-id_reuse         fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
-precheck_cut     pre-check cancels, cuts and untouched pulses at 4 MHz, DT_LH 8 and ADC_LAT 31
-precheck_lead    the same at DT_LH 2, where the earliest request leaves more on-time than allowed
-precheck_dt0/6   the same at DT_LH 0 and 6
-precheck_lat1    the pre-check at ADC_LAT 1
-precheck_lat9    ADC_LAT 9 at PERIOD 450, with ``pgood`` low half the time
-precheck_fall    a large off-time slope (reference 1500) with DIODE 140, ``pgood`` low 30 % of the time
-precheck_dt40    DT_LH 40 at PERIOD 450
-precheck_s8      8-bit build at window 4, reference 900 and DIODE 60
-precheck_stale   a commit activation every 1,000 clocks that moves KNEE_MARGIN and DIODE; cycles after it must make no pre-check
-precheck_sample  long pulses at ADC_LAT 31 and 70-clock gaps in the samples before some starts, so the newest sample is on-time or too old
-===============  ===========================================================================
+=================  ===========================================================================
+test               checks
+=================  ===========================================================================
+knee_sweep         a knee at every post-blanking position, from 1 to 22 samples per pulse
+four_samples       exactly four post-blanking samples per pulse, the least that can confirm
+long_adc           ADC_LAT 31 with long pulses
+mode_lat1/31       short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
+vref_ramp          a moving reference and Vin, which move the expected slope
+persist4           PERSIST 4
+detect_w4/6/8      detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
+detect_s8w4        the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
+learn              knee learning and the load of learned knees
+learn_round        with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
+learn_round_s5     the same at BASE_SHIFT 5
+learn_steep        cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
+steep_run          the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
+lock_in            knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
+first_drop         a cycle that loses its first post-blanking sample does not teach the correction
+drops              dropped samples inside the fit window
+reset_mid          resets in mid-traffic with the peak backstop on
+random_init        normal operation after a reset from a random start state
+limit_older        peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
+id_reuse           fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
+precheck_cut       pre-check cancels, cuts and untouched pulses at 4 MHz, DT_LH 8 and ADC_LAT 31
+precheck_lead      the same at DT_LH 2, where the earliest request leaves more on-time than allowed
+precheck_dt0/6     the same at DT_LH 0 and 6
+precheck_lat1      the pre-check at ADC_LAT 1
+precheck_lat9      ADC_LAT 9 at PERIOD 450, with ``pgood`` low half the time
+precheck_fall      a large off-time slope (reference 1500) with DIODE 140, ``pgood`` low 30 % of the time
+precheck_dt40      DT_LH 40 at PERIOD 450
+precheck_s8        8-bit build at window 4, reference 900 and DIODE 60
+precheck_stale     a commit activation every 1,000 clocks that moves KNEE_MARGIN and DIODE; cycles after it must make no pre-check
+precheck_sample    long pulses at ADC_LAT 31 and 70-clock gaps in the samples before some starts, so the newest sample is on-time or too old
+precheck_negative  off-time samples of -260 to -1 LSB against a limit of -20, so the pre-check cancels and cuts from a negative current
+precheck_light     MIN_ON pulses from off-time samples of -200 to -1 LSB at 12 V in, with the reference ramping from 0.9 V to 0.55 V and the knee at 2047: no pre-check request and no peak request
+=================  ===========================================================================
 
 fg_vloop
 ~~~~~~~~
@@ -184,6 +186,7 @@ pgood_hold       pgood holds over 300 samples in the window, past the 8-bit run 
 reset            resets in mid-traffic
 random           random settings and stimuli
 rand_init        known outputs after a reset from a random start state
+brake            engagement from the ``pgood`` window, release two codes past the peak and after the time limits, hand-over to OVP and EN, and a release inside the window that leaves the brake disarmed
 ===============  ===========================================================================
 
 fg_regs

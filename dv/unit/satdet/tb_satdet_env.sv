@@ -267,6 +267,7 @@ module tb_satdet_env
   bit m_rise_up[NUM_PHASES];
   int pre_after_commit;
   int pre_withheld_sample;
+  int pre_negative;
   bit seen_rise_clamp;
   bit seen_off_clamp;
   bit seen_rise_floor;
@@ -684,6 +685,7 @@ module tb_satdet_env
         if (debug_level > 2 && p == 0)
           $display("[%0d] pre-check phase 0: usable %0b window %0b x %0d gap %0d rise %0d ton %0d slope %0b",
                    now_clock, usable, rec[p][0].in_window, m_snap[p], gap, rise, m_ton[p], rec[p][0].slope);
+        if (usable && !rec[p][0].slope && m_snap[p] < 0) pre_negative++;
         if (gap <= 0) allowed = 0;
         else if (rise == 0) allowed = NEVER;
         else allowed = int'((gap - 1) / rise);
@@ -1461,6 +1463,7 @@ module tb_satdet_env
     checked_clocks = 0;
     pre_after_commit = 0;
     pre_withheld_sample = 0;
+    pre_negative = 0;
     seen_rise_clamp = 0;
     seen_off_clamp = 0;
     seen_rise_floor = 0;
@@ -1859,7 +1862,7 @@ module tb_satdet_env
         run_clocks = 24_000;
         budget = 26_000;
       end
-      "precheck_cut", "precheck_lead", "precheck_stale", "precheck_sample": begin
+      "precheck_cut", "precheck_lead", "precheck_stale", "precheck_sample", "precheck_light": begin
         // Mostly peak mode, with off-time samples below and above the limit so that
         // the pre-check cancels, cuts before the crossing and leaves pulses alone.
         // The stale variant activates a commit every 1000 clocks, and the sample
@@ -1894,6 +1897,22 @@ module tb_satdet_env
         run_clocks = run_clocks / 112 * period;
         budget = run_clocks + 10_000;
         if (scenario == "precheck_sample") ton_max = 90;
+        void'($value$plusargs("VALLEY_MIN=%d", valley_min));
+        void'($value$plusargs("VALLEY_MAX=%d", valley_max));
+        void'($value$plusargs("KNEE=%d", knee_init_value));
+        if (scenario == "precheck_light") begin
+          // Light load in a DVFS ramp down at 12 V: MIN_ON pulses from a negative
+          // off-time current, far below the knee, so no request is due
+          vin_value = 2400;
+          vref_start = 1800;
+          vref_end = 1100;
+          ton_min = 4;
+          ton_max = 6;
+          valley_min = -200;
+          valley_max = -1;
+          knee_init_value = 2047;
+          diode = 140;
+        end
       end
       "random_init": begin
         period = 200;
@@ -2043,6 +2062,15 @@ module tb_satdet_env
         else if (diode != 0 && m_dead_fall[0] == 0) reason = "no dead-time fall";
         else if (scenario == "precheck_lead" && pre_early < 20)
           reason = "too few allowed on-times shorter than the earliest request leaves";
+      end
+      "precheck_light": begin
+        $display("%s: %0d peak-mode pre-checks from a negative sample, %0d requests, %0d peak requests",
+                 test_name, pre_negative, pre_requests, peak_requests);
+        if (pre_negative < 1000) reason = "too few pre-checks from a negative sample";
+        else if (pre_requests != 0) reason = $sformatf("%0d pre-check requests at light load", pre_requests);
+        else if (peak_requests != 0) reason = $sformatf("%0d peak requests at light load", peak_requests);
+        else if (m_off_slope[0] == 0) reason = "no off-time slope";
+        else if (m_dead_fall[0] == 0) reason = "no dead-time fall";
       end
       "precheck_clamp": begin
         $display("%s: rise clamp %0b, off-time clamp %0b, rise floored at zero %0b, %0d pre-checks, withheld %0d, %0d",
