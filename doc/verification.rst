@@ -1056,7 +1056,7 @@ freq_change_commit_all   first sample, 4 MHz to 1 MHz                0.000920 du
 
 Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000899 duty instead of 0.000441. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (308 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,031) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (13 samples off the rule, 9,880 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much.
 
-``dvfs_light`` runs the ramps of ``dvfs_track`` at PERIOD 112 with a 1 S load only and fails. Vout lies up to 45.2 mV from the reference DAC voltage in the simulator and 45.2 mV under Verilator, against 32 mV, and ``pgood`` falls in every window. In the ramp down at 12 V in, the design also cuts MIN_ON pulses of the three phases still active that the reference model does not cut (335 scoreboard mismatches in the simulator and 461 under Verilator, the first at model clock 361,441). The figures are in ``dv/known_issues.txt``.
+``dvfs_light`` runs the ramps of ``dvfs_track`` at PERIOD 112 with a 1 S load only and fails. Vout lies up to 45.2 mV from the reference DAC voltage in the simulator and 45.7 mV under Verilator, against 32 mV, and ``pgood`` falls in every window. The scoreboard finds no mismatch in either simulator (``make test`` and ``make coverage``). In the ramp down at 12 V in the error sits between -16 and -18 for long stretches, so the test also checks that the sample that releases the brake does not arm it again (specification, section "Release brake"). A brake armed by that sample would engage on the next sample and cut MIN_ON pulses of the three active phases. The figures are in ``dv/known_issues.txt``.
 
 ``precharge_4mhz`` still fails, with the figures in ``dv/known_issues.txt``. Under Verilator ``precharge_levels`` (1.5 million clocks) ran into the runner's wall-clock limit of 480 s on the loaded machine one merge earlier, and was not run again.
 
