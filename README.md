@@ -91,7 +91,7 @@ Figures come from the make target named with them, on the default build unless a
 | synthesis at 450 MHz, ASAP7 slow corner | no negative slack | 109,671 cells, met with 17 ps to spare by the layout estimate | `make synth` |
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
-| synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after reset; `regulate`, `regulate_trunc`, `sat_min_on` pass, `detection` passes on the netlist of the previous revision (1,668 of 1,668 knees) | `make gls` |
+| synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7501 V after the step), `sat_min_on` and `detection` (1,667 of 1,667 knees within 2 samples, no false cut) pass | `make gls` |
 | the whole check on 8 cores | near half an hour | lint on 18 builds, elab, formal, 300 tests passed with 0 failed and 20 known, 30 planted faults passed | `make check` |
 
 The routed top from `make pnr`, on the RTL of this revision (slack in ps against the 2,222 ps clock, with the parasitics extracted from the layout; WC is the slow corner, BC the fast one; cells and area without tap and filler cells). Hold is timed with 20 ps of clock uncertainty and setup with 50 ps, for the reason `syn/fg_top.sdc` gives.
