@@ -419,7 +419,7 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-71
      - Out of the window the prediction is high by the whole fall, 4.3 to 5.6 LSB per phase at the recommended settings, so the limited phases carry 0.65 to 0.85 A less over six phases. A load step to a load inside that band undershoots past PG_WIN, and from then on every pulse is cut at the lower limit, so the rail cannot return to the window and falls to UVP.
      - medium
-     - Not fixed in this round. The cure is to take Vout from the newest error sample, which needs the error LSB in reference codes as a setting and one more pipeline stage in front of the slope multipliers. The window is taken from the raw error sample, one-sided, so the rail is back in it at the first sample within PG_WIN. Listed as an open weakness.
+     - Not fixed. The cure is to take Vout from the newest error sample, which needs the error LSB in reference codes as a setting and one more pipeline stage in front of the slope multipliers. The window is taken from the raw error sample, one-sided, so the rail is back in it at the first sample within PG_WIN. Listed as an open weakness.
      - None yet.
    * - DR-72
      - PERIOD 112, DT_LH 4, ADC_LAT 12. A deferred start 20 clocks after a 4-clock pulse found as its newest sample one strobed in the previous cycle's DT_LH, off-time and with the right id, so the prediction started from the current before that pulse and cut about 4 clocks late.
