@@ -1363,8 +1363,10 @@
       int all = (1 << num_phases) - 1;
       int periods[3] = '{450, 997, 240};
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
-      // The offsets of each PHASE_EN mask are the subject, so the mask stays fixed
+      // The offsets of each PHASE_EN mask are the subject, so the mask stays fixed, and
+      // the release brake stays off because its kill holds back the starts being measured
       cfg.auto_phase = 0;
+      cfg.release_th = 0;
       env.plant.iload = 4.0;
       reset_dut();
       apply_settings();

@@ -68,12 +68,12 @@ Figures come from the make target named with them, on the default build unless a
 | what | target | measured | target that measured it |
 | --- | --- | --- | --- |
 | truncation latency, confirming sample's valid to `hs_on` low | at most 6 clocks | 5 clocks on every phase at 300 kHz, 1 MHz and 4 MHz, at all 18 builds and three seeds of the default build | `make test`, `make coverage` (`top.latency*`) |
-| knee within 2 samples / false truncations, every build but the 8-bit ones | 98% / 0.1% | 99.94% to 100% / at most 1 false cut per run (0.048%) in the simulator; under Verilator `detection`, `detection_p2` and `detection_p8s12w8` 100% with no false cut under Verilator | `make test`, `make coverage` (`top.detection*`) |
-| the same at 8-bit samples | 98% / 0.1% | s8 68.03% / 0 false, p2s8w4 91.20% / 0 false in the simulator (s8 82.88% / 0 false under Verilator under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
+| knee within 2 samples / false truncations, every build but the 8-bit ones | 98% / 0.1% | 99.94% to 100% / at most 1 false cut per run (0.048%) in the simulator, 100% / no false cut at every such build under Verilator | `make test`, `make coverage` (`top.detection*`) |
+| the same at 8-bit samples | 98% / 0.1% | s8 68.03% / 0 false, p2s8w4 91.20% / 0 false in the simulator (s8 83.91% / 0 false, p2s8w4 96.09% / 0 false under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
 | best detection at 0.1% false that any decision of the required form reaches at 8-bit samples, Vin 7 V to 8 V | 98% | 89.09% to 95.27% per recorded run, 89.88% at the Vin of `detection_s8`; one setting over the whole Vin range at best 82.59% | `dv/scripts/detect_bound.py` on streams recorded with `+SAT_DUMP` (design review, "Decision bound at 8-bit samples") |
 | peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating pulse cut | 0 saturated pulses uncut, 6 and 8 phases, both simulators | `make test`, `make coverage` (`top.peak_fallback*`) |
 | pre-check cut against the plant's own crossing of the limit, DIODE at the board's drop, noiseless samples | at most one clock early, never late | 12 V: 0 or 1 clock early at 300 kHz, 1 MHz and 4 MHz, none late; 5 V: up to 2 clocks early at 300 kHz and up to 3 at 1 MHz where the rail sags, one cut of 958 one clock late at 300 kHz under Verilator; not met at 5 V | `make test`, `make coverage` (`top.precheck_position_*`) |
-| regulation through cuts, 18 A step with every knee at 7 A (0.75 V), and the same at 4 MHz (0.55 V) and 300 kHz | 0.750 V within 10 mV, `pgood` held | mean after the step 0.7501 V, 0.5524 V and 0.7529 V, `pgood` held, in the simulator; the Verilator runs are those of `make coverage` | `make test`, `make coverage` (`top.regulate_trunc*`) |
+| regulation through cuts, 18 A step with every knee at 7 A (0.75 V), and the same at 4 MHz (0.55 V) and 300 kHz | 0.750 V within 10 mV, `pgood` held | mean after the step 0.7501 V, 0.5524 V and 0.7529 V, `pgood` held, in the simulator, and the same three pass under Verilator | `make test`, `make coverage` (`top.regulate_trunc*`) |
 | frequency change through shadow registers with a detection pending, 300 kHz to 4 MHz and back | no UVP, regulates | regulates both ways (0.7507 V and 0.7520 V at 300 kHz after the change) | `make test`, `make coverage` (`top.freq_change_pending`, `top.freq_pending_down`) |
 | current balance, 30% load or more, 200 cycles after a step, inductors spread 20%, 2 to 8 phases, 300 kHz to 4 MHz | within 5% of the mean | worst 3.35% (300 kHz), at most 0.20% at 1 MHz and 4 MHz | `make test`, `make coverage` (`top.balance_step*`) |
 | balance law against an independent re-derivation from the specification | no difference | 0 differences in every frame of the balance and shed tests | `make test`, `make coverage` (post step of `top.balance_step*`, `balance_mask`, `shed_hold*`) |
@@ -86,13 +86,13 @@ Figures come from the make target named with them, on the default build unless a
 | DVFS ramps 0.55 V to 0.9 V with feed-forward, 12 A | within 32 mV, `pgood` held | 11.9 mV at PERIOD 112, inside at every period | `make test`, `make coverage` (`top.dvfs_track`) |
 | the same ramps at PERIOD 112 with a 1 S load only | within 32 mV, `pgood` held | 45.2 mV, `pgood` falls; not met | `make test`, `make coverage` (`top.dvfs_light`) |
 | invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded); the cover task of the shadow proof reaches a commit, its copy and its activation at the first wrap | `make formal` |
-| line and branch coverage of the RTL | 90% with every cover point | see the test plan, section Coverage | `make coverage` |
+| line and branch coverage of the RTL | 90% with every cover point | 99.7% of lines (2,321 of 2,327), 98.2% of branch arms (727 of 740), all 41 cover points hit | `make coverage` |
 | planted faults (deliberate test bugs, applied to copies) | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent with eqy and waived; each row found by text unique in its file | `make mutants` |
 | synthesis at 450 MHz, ASAP7 slow corner | no negative slack | 109,671 cells, met with 17 ps to spare by the layout estimate | `make synth` |
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
 | synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7501 V after the step), `sat_min_on` and `detection` (1,667 of 1,667 knees within 2 samples, no false cut) pass | `make gls` |
-| the whole check on 8 cores | near half an hour | lint on 18 builds, elab, formal, 300 tests passed with 0 failed and 20 known, 30 planted faults passed | `make check` |
+| the whole check on 8 cores | near half an hour | not timed as one run in this revision: lint on 18 builds, elab and formal passed, `make test` 300 passed and 0 failed (20 listed known issues), `make mutants` 30 passed, and `make coverage` ran its tests in 1,562 s on a loaded machine, where two waivers whose lines had moved and `top.start_offsets` failed and were then mended | `make check` |
 
 The routed top from `make pnr`, on the RTL of this revision (slack in ps against the 2,222 ps clock, with the parasitics extracted from the layout; WC is the slow corner, BC the fast one; cells and area without tap and filler cells). Hold is timed with 20 ps of clock uncertainty and setup with 50 ps, for the reason `syn/fg_top.sdc` gives.
 
