@@ -88,7 +88,7 @@ Figures come from the make target named with them, on the default build unless a
 | invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded); the cover task of the shadow proof reaches a commit, its copy and its activation at the first wrap | `make formal` |
 | line and branch coverage of the RTL | 90% with every cover point | 99.7% of lines (2,321 of 2,327), 98.2% of branch arms (727 of 740), all 41 cover points hit | `make coverage` |
 | planted faults (deliberate test bugs, applied to copies) | at most 2 survivors waived | 30 drawn, 28 caught, 2 proved equivalent with eqy and waived; each row found by text unique in its file | `make mutants` |
-| synthesis at 450 MHz, ASAP7 slow corner | no negative slack | 109,671 cells, met with 17 ps to spare by the layout estimate | `make synth` |
+| synthesis at 450 MHz, ASAP7 slow corner | no negative slack | 109,820 cells, met with 17 ps to spare by the layout estimate | `make synth` |
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
 | synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7501 V after the step), `sat_min_on` and `detection` (1,667 of 1,667 knees within 2 samples, no false cut) pass | `make gls` |
@@ -98,9 +98,9 @@ The routed top from `make pnr`, on the RTL of this revision (slack in ps against
 
 | cells | of them hold buffers | area (um2) | utilization | setup WC | hold WC | setup BC | hold BC |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| 119,007 | 6,626 | 16,600.0 | 47.9% | 189.4 | 55.1 | 643.8 | 14.7 |
+| 120,082 | 7,351 | 16,686.1 | 48.1% | 151.6 | 57.9 | 643.3 | 17.9 |
 
-All 131,607 signal nets are routed and the router reports no DRC violation and no antenna net.
+All 132,693 signal nets are routed and the router reports no DRC violation and no antenna net.
 
 ## Known issues
 
