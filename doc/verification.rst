@@ -643,7 +643,7 @@ freq_pending_down    simulator  pass                                   300 kHz 0
                      Verilator  pass                                   300 kHz 0.7516                1 cut pending, 0.7253 to 0.7907 V
 ===================  =========  =====================================  ============================  =====================================================
 
-After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. ``regulate_trunc`` and ``regulate_trunc_4m`` still fail their first check. The bench's rail settings start with MIN_PHASES 2 and SS_INTERVAL 48 without the taper, so soft start runs on two phases whose currents pass the knee, and the pre-check cuts them before the step. The specification recommends MIN_PHASES 3, which the bench does not use yet. The highest phase current after the step is 12.2 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
+After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. All three pass in both simulators on the recommended settings, MIN_PHASES half the built phases included. The highest phase current after the step is 12.2 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
 
 ``precheck_commit`` looks at the first 4 MHz pulse of every phase after a commit from 300 kHz to 4 MHz that lowers the knee to 5 A under 22.7 A. At the activation the phase currents lie anywhere on the 15.6 A ripple of the 300 kHz cycle. In the simulator (``make test TESTS=top.precheck_commit``) two of the six first pulses reached the knee, and the pre-check, which makes its request without the off-time fall in the first cycle after an activation, cut both. The rail then held 0.7492 V at 4 MHz. With the earlier rule, which made no pre-check in that cycle, the same two pulses ran uncut from 6.22 A to 7.38 A and from 8.87 A to 10.03 A.
 
