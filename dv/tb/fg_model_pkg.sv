@@ -1161,22 +1161,19 @@ package fg_model_pkg;
       return ((p - adc_lat) % 4 + 4) % 4;
     endfunction
 
+    // Newest Vin code whose valid came in clock last or earlier, none before any
+    function longint newest_vin(longint last, longint none);
+      for (int i = vin_at.size() - 1; i >= 0; i--) if (vin_at[i] <= last) return vin_val[i];
+      return none;
+    endfunction
+
     // Expected slope of phase p as seen in clock c
     function longint expected_slope(int p, longint c);
       fg_model_set s;
-      longint vin, vr, diff, e;
-      int idx;
-      s   = active_at(c - EXP_SLOPE_LAT);
-      vin = 0;
-      for (int i = vin_at.size() - 1; i >= 0; i--) begin
-        if (vin_at[i] <= c - EXP_SLOPE_LAT) begin
-          vin = vin_val[i];
-          break;
-        end
-      end
-      idx  = vref_hist.size() - 1 - EXP_SLOPE_LAT;
-      vr   = (idx >= 0) ? vref_hist[idx] : 0;
-      diff = vin - ((vr * s.vref_scale) >>> 10);
+      longint vin, diff, e;
+      s    = active_at(c - EXP_SLOPE_LAT);
+      vin  = newest_vin(c - EXP_SLOPE_LAT, 0);
+      diff = vin - ref_codes(s);
       if (diff < 0) diff = 0;
       e = (diff * s.inv_l[p]) >>> 12;
       if (e > 32767) e = 32767;
@@ -2080,14 +2077,8 @@ package fg_model_pkg;
     function longint rise_slope(int p, longint c);
       fg_model_set s;
       longint vin, diff, product;
-      s   = active_at(c - EXP_SLOPE_LAT);
-      vin = 0;
-      for (int i = vin_at.size() - 1; i >= 0; i--) begin
-        if (vin_at[i] <= c - EXP_SLOPE_LAT) begin
-          vin = vin_val[i];
-          break;
-        end
-      end
+      s    = active_at(c - EXP_SLOPE_LAT);
+      vin  = newest_vin(c - EXP_SLOPE_LAT, 0);
       diff = vin - ref_codes(s);
       if (diff < 0) diff = 0;
       product = (diff * s.inv_l[p] + 1023) >>> 10;
@@ -2452,12 +2443,7 @@ package fg_model_pkg;
       end
       if ((now - first_clock) % 32 == 0) begin
         longint value = 0;
-        for (int i = vin_at.size() - 1; i >= 0; i--) begin
-          if (vin_at[i] < now) begin
-            vin = vin_val[i];
-            break;
-          end
-        end
+        vin = newest_vin(now - 1, -1);
         if (vin > 0) begin
           value = (longint'(act.vref_scale) * 65536) / vin;
           if (value > (1 << 20) - 1) value = (1 << 20) - 1;
@@ -2485,13 +2471,7 @@ package fg_model_pkg;
     function void preload_take();
       longint vin, r, d0, q, lead;
       if (seq == SEQ_SOFT_START && seq_last != SEQ_SOFT_START) begin
-        vin = -1;
-        for (int i = vin_at.size() - 1; i >= 0; i--) begin
-          if (vin_at[i] < now) begin
-            vin = vin_val[i];
-            break;
-          end
-        end
+        vin = newest_vin(now - 1, -1);
         r = (longint'(vref) * act.vref_scale) >>> 10;
         if (vin < 0 || r == 0 || vin <= r) d0 = 0;
         else begin
@@ -2764,8 +2744,7 @@ package fg_model_pkg;
 
     // Newest Vin code whose valid came before this clock, zero before any
     function longint balance_vin();
-      for (int i = vin_at.size() - 1; i >= 0; i--) if (vin_at[i] < now) return vin_val[i];
-      return 0;
+      return newest_vin(now - 1, 0);
     endfunction
 
     // Frame at W over the balancing set: phases in the mask with a cycle
