@@ -165,7 +165,9 @@ offset   name          fields                                                   
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
 0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
-0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes                  0
+0x0B8    DISCHARGE     [13:0] NEG_LIMIT, current                                   0
+0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes;                 0, 0
+                       [23:16] ERR_SCALE, reference codes per error LSB (Q4.4)
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
 0x0D8    BAL_KI        [7:0] BAL_KI, integral balance gain                         0
 0x0E0    COEF_B        six words, as COEF_A                                        0

@@ -70,6 +70,8 @@ package fg_pkg;
   localparam int INV_L_SHIFT = 12;
   localparam int VREF_SCALE_W = 12;  // unsigned Q2.10
   localparam int VREF_SCALE_FRAC = 10;
+  localparam int ERR_SCALE_W = 8;  // unsigned Q4.4, reference codes per error LSB
+  localparam int ERR_SCALE_FRAC = 4;
   localparam int BASE_W = 16;  // baseline and correction, Q.4
   localparam int PERSIST_W = 3;
   localparam int SHIFT_W = 3;
@@ -132,6 +134,7 @@ package fg_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_HICCUP = 12'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_PGOOD = 12'h098;
   localparam logic [APB_ADDR_W-1:0] ADDR_SAT_MARGIN = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_DISCHARGE = 12'h0B8;
   localparam logic [APB_ADDR_W-1:0] ADDR_PRECHECK = 12'h0BC;
 
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_SAMPLE_ERR = 12'h0A0;
@@ -255,6 +258,7 @@ package fg_pkg;
     logic [VREF_SCALE_W-1:0]    vref_scale;
     logic [MARGIN_W-1:0]        slope_margin;
     logic [VIN_W-1:0]           diode;
+    logic [ERR_SCALE_W-1:0]     err_scale;
     // Voltage loop
     logic                  coef_sel;
     logic                  nl_en;
@@ -290,6 +294,7 @@ package fg_pkg;
     logic                  pre_track;
     logic [CUR_MAX_W-1:0]  ocp_limit;
     logic [DEB_W-1:0]      ocp_deb;
+    logic [CUR_MAX_W-1:0]  neg_limit;
     logic [HICCUP_W-1:0]   hiccup_time;
     logic [RETRY_W-1:0]    retry_max;
     logic [PG_W-1:0]       pg_win;

@@ -78,6 +78,7 @@ module fg_regs
   localparam logic [WORD_W-1:0] W_HICCUP = ADDR_HICCUP[7:2];
   localparam logic [WORD_W-1:0] W_PGOOD = ADDR_PGOOD[7:2];
   localparam logic [WORD_W-1:0] W_SAT_MARGIN = ADDR_SAT_MARGIN[7:2];
+  localparam logic [WORD_W-1:0] W_DISCHARGE = ADDR_DISCHARGE[7:2];
   localparam logic [WORD_W-1:0] W_PRECHECK = ADDR_PRECHECK[7:2];
   localparam logic [WORD_W-1:0] W_CNT_FIRST = ADDR_CNT_SAMPLE_ERR[7:2];
   localparam logic [WORD_W-1:0] W_COEF_A = ADDR_COEF_A[7:2];
@@ -110,6 +111,7 @@ module fg_regs
     if (word <= W_DUTY) return 1'b1;
     if (word >= W_PERIOD && word <= W_PGOOD) return 1'b1;
     if (word == W_SAT_MARGIN) return 1'b1;
+    if (word == W_DISCHARGE) return 1'b1;
     if (word == W_PRECHECK) return 1'b1;
     if (word >= W_CNT_FIRST && word <= W_CNT_LAST) return 1'b1;
     if (word >= W_COEF_A && word <= W_COEF_A_LAST) return 1'b1;
@@ -391,6 +393,11 @@ module fg_regs
         W_PRECHECK: begin
           word = merge(global_view[W_PRECHECK], pwdata, byte_mask);
           prog_d.diode = word[VIN_W-1:0];
+          prog_d.err_scale = word[16+:ERR_SCALE_W];
+        end
+        W_DISCHARGE: begin
+          word = merge(global_view[W_DISCHARGE], pwdata, byte_mask);
+          prog_d.neg_limit = CUR_MAX_W'($signed(word[CUR_W-1:0]));
         end
         default: begin
           for (int k = 0; k < COEF_WORDS; k++) begin
@@ -688,7 +695,8 @@ module fg_regs
     global_view[W_PGOOD] = {16'h0, prog_q.pg_deb, prog_q.pg_win};
     global_view[W_BAL_KI] = 32'(prog_q.bal_ki);
     global_view[W_SAT_MARGIN] = 32'(prog_q.slope_margin);
-    global_view[W_PRECHECK] = 32'(prog_q.diode);
+    global_view[W_DISCHARGE] = 32'(prog_q.neg_limit);
+    global_view[W_PRECHECK] = {8'h0, prog_q.err_scale, 4'h0, prog_q.diode};
 
     for (int k = 0; k < NUM_COUNTERS; k++) global_view[W_CNT_FIRST+WORD_W'(k)] = 32'(count_q[k]);
     global_view[W_COEF_A+0] = 32'($unsigned(prog_q.coef_a.b0));

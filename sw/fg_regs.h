@@ -41,6 +41,7 @@
 #define FG_HICCUP               0x094u
 #define FG_PGOOD                0x098u
 #define FG_SAT_MARGIN           0x09Cu
+#define FG_DISCHARGE            0x0B8u
 #define FG_PRECHECK             0x0BCu
 
 /* Event counters; any write clears */
@@ -208,6 +209,12 @@
 /* PRECHECK: body-diode drop through DT_LH, Vin codes */
 #define FG_DIODE_SHIFT          0
 #define FG_DIODE_MASK           0xFFFu
+#define FG_ERR_SCALE_SHIFT      16
+#define FG_ERR_SCALE_MASK       0xFFu
+
+/* DISCHARGE: negative current that ends the OVP discharge */
+#define FG_NEG_LIMIT_SHIFT      0
+#define FG_NEG_LIMIT_MASK       0x3FFFu
 
 /* Currents are 14-bit fields, sign-extended from the trimmed-current width */
 #define FG_CURRENT_MASK         0x3FFFu
@@ -329,6 +336,7 @@
 #define FG_HICCUP_RESET         0x00030400u
 #define FG_PGOOD_RESET          0x00001010u
 #define FG_SAT_MARGIN_RESET     0x00000018u
+#define FG_DISCHARGE_RESET      0x00000000u
 #define FG_PRECHECK_RESET       0x00000000u
 #define FG_GAIN_RESET           0x00000800u
 #define FG_OFFSET_RESET         0x00000000u

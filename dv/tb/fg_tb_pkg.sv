@@ -1312,6 +1312,8 @@ package fg_tb_pkg;
     bit ss_taper = 0;
     bit pre_track = 0;
     int diode = 0;
+    int err_scale = 0;
+    int neg_limit = 0;
     int ocp_limit = 'h1FFF;
     int ocp_deb = 4;
     int hiccup_time = 1024;
@@ -1368,7 +1370,8 @@ package fg_tb_pkg;
         "VPROT":
         return 32'((int'(pre_track) << 29) | (int'(ss_taper) << 28) | (release_th << 20) |
                    (vdeb << 16) | (uvp_th << 8) | ovp_th);
-        "PRECHECK": return 32'(diode);
+        "PRECHECK": return 32'((err_scale << 16) | diode);
+        "DISCHARGE": return 32'(neg_limit & 'h3FFF);
         "OCP": return 32'((ocp_deb << 16) | (ocp_limit & 'h3FFF));
         "HICCUP": return 32'((retry_max << 16) | hiccup_time);
         "PGOOD": return 32'((pg_deb << 8) | pg_win);
@@ -1682,7 +1685,8 @@ package fg_tb_pkg;
       if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
       // Written only when changed, so the other tests keep their APB timing
       if (cfg.slope_margin != 'h18) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
-      if (cfg.diode != 0) regs.write_addr(ADDR_PRECHECK, cfg.word("PRECHECK"));
+      if (cfg.diode != 0 || cfg.err_scale != 0) regs.write_addr(ADDR_PRECHECK, cfg.word("PRECHECK"));
+      if (cfg.neg_limit != 0) regs.write_addr(ADDR_DISCHARGE, cfg.word("DISCHARGE"));
       for (int k = 0; k < 6; k++) begin
         regs.write_addr(ADDR_COEF_A + 12'(4 * k), 32'(cfg.coef_a[k]) & 32'h00FF_FFFF);
         regs.write_addr(ADDR_COEF_B + 12'(4 * k), 32'(cfg.coef_b[k]) & 32'h00FF_FFFF);

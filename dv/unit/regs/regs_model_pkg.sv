@@ -175,7 +175,8 @@ package regs_model_pkg;
       add('h098, 'hFFFF, 'h1010);
       add('h0D8, 'hFF, 0);
       add('h09C, 'hFF, 'h18);
-      add('h0BC, 'hFFF, 0);
+      add('h0B8, 'h3FFF, 0, 1);
+      add('h0BC, 'hFF_0FFF, 0);
       for (int k = 0; k < 6; k++) begin
         add(addr_t'('h0C0 + 4 * k), 'hFF_FFFF, 0);
         add(addr_t'('h0E0 + 4 * k), 'hFF_FFFF, 0);
@@ -600,6 +601,8 @@ package regs_model_pkg;
       c.pg_deb = act['h098][15:8];
       c.slope_margin = act['h09C][7:0];
       c.diode = act['h0BC][11:0];
+      c.err_scale = act['h0BC][23:16];
+      c.neg_limit = act['h0B8][13:0];
       c.coef_a.b0 = act['h0C0][23:0];
       c.coef_a.b1 = act['h0C4][23:0];
       c.coef_a.b2 = act['h0C8][23:0];

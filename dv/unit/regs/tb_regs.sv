@@ -401,6 +401,7 @@ module tb_regs;
     expected[ADDR_PGOOD] = 'h1010;
     expected[ADDR_SAT_MARGIN] = 'h18;
     expected[ADDR_PRECHECK] = 0;
+    expected[ADDR_DISCHARGE] = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       expected[phase_reg(p, PH_GAIN)] = 'h800;
       expected[phase_reg(p, PH_KNEE_INIT)] = 'h1FFF;
