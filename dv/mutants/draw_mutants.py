@@ -45,10 +45,13 @@ SKIP_START = ("localparam", "parameter", "import", "module", "input", "output", 
               "for (", "end", "begin", "default", ".")
 
 
-def candidates(unit):
+def candidates(unit, block=None):
+    """Fault sites of a unit, or of one block of lines (file, first, last) in it."""
     rows = []
     for path in sorted((ROOT / "rtl").glob(f"fg_{unit}*.sv")):
         if path.name.endswith(("_if.sv", "_pkg.sv")):
+            continue
+        if block and path.relative_to(ROOT).as_posix() != block[0]:
             continue
         block = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -59,6 +62,8 @@ def candidates(unit):
             stripped = code.strip()
             # Reset branches are left out: every test kills them at once
             if not stripped or stripped.startswith(SKIP_START) or "rst_n" in code:
+                continue
+            if block and not block[1] <= number <= block[2]:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             for name, pattern, _ in OPERATORS:
@@ -96,7 +101,9 @@ def shuf(items, count, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("plan", nargs="+", help="unit:control:data, e.g. satdet:3:2")
+    parser.add_argument("plan", nargs="+",
+                        help="unit:control:data, e.g. satdet:3:2, or unit:control:data:file:first-last "
+                             "to draw from one block of lines of that file")
     parser.add_argument("--seed", default="forging")
     options = parser.parse_args()
 
@@ -109,11 +116,16 @@ def main():
 
     added = []
     for item in options.plan:
-        unit, control, data = item.split(":")
-        pool = candidates(unit)
+        unit, control, data, *where = item.split(":")
+        block = None
+        if where:
+            first, last = where[1].split("-")
+            block = (where[0], int(first), int(last))
+        pool = candidates(unit, block)
+        salt = f"{unit}-{where[0]}-{where[1]}" if block else unit
         for kind, wanted in (("control", int(control)), ("data", int(data))):
             picked = 0
-            for pick in shuf([c for c in pool if c.endswith(":" + kind)], 10**6, f"{options.seed}-{unit}-{kind}"):
+            for pick in shuf([c for c in pool if c.endswith(":" + kind)], 10**6, f"{options.seed}-{salt}-{kind}"):
                 if picked == wanted:
                     break
                 file, number, operator, _ = pick.split(":")
