@@ -164,7 +164,8 @@ offset   name          fields                                                   
 0x090    OCP           [13:0] OCP_LIMIT, [19:16] OCP_DEB                           0x1FFF, 4
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
-0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
+0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4);                  0x18, 0
+                       [11:8] FIT, longest slope fit in samples
 0x0B8    DISCHARGE     [13:0] NEG_LIMIT, current                                   0
 0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes;                 0, 0
                        [23:16] ERR_SCALE, reference codes per error LSB (Q4.4)
@@ -294,12 +295,19 @@ Saturation detection
 Window and fit
 ~~~~~~~~~~~~~~
 
-The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. A blanked or off-time sample of the phase ends the window, so the next post-blanking sample starts a new one at n = 0 even when its cycle id has come round again after 16 starts without post-blanking samples (pulses cancelled by the pre-check, for example). The window of sample n holds the newest ``m = min(n + 1, WINDOW)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest. Decisions are made from n = 3 on. With the integer weights
+The post-blanking samples of one on-time of phase p are numbered n = 0, 1, 2 and so on in arrival order. A drop marker of the phase restarts the numbering, and a sample whose cycle id differs from the window's starts a new window. A blanked or off-time sample of the phase ends the window, so the next post-blanking sample starts a new one at n = 0 even when its cycle id has come round again after 16 starts without post-blanking samples (pulses cancelled by the pre-check, for example). The window of sample n holds the newest ``m = min(n + 1, M)`` samples, ``x_0`` oldest to ``x_(m-1)`` newest, where M is the cycle's fit length:
+
+- ``M = WINDOW`` when FIT is 0 to 3 (the reset value 0 leaves the fit as long as the window);
+- ``M = min(FIT, WINDOW)`` when FIT is 4 to 15.
+
+FIT is latched at the start with the other detection settings, so every sample of a cycle uses the same M. Decisions are made from n = 3 on. With the integer weights
 
 - slope ``w_k = 2k - (m - 1)``, normalizer ``N_m = m (m^2 - 1) / 6`` (10, 20, 35, 56, 84 for m = 4 to 8),
 - quadratic ``q_k``: (1 -1 -1 1), (2 -1 -2 -1 2), (5 -1 -4 -4 -1 5), (5 0 -3 -4 -3 0 5), (7 1 -3 -5 -5 -3 1 7), normalizer ``NQ_m`` = 4, 14, 56, 84, 168,
 
 the sums are ``S = sum(w_k x_k)`` and ``Q = sum(q_k x_k)``. The fitted slope is ``S / N_m`` LSB per sample and the quadratic coefficient is ``Q / NQ_m``. The Q.4 slope readout is ``floor((S * R_m + 32768) / 65536)`` with ``R_m`` = 104858, 52429, 29959, 18725, 12483, and it is within one LSB of a floating-point least-squares fit of the same samples.
+
+Every figure of a sample is taken over its own m samples: S, Q, N_m, NQ_m, R_m and the slope readout here, and D_m of the ratio test and NQ_m of the curvature test below. With WINDOW 6 and FIT 4, for example, samples n = 3 to 5 and every later one are all decided on a fit over their newest four samples, with ``w = (-3 -1 1 3)``, N_4 = 10, D_4 = 16 and the curvature weights (1 -1 -1 1). The early slope F (see Baseline) is taken at n = 3, where m is 4 whatever FIT is. The persistence run and the recency span of the curvature test below count decision samples and do not change with FIT, and the span stays ``PERSIST + WINDOW - 1`` with the built WINDOW.
 
 Baseline
 ~~~~~~~~
@@ -342,7 +350,13 @@ Software chooses RATIO by WINDOW and SLOPE_MARGIN by the sense noise, because th
 
 The noise is then left to the margin term, which is largest where the fit is shortest. SLOPE_MARGIN is set to about 2.4 standard deviations of the four-sample slope for the board's own sense noise, so 0x18 for ±2 LSB.
 
-At a coarse sense scale RATIO no longer lifts the threshold clear of the noise, so the margin term has to do it alone. Let h be the healthy slope at the board's lowest Vin, in LSB per sample. Where ``(RATIO - 16) * h / 16`` is below one third of an LSB per sample, SLOPE_MARGIN is raised to about 3.5 standard deviations of the four-sample slope, which is 0x24 for ±2 LSB. For example, an 8-bit sense of 100 mA per LSB on a 150 nH phase from 7 V to 1.1 V has h = 3.5. At WINDOW 6 (RATIO 0x11) RATIO adds only 0.22 LSB per sample, so SLOPE_MARGIN is 0x24. At WINDOW 4 (RATIO 0x13) it adds 0.66, and 0x18 stays. At 10 bits h is 14 and 0x18 stays at every window. The higher margin costs detection of the weakest knees, because at such a scale a knee of 1.6 cannot be told from noise within two samples at 0.1% false (see the design review, section "Decision bound at 8-bit samples").
+At a coarse sense scale RATIO no longer lifts the threshold clear of the noise, so the margin term has to do it, and a long fit then lags a knee by more than the margin leaves room for. Let h be the healthy slope at the board's lowest Vin, in LSB per sample, and sigma_4 the standard deviation of the four-sample slope for the board's sense noise, in LSB per sample (``sqrt(u (u + 1) / 15)`` for noise spread evenly over the integers from -u to u LSB, so 0.632 for ±2 LSB). The scale is coarse where ``(RATIO - 16) * h / 16`` is below one third of an LSB per sample, with RATIO by WINDOW as above. There the settings are:
+
+- FIT = 4, so every decision uses a fit over the newest four samples;
+- ``SLOPE_MARGIN = round(48 * sigma_4)``, about 3 standard deviations, which is 0x1E for ±2 LSB;
+- RATIO keeps its value by WINDOW.
+
+Elsewhere FIT stays 0 and SLOPE_MARGIN is set as in the paragraph before. For example, an 8-bit sense of 100 mA per LSB on a 150 nH phase from 7 V to 1.1 V has h = 3.5. At WINDOW 6 (RATIO 0x11) RATIO adds only 0.22 LSB per sample, so the scale is coarse and FIT is 4 with SLOPE_MARGIN 0x1E. At WINDOW 4 (RATIO 0x13) it adds 0.66, so FIT stays 0 and SLOPE_MARGIN 0x18. At 10 bits h is 14, and FIT 0 and 0x18 hold at every window. RATIO is not raised to 0x13 with the shorter fit, because it would lift the threshold with the healthy slope and lose knees at high Vin, while the noise that the margin holds back does not grow with Vin. Together RATIO 0x11 and 0x1E lift the four-sample threshold by 2.1 LSB per sample at the lowest Vin, close to the 2.2 of WINDOW 4 with its own settings. Even so, at such a scale a knee of 1.6 cannot be told from noise within two samples at 0.1% false in 98% of cycles (see the design review, section "Decision bound at 8-bit samples").
 
 Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
 
@@ -782,7 +796,7 @@ MIN_PHASES is half the built phases because the compensator sets are designed fo
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW, and SLOPE_MARGIN and FIT, which follow the sense scale, all three as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
 
