@@ -329,13 +329,15 @@ def sweep(table, window, report):
 def settings(runs, window, options):
     """Worst run's figures for every RATIO and SLOPE_MARGIN of one decision rule."""
     fit = options.fit or window
+    # The curvature test's recency span follows the window, or the capped fit with --span-fit
+    span = fit if options.span_fit else window
     ratios = np.arange(8, 49)
     margins = np.arange(0, 81, 2)
     tables = [Table([run], window) for run in runs]
     if options.ratio:
         for run, table in zip(runs, tables):
             recent = curv_recent(table, fit, options.curv_min / 16.0,
-                                 options.persist + window - 1)
+                                 options.persist + span - 1)
             u = persisted(ratio_score(table, fit, options.margin / 16.0), table.valid,
                           options.persist)
             u = np.where(recent, u, -np.inf)
@@ -346,7 +348,7 @@ def settings(runs, window, options):
     worst_rate = np.ones((len(margins), len(ratios)))
     worst_false = np.zeros((len(margins), len(ratios)))
     for table in tables:
-        recent = curv_recent(table, fit, options.curv_min / 16.0, options.persist + window - 1)
+        recent = curv_recent(table, fit, options.curv_min / 16.0, options.persist + span - 1)
         for i, margin in enumerate(margins):
             u = persisted(ratio_score(table, fit, margin / 16.0), table.valid, options.persist)
             u = np.where(recent, u, -np.inf)
@@ -356,7 +358,7 @@ def settings(runs, window, options):
     ok = worst_false <= options.limit
     order = np.argsort(-np.where(ok, worst_rate, -1).ravel())[:8]
     print(f"{len(runs)} runs, window {window}, fit {fit}, CURV_MIN {options.curv_min}, "
-          f"PERSIST {options.persist}")
+          f"PERSIST {options.persist}, curvature span {options.persist + span - 1}")
     for flat in order:
         i, j = divmod(flat, len(ratios))
         print(f"  RATIO 0x{ratios[j]:02x} SLOPE_MARGIN 0x{margins[i]:02x}: worst "
@@ -369,6 +371,8 @@ def main():
     parser.add_argument("mode", choices=["check", "bound", "settings"])
     parser.add_argument("--fit", type=int, default=0,
                         help="settings: longest fit, the window when 0")
+    parser.add_argument("--span-fit", action="store_true",
+                        help="settings: curvature recency over PERSIST + fit - 1 samples")
     parser.add_argument("--curv-min", type=int, default=4)
     parser.add_argument("--persist", type=int, default=1)
     parser.add_argument("--ratio", type=lambda text: int(text, 0), default=0,
