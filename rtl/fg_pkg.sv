@@ -64,6 +64,7 @@ package fg_pkg;
   localparam int RATIO_W = 8;  // unsigned Q4.4
   localparam int CURV_W = 8;  // unsigned Q4.4, LSB per sample squared
   localparam int MARGIN_W = 8;  // unsigned Q4.4, LSB per sample
+  localparam int FIT_W = 4;  // longest slope fit, samples
   localparam int SLOPE_W = 18;  // signed Q13.4, LSB per sample
   localparam int SLOPE_FRAC = 4;
   localparam int INV_L_W = 16;
@@ -257,6 +258,7 @@ package fg_pkg;
     logic [BASE_W-1:0]          base_bound;
     logic [VREF_SCALE_W-1:0]    vref_scale;
     logic [MARGIN_W-1:0]        slope_margin;
+    logic [FIT_W-1:0]           fit;
     logic [VIN_W-1:0]           diode;
     logic [ERR_SCALE_W-1:0]     err_scale;
     // Voltage loop

@@ -389,6 +389,7 @@ module fg_regs
         W_SAT_MARGIN: begin
           word = merge(global_view[W_SAT_MARGIN], pwdata, byte_mask);
           prog_d.slope_margin = word[MARGIN_W-1:0];
+          prog_d.fit = word[8+:FIT_W];
         end
         W_PRECHECK: begin
           word = merge(global_view[W_PRECHECK], pwdata, byte_mask);
@@ -694,7 +695,7 @@ module fg_regs
     global_view[W_HICCUP] = {12'h0, prog_q.retry_max, prog_q.hiccup_time};
     global_view[W_PGOOD] = {16'h0, prog_q.pg_deb, prog_q.pg_win};
     global_view[W_BAL_KI] = 32'(prog_q.bal_ki);
-    global_view[W_SAT_MARGIN] = 32'(prog_q.slope_margin);
+    global_view[W_SAT_MARGIN] = {20'h0, prog_q.fit, prog_q.slope_margin};
     global_view[W_DISCHARGE] = 32'(prog_q.neg_limit);
     global_view[W_PRECHECK] = {8'h0, prog_q.err_scale, 4'h0, prog_q.diode};
 

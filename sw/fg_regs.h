@@ -202,9 +202,11 @@
 #define FG_BASE_SHIFT_SHIFT     24
 #define FG_BASE_SHIFT_MASK      0x7u
 
-/* SAT_MARGIN: LSB per sample at a four-sample fit, Q4.4 */
+/* SAT_MARGIN: margin in LSB per sample at a four-sample fit (Q4.4), longest fit in samples */
 #define FG_SLOPE_MARGIN_SHIFT   0
 #define FG_SLOPE_MARGIN_MASK    0xFFu
+#define FG_FIT_SHIFT            8
+#define FG_FIT_MASK             0xFu
 
 /* PRECHECK: body-diode drop through DT_LH, Vin codes */
 #define FG_DIODE_SHIFT          0

@@ -174,7 +174,7 @@ package regs_model_pkg;
       add('h094, 'hF_FFFF, 'h3_0400);
       add('h098, 'hFFFF, 'h1010);
       add('h0D8, 'hFF, 0);
-      add('h09C, 'hFF, 'h18);
+      add('h09C, 'hFFF, 'h18);
       add('h0B8, 'h3FFF, 0, 1);
       add('h0BC, 'hFF_0FFF, 0);
       for (int k = 0; k < 6; k++) begin
@@ -600,6 +600,7 @@ package regs_model_pkg;
       c.pg_win = act['h098][7:0];
       c.pg_deb = act['h098][15:8];
       c.slope_margin = act['h09C][7:0];
+      c.fit = act['h09C][11:8];
       c.diode = act['h0BC][11:0];
       c.err_scale = act['h0BC][23:16];
       c.neg_limit = act['h0B8][13:0];
