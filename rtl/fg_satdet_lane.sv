@@ -92,6 +92,7 @@ module fg_satdet_lane
     logic                    open;
     logic [CYC_W-1:0]        cyc;
     logic [NUM_W-1:0]        m;
+    logic [NUM_W-1:0]        m_following;
     logic                    decision;
     logic                    slope_en;
     logic                    run_ok;
@@ -118,6 +119,7 @@ module fg_satdet_lane
     logic                    curv_pass;
     logic                    confirm;
     logic                    teach;
+    logic [NUM_W-1:0]        fit_len;
     logic signed [SUM_W-1:0] s;
     logic signed [RCP_W-1:0] recip;
     logic signed [EXP_W+1:0] ec;
@@ -132,6 +134,7 @@ module fg_satdet_lane
     window_t                   win;
     logic [NUM_W-1:0]          n;
     logic [NUM_W-1:0]          m;
+    logic [NUM_W-1:0]          fit_len;
     logic                      found;
     logic                      slope;
     logic [RB_W-1:0]           ratio_base;
@@ -156,6 +159,7 @@ module fg_satdet_lane
     logic                    open;
     logic [CYC_W-1:0]        cyc;
     logic [NUM_W-1:0]        m;
+    logic [NUM_W-1:0]        m_following;
     logic                    decision;
     logic                    slope_en;
     logic                    run_ok;
@@ -312,25 +316,32 @@ module fg_satdet_lane
 
   assign m_less = thr_q.m - 1'b1;
 
-  // Ratio margin of the phase's next sample, whose window is one longer up to WINDOW
-  logic [NUM_W-1:0] m_following;
+  // Ratio margin of the phase's next sample, whose window is one longer up to the fit length
   logic [4:0] margin_scale;
   logic [MARGIN_W-1:0] margin_cycle;
   logic [MT_W-1:0] margin_term;
 
-  assign m_following  = (thr_q.m >= NUM_W'(WINDOW)) ? NUM_W'(WINDOW) : thr_q.m + 1'b1;
   assign margin_cycle = thr_q.margin;
   assign margin_term  = MT_W'(margin_cycle) * MT_W'(margin_scale);
 
   always_comb begin
     margin_scale = 5'(margin_weight(8));
     for (int size = 4; size < 8; size++) begin
-      if (m_following == NUM_W'(size)) begin
+      if (thr_q.m_following == NUM_W'(size)) begin
         margin_scale = 5'(margin_weight(size));
       end
     end
   end
   assign s_sum = SUM_W'(sample_current) * SUM_W'($signed({1'b0, m_less})) + thr_q.part;
+
+  // Fit length of the sample's cycle. FIT below 4 or at WINDOW and above leaves the whole
+  // window, and so does a cycle with no record.
+  logic [FIT_W-1:0] fit_cycle;
+  logic [NUM_W-1:0] fit_len;
+
+  assign fit_cycle = eq_a ? set_a.fit : eq_b ? set_b.fit : '0;
+  assign fit_len = (fit_cycle < FIT_W'(4) || fit_cycle >= FIT_W'(WINDOW)) ? NUM_W'(WINDOW)
+      : NUM_W'(fit_cycle);
 
   always_comb begin
     recip = RCP_W'(slope_recip(8));
@@ -359,6 +370,7 @@ module fg_satdet_lane
       p1.curv_pass <= curv_pass;
       p1.confirm <= fire && slope_hit;
       p1.teach <= teach_now;
+      p1.fit_len <= fit_len;
       p1.s <= s_sum;
       p1.recip <= recip;
       p1.ec <= (EXP_W + 2)'(eq_a ? set_a.expected : set_b.expected)
@@ -442,7 +454,7 @@ module fg_satdet_lane
   logic look_b;
 
   assign n_next = (win_next.n == '1) ? win_next.n : win_next.n + 1'b1;
-  assign m_next = (n_next >= NUM_W'(WINDOW - 1)) ? NUM_W'(WINDOW) : n_next + 1'b1;
+  assign m_next = (n_next >= p1.fit_len - 1'b1) ? p1.fit_len : n_next + 1'b1;
   // After a post-blanking sample the window holds the sample's own cycle, so the records are
   // looked up by p1.cyc rather than through the window update, which settles late
   logic [CYC_W-1:0] look_cyc;
@@ -499,6 +511,7 @@ module fg_satdet_lane
       p2.win <= win_next;
       p2.n <= n_next;
       p2.m <= m_next;
+      p2.fit_len <= p1.fit_len;
       p2.found <= look_a || look_b;
       p2.slope <= look_a ? newest[p1.slot].slope && newest[p1.slot].armed
           : previous[p1.slot].slope && previous[p1.slot].armed;
@@ -600,6 +613,7 @@ module fg_satdet_lane
       p3.open <= p2.win.open;
       p3.cyc <= p2.win.cyc;
       p3.m <= p2.m;
+      p3.m_following <= (p2.m >= p2.fit_len) ? p2.fit_len : p2.m + 1'b1;
       p3.decision <= p2.win.open && p2.n >= NUM_W'(3);
       p3.slope_en <= p2.win.open && p2.n >= NUM_W'(3) && p2.found && p2.slope;
       p3.run_ok <= 4'(p2.win.ratio_run) + 4'd1 >= 4'(p2.persist);
@@ -673,6 +687,7 @@ module fg_satdet_lane
       thr_q.open <= p3.open;
       thr_q.cyc <= p3.cyc;
       thr_q.m <= p3.m;
+      thr_q.m_following <= p3.m_following;
       thr_q.decision <= p3.decision;
       thr_q.slope_en <= p3.slope_en;
       thr_q.run_ok <= p3.run_ok;

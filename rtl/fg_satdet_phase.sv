@@ -140,6 +140,7 @@ module fg_satdet_phase
     fresh.lag = (FALL_CLK_W - 1)'(3) + (FALL_CLK_W - 1)'(active.adc_lat);
     fresh.ratio = active.ratio;
     fresh.margin = active.slope_margin;
+    fresh.fit = active.fit;
     fresh.curv_min = active.curv_min;
     fresh.persist = active.persist;
     fresh.backstop = active.peak_backstop;

@@ -36,6 +36,7 @@ package fg_satdet_pkg;
     logic [RB_W-1:0]           ratio_base;
     logic [RATIO_W-1:0]        ratio;
     logic [MARGIN_W-1:0]       margin;
+    logic [FIT_W-1:0]          fit;
     logic [CURV_W-1:0]         curv_min;
     logic [PERSIST_W-1:0]      persist;
     logic                      backstop;
