@@ -74,6 +74,9 @@ module tb_satdet_env
   int ratio;
   int curv_min;
   int slope_margin;
+  int fit;
+  int fit_every;
+  int capped_decisions;
   int persist;
   int backstop;
   int knee_shift;
@@ -132,6 +135,8 @@ module tb_satdet_env
     ratio = 'h18;
     curv_min = 'h04;
     slope_margin = 'h18;
+    fit = 0;
+    fit_every = 0;
     persist = 2;
     backstop = 0;
     knee_shift = 2;
@@ -207,6 +212,7 @@ module tb_satdet_env
     int base;
     int ratio;
     int margin;
+    int fit;
     int curv_min;
     int persist;
     bit backstop;
@@ -334,6 +340,12 @@ module tb_satdet_env
       7: return q7[k];
       default: return q8[k];
     endcase
+  endfunction
+
+  // Fit length M of the cycle, the whole window without a record
+  function automatic int fit_length(int p, int idx);
+    if (idx < 0 || rec[p][idx].fit < 4 || rec[p][idx].fit >= WINDOW) return WINDOW;
+    return rec[p][idx].fit;
   endfunction
 
   // Margin weight D_m of the specification
@@ -555,7 +567,8 @@ module tb_satdet_env
     curv_ok = 0;
     slope_ok = 0;
     if (n >= 3) begin
-      m = (n + 1 < WINDOW) ? n + 1 : WINDOW;
+      m = (n + 1 < fit_length(p, idx)) ? n + 1 : fit_length(p, idx);
+      if (m < n + 1 && m < WINDOW) capped_decisions++;
       s = 0;
       q = 0;
       for (int k = 0; k < m; k++) begin
@@ -831,6 +844,7 @@ module tb_satdet_env
         fresh.limit = knee_at_start[p] - sext(int'(cfg_bus.active.knee_margin), CUR_MAX_W);
         fresh.ratio = cfg_bus.active.ratio;
         fresh.margin = cfg_bus.active.slope_margin;
+        fresh.fit = cfg_bus.active.fit;
         fresh.curv_min = cfg_bus.active.curv_min;
         fresh.persist = cfg_bus.active.persist;
         fresh.backstop = cfg_bus.active.peak_backstop;
@@ -1190,6 +1204,12 @@ module tb_satdet_env
     if (ph_sagging) verr_code <= VERR_W'($urandom_range(16, 255));
     else verr_code <= VERR_W'(int'($urandom_range(0, 36)) - 20);
 
+    // FIT moved at random, taken by each cycle at its start
+    if (fit_every != 0 && !reset_now && t % fit_every == fit_every / 2) begin
+      cfg_now.fit = FIT_W'($urandom_range(0, 15));
+      cfg_bus.active <= cfg_now;
+    end
+
     // Commit activations that move KNEE_MARGIN and DIODE, active from the next clock
     cfg_bus.activate <= 1'b0;
     if (stale_every != 0 && !reset_now) begin
@@ -1216,6 +1236,7 @@ module tb_satdet_env
     c.ratio = RATIO_W'(ratio);
     c.curv_min = CURV_W'(curv_min);
     c.slope_margin = MARGIN_W'(slope_margin);
+    c.fit = FIT_W'(fit);
     c.persist = PERSIST_W'(persist);
     c.peak_backstop = backstop[0];
     c.knee_shift = SHIFT_W'(knee_shift);
@@ -1462,6 +1483,7 @@ module tb_satdet_env
     end
     checked_clocks = 0;
     pre_after_commit = 0;
+    capped_decisions = 0;
     pre_withheld_sample = 0;
     pre_negative = 0;
     seen_rise_clamp = 0;
@@ -1481,6 +1503,8 @@ module tb_satdet_env
       void'($value$plusargs("RATIO=%h", ratio));
       void'($value$plusargs("CURV_MIN=%h", curv_min));
       void'($value$plusargs("SLOPE_MARGIN=%h", slope_margin));
+      void'($value$plusargs("FIT=%d", fit));
+      void'($value$plusargs("FIT_EVERY=%d", fit_every));
       void'($value$plusargs("PERSIST=%d", persist));
       if (!$value$plusargs("DEBUG=%d", debug_level)) debug_level = 0;
       if ($value$plusargs("DUMP=%s", dump_name)) begin
@@ -1717,7 +1741,7 @@ module tb_satdet_env
         run_clocks = 150_000;
         budget = 160_000;
       end
-      "detect": begin
+      "detect", "fit": begin
         // RATIO by the specification's rule for the build's window
         period = 240;
         ratio = 16 + (48 * (3 * WINDOW - 5)) / (10 * (WINDOW * (WINDOW * WINDOW - 1) / 6));
@@ -2028,6 +2052,12 @@ module tb_satdet_env
         else if (scenario == "detect" && rate < 0.98) reason = "detection rate below 98 %";
         else if (clean_cycles < 200) reason = "too few clean cycles";
         else if (false_cycles * 1000 > clean_cycles) reason = "false truncations above 0.1 %";
+      end
+      "fit": begin
+        $display("%s: %0d decisions on a fit shorter than their window", test_name,
+                 capped_decisions);
+        if (confirms < 20) reason = "too few confirmed knees";
+        else if (capped_decisions < 1000) reason = "too few decisions on a capped fit";
       end
       "long_adc": begin
         if (confirms < 20) reason = "too few confirmed knees";
