@@ -492,6 +492,20 @@ target                                   98 %            98 %                 98
 
 No decision of the form reaches the target at 8 bits over the test's Vin range. From 7 V to 8 V the healthy slope is 3.5 to 4 LSB per sample, and even the best family stays between 89% and 96%. From about 9.5 V up the best family reaches 98% with a threshold chosen for that Vin. One setting must serve the whole range, though, and the best single setting over the 13 runs reaches at worst 68.98% for the whole-window fit at WINDOW 6 (RATIO 0x0E, SLOPE_MARGIN 0x36), 82.59% for a fit over the newest four at WINDOW 6 and 83.01% at WINDOW 4. The earlier estimate of about 93% for an ideal four-sample test assumed an exact baseline, where the replay uses the baseline that the design learns. Every best point used PERSIST 1, because each further sample of persistence spends one of the two samples that the target allows.
 
-The false-truncation figure, by contrast, can be met. With RATIO 0x11 and SLOPE_MARGIN 0x18, the whole-window fit finds 84.35% of the knees in the uncut replay at 7.17 V but cuts 1.23% of the clean cycles (1.46% in the test itself), because RATIO lifts the threshold only 0.22 LSB per sample above a healthy slope of 3.5 there. The specification now raises SLOPE_MARGIN to 0x24 where RATIO adds less than a third of an LSB per sample (section "Tests and confirmation"). Over the 13 replayed s8 runs this gives at most 2 false cuts in 6,145 clean cycles (0.033%) and finds 66.45% to 96.23% of the knees, within 2.5 points of the best single setting and with more room on the false figure. At WINDOW 4 RATIO 0x13 already adds 0.66 LSB per sample, and the reset margin keeps the false cuts at or below 0.049% in every replayed run, so p2s8w4 is unchanged.
+The false-truncation figure, by contrast, can be met. With RATIO 0x11 and SLOPE_MARGIN 0x18, the whole-window fit finds 84.35% of the knees in the uncut replay at 7.17 V but cuts 1.23% of the clean cycles (1.46% in the test itself), because RATIO lifts the threshold only 0.22 LSB per sample above a healthy slope of 3.5 there. A first rule raised SLOPE_MARGIN to 0x24 where RATIO adds less than a third of an LSB per sample. That held the false cuts to at most 0.033% over the 13 replayed s8 runs, but the whole-window fit at such a margin found only 68.03% of the knees in ``detection_s8`` itself.
 
-A fit over the newest four samples at any WINDOW would gain about 14 points at s8 over the whole Vin range, but it still falls well short of 98%. It would need a new setting and a change to the reference model, so it was not built.
+The rule now in the specification (section "Tests and confirmation") keeps the same test for a coarse scale, and there caps the fit at the newest four samples with the FIT field and sets SLOPE_MARGIN to about 3 standard deviations of the four-sample slope, 0x1E for ±2 LSB, with RATIO left at its value by WINDOW. We chose it on a fresh set of uncut recordings, ``detection_s8`` and ``detection_p2s8w4`` each at the test's own seed and at seeds 1 to 12 (Vin 7.14 V to 11.41 V), with the replay's ``settings`` mode, which gives the worst run's figures for every RATIO and SLOPE_MARGIN of one rule:
+
+=========================================  ===================  ======================  ===================
+rule at WINDOW 6, 8-bit samples            worst of 13 runs     at 7.17 V (seed 48)     worst false cuts
+=========================================  ===================  ======================  ===================
+whole window, RATIO 0x11, 0x24 (old rule)  61.43 %              66.12 %                 0 %
+whole window, best single setting          70.93 % (0x0F, 0x2C)  75.47 %                 0.081 %
+FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1E       80.01 % (7.14 V)     82.82 %                 0.081 % (5 of 6,190)
+FIT 4, RATIO 0x13, SLOPE_MARGIN 0x18       76.78 %              80.05 %                 0.065 %
+FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1D       81.65 %              84.81 %                 0.210 %
+=========================================  ===================  ======================  ===================
+
+FIT 4 with RATIO 0x11 and 0x1E is the best single setting of the fit over four on this set. One step less margin crosses the false limit, and RATIO 0x13, the window rule's value for four samples, loses knees at high Vin. CURV_MIN from 0 to 8 and a curvature span of ``PERSIST + 3`` instead of ``PERSIST + WINDOW - 1`` moved no figure by more than 0.2 points, so the curvature test and its span were left as they were. At WINDOW 4 the scale is not coarse by the rule (RATIO 0x13 adds 0.66 LSB per sample), and RATIO 0x13 with 0x18 keeps its false cuts at or below 0.097% over the 14 recorded p2s8w4 runs, where 0x11 with 0x1E would find more knees but put three runs at 0.096% to 0.097% false. That build therefore keeps FIT 0 and 0x18.
+
+With the rule in place, and the top-level reference model following the fit cap, ``detection_s8`` finds 1,360 of 1,609 knees within two samples (84.52%) with no false cut in 6,181 clean cycles, and ``detection_p2s8w4`` is unchanged at 487 of 534 (91.20%) with none in 2,070, in the simulator. Both stay short of 98%, as the bound above says they must.
