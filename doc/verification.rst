@@ -85,6 +85,9 @@ vref_ramp          a moving reference and Vin, which move the expected slope
 persist4           PERSIST 4
 detect_w4/6/8      detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
 detect_s8w4        the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
+detect_s8w6        the same at 8 bits and window 6 with the coarse-scale settings (FIT 4, SLOPE_MARGIN 0x1E)
+fit_w6             FIT 4 at window 6, every request and slope readout against the model, at least 1,000 decisions on the capped fit
+fit_random         FIT moved at random from 0 to 15 every 1,500 clocks at window 8, so cycles in flight keep the value of their start
 learn              knee learning and the load of learned knees
 learn_round        with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5     the same at BASE_SHIFT 5
