@@ -6,7 +6,7 @@ The streams come from the top-level detection test run with +SAT_DUMP=FILE (and
 thresholds, and for each the best share of knees found within two samples is
 reported with false truncations at or below the limit, scored as the test does.
 
-  detect_bound.py check DUMP        replay the present rule against the design's cuts
+  detect_bound.py check DUMP        replay the present rule against the design's cuts (--fit FIT)
   detect_bound.py bound DUMP...     sweep the decision families
 """
 
@@ -98,10 +98,15 @@ def sums(x, m):
     return s, q, size
 
 
-def present_rule(cycle, window):
+def fit_length(window, fit):
+    """Longest fit of a cycle: FIT 4 and above caps the window."""
+    return window if fit < 4 else min(fit, window)
+
+
+def present_rule(cycle, window, fit=0):
     """First confirming index of the specified rule, or None."""
     x = cycle["x"]
-    s, q, size = sums(x, window)
+    s, q, size = sums(x, fit_length(window, fit))
     run = 0
     curv_last = -100
     decisions = 0
@@ -120,14 +125,14 @@ def present_rule(cycle, window):
     return None
 
 
-def check(path):
+def check(path, fit):
     run = Run(path)
     agree = differ = 0
     shown = 0
     for cycle in run.cycles:
         if not cycle["armed"]:
             continue
-        fire = present_rule(cycle, run.window)
+        fire = present_rule(cycle, run.window, fit)
         if cycle["truncated"] and cycle["cut"] == 1 and cycle["in_pulse"]:
             same = fire == cycle["confirm"]
         elif not cycle["truncated"]:
@@ -142,7 +147,7 @@ def check(path):
                 shown += 1
                 print(f"differs: replay {fire}, design {cycle['confirm']} "
                       f"(truncated {cycle['truncated']}, useful {cycle['useful']}) x {cycle['x']}")
-    figures = score_fires(run.cycles, [present_rule(c, run.window) if c["armed"] else None
+    figures = score_fires(run.cycles, [present_rule(c, run.window, fit) if c["armed"] else None
                                        for c in run.cycles])
     print(f"{path}: {agree} cycles agree with the design, {differ} differ")
     print("replayed: %d/%d within 2 samples (%.2f%%), %d/%d false (%.3f%%)" % figures)
@@ -370,7 +375,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mode", choices=["check", "bound", "settings"])
     parser.add_argument("--fit", type=int, default=0,
-                        help="settings: longest fit, the window when 0")
+                        help="longest fit (FIT), the window when below 4")
     parser.add_argument("--span-fit", action="store_true",
                         help="settings: curvature recency over PERSIST + fit - 1 samples")
     parser.add_argument("--curv-min", type=int, default=4)
@@ -382,7 +387,7 @@ def main():
     parser.add_argument("dumps", nargs="+")
     options = parser.parse_args()
     if options.mode == "check":
-        return max(check(path) for path in options.dumps)
+        return max(check(path, options.fit) for path in options.dumps)
 
     runs = [Run(path) for path in options.dumps]
     window = runs[0].window
