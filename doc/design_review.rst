@@ -508,4 +508,15 @@ FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1D       81.65 %              84.81 %         
 
 FIT 4 with RATIO 0x11 and 0x1E is the best single setting of the fit over four on this set. One step less margin crosses the false limit, and RATIO 0x13, the window rule's value for four samples, loses knees at high Vin. CURV_MIN from 0 to 8 and a curvature span of ``PERSIST + 3`` instead of ``PERSIST + WINDOW - 1`` moved no figure by more than 0.2 points, so the curvature test and its span were left as they were. At WINDOW 4 the scale is not coarse by the rule (RATIO 0x13 adds 0.66 LSB per sample), and RATIO 0x13 with 0x18 keeps its false cuts at or below 0.097% over the 14 recorded p2s8w4 runs, where 0x11 with 0x1E would find more knees but put three runs at 0.096% to 0.097% false. That build therefore keeps FIT 0 and 0x18.
 
-With the rule in place, and the top-level reference model following the fit cap, ``detection_s8`` finds 1,360 of 1,609 knees within two samples (84.52%) with no false cut in 6,181 clean cycles, and ``detection_p2s8w4`` is unchanged at 487 of 534 (91.20%) with none in 2,070, in the simulator. Both stay short of 98%, as the bound above says they must.
+With the rule in place, and the top-level reference model and the test's settings following it, the two runs give:
+
+==================  =====================================  =====================================
+test                simulator                              Verilator
+==================  =====================================  =====================================
+detection_s8        1,360 of 1,609 (84.52%), 0 of 6,181    1,542 of 1,642 (93.91%), 1 of 6,183
+                    false, 7.17 V                          false (0.016%), 9.25 V
+detection_p2s8w4    487 of 534 (91.20%), 0 of 2,070        541 of 563 (96.09%), 0 of 2,050
+                    false, 10.50 V                         false, 10.97 V
+==================  =====================================  =====================================
+
+The two simulators draw different Vin at the same seed. The p2s8w4 figures are those of the old rule, because that build keeps FIT 0 and 0x18. The replay's ``check`` mode with ``--fit 4`` on a recording of ``detection_s8`` with the design cutting gives the design's own confirming sample on all 7,831 cycles, and without the cap 562 of them differ. Both runs stay short of 98%, as the bound above says they must.
