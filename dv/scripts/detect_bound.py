@@ -6,7 +6,7 @@ The streams come from the top-level detection test run with +SAT_DUMP=FILE (and
 thresholds, and for each the best share of knees found within two samples is
 reported with false truncations at or below the limit, scored as the test does.
 
-  detect_bound.py check DUMP        replay the present rule against the design's cuts
+  detect_bound.py check DUMP        replay the present rule against the design's cuts (--fit FIT)
   detect_bound.py bound DUMP...     sweep the decision families
 """
 
@@ -98,10 +98,15 @@ def sums(x, m):
     return s, q, size
 
 
-def present_rule(cycle, window):
+def fit_length(window, fit):
+    """Longest fit of a cycle: FIT 4 and above caps the window."""
+    return window if fit < 4 else min(fit, window)
+
+
+def present_rule(cycle, window, fit=0):
     """First confirming index of the specified rule, or None."""
     x = cycle["x"]
-    s, q, size = sums(x, window)
+    s, q, size = sums(x, fit_length(window, fit))
     run = 0
     curv_last = -100
     decisions = 0
@@ -120,14 +125,14 @@ def present_rule(cycle, window):
     return None
 
 
-def check(path):
+def check(path, fit):
     run = Run(path)
     agree = differ = 0
     shown = 0
     for cycle in run.cycles:
         if not cycle["armed"]:
             continue
-        fire = present_rule(cycle, run.window)
+        fire = present_rule(cycle, run.window, fit)
         if cycle["truncated"] and cycle["cut"] == 1 and cycle["in_pulse"]:
             same = fire == cycle["confirm"]
         elif not cycle["truncated"]:
@@ -142,7 +147,7 @@ def check(path):
                 shown += 1
                 print(f"differs: replay {fire}, design {cycle['confirm']} "
                       f"(truncated {cycle['truncated']}, useful {cycle['useful']}) x {cycle['x']}")
-    figures = score_fires(run.cycles, [present_rule(c, run.window) if c["armed"] else None
+    figures = score_fires(run.cycles, [present_rule(c, run.window, fit) if c["armed"] else None
                                        for c in run.cycles])
     print(f"{path}: {agree} cycles agree with the design, {differ} differ")
     print("replayed: %d/%d within 2 samples (%.2f%%), %d/%d false (%.3f%%)" % figures)
@@ -329,13 +334,15 @@ def sweep(table, window, report):
 def settings(runs, window, options):
     """Worst run's figures for every RATIO and SLOPE_MARGIN of one decision rule."""
     fit = options.fit or window
+    # The curvature test's recency span follows the window, or the capped fit with --span-fit
+    span = fit if options.span_fit else window
     ratios = np.arange(8, 49)
     margins = np.arange(0, 81, 2)
     tables = [Table([run], window) for run in runs]
     if options.ratio:
         for run, table in zip(runs, tables):
             recent = curv_recent(table, fit, options.curv_min / 16.0,
-                                 options.persist + window - 1)
+                                 options.persist + span - 1)
             u = persisted(ratio_score(table, fit, options.margin / 16.0), table.valid,
                           options.persist)
             u = np.where(recent, u, -np.inf)
@@ -346,7 +353,7 @@ def settings(runs, window, options):
     worst_rate = np.ones((len(margins), len(ratios)))
     worst_false = np.zeros((len(margins), len(ratios)))
     for table in tables:
-        recent = curv_recent(table, fit, options.curv_min / 16.0, options.persist + window - 1)
+        recent = curv_recent(table, fit, options.curv_min / 16.0, options.persist + span - 1)
         for i, margin in enumerate(margins):
             u = persisted(ratio_score(table, fit, margin / 16.0), table.valid, options.persist)
             u = np.where(recent, u, -np.inf)
@@ -356,7 +363,7 @@ def settings(runs, window, options):
     ok = worst_false <= options.limit
     order = np.argsort(-np.where(ok, worst_rate, -1).ravel())[:8]
     print(f"{len(runs)} runs, window {window}, fit {fit}, CURV_MIN {options.curv_min}, "
-          f"PERSIST {options.persist}")
+          f"PERSIST {options.persist}, curvature span {options.persist + span - 1}")
     for flat in order:
         i, j = divmod(flat, len(ratios))
         print(f"  RATIO 0x{ratios[j]:02x} SLOPE_MARGIN 0x{margins[i]:02x}: worst "
@@ -368,7 +375,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("mode", choices=["check", "bound", "settings"])
     parser.add_argument("--fit", type=int, default=0,
-                        help="settings: longest fit, the window when 0")
+                        help="longest fit (FIT), the window when below 4")
+    parser.add_argument("--span-fit", action="store_true",
+                        help="settings: curvature recency over PERSIST + fit - 1 samples")
     parser.add_argument("--curv-min", type=int, default=4)
     parser.add_argument("--persist", type=int, default=1)
     parser.add_argument("--ratio", type=lambda text: int(text, 0), default=0,
@@ -378,7 +387,7 @@ def main():
     parser.add_argument("dumps", nargs="+")
     options = parser.parse_args()
     if options.mode == "check":
-        return max(check(path) for path in options.dumps)
+        return max(check(path, options.fit) for path in options.dumps)
 
     runs = [Run(path) for path in options.dumps]
     window = runs[0].window
