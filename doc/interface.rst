@@ -148,8 +148,8 @@ offset   name          fields                                                   
 0x060    BASE_BOUND    [15:0] slope, Q.4                                           0x0100
 0x064    VREF_SCALE    [11:0] Q2.10                                                0x400
 0x068    VLOOP_CFG     [0] COEF_SEL, [1] NL_EN, [2] NL_USE_B, [3] FF_EN,           0, 0, 0, 0, 0, 0,
-                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 3
-                       [18:16] AW_SHIFT
+                       [4] LEAD_EN, [7:5] ERR_AVG, [15:8] NL_THRESH,               64, 3, 0
+                       [18:16] AW_SHIFT, [24] LIFT_EN
 0x06C    NL_GAIN       [15:0] duty per error LSB, Q0.16                            0
 0x070    DUTY_MAX      [15:0] Q0.16                                                0xE000
 0x074    ADD_TH        [13:0] current                                              0x1FFF
@@ -547,6 +547,39 @@ and each of the two older values is first raised by FF[n], stopping at -2^32 and
 
 On the reference board of the load-step section under a 12 A load, with FF_EN set, DVFS_INTERVAL 48 (about 4.7 mV/us), DT_LH and DT_HL 4 and the compensator sets of the start bounds at 5 V and 12 V in, a ramp of VREF_TARGET from 0.55 V to 0.9 V and back keeps Vout within 32 mV of the reference DAC voltage at PERIOD 1500, 450 and 112, during the ramp and for 60,000 clocks after the target is committed, and ``pgood`` stays high. Without FF_EN the same ramps lag by up to 44 mV and ``pgood`` falls.
 
+Ramp lift
+~~~~~~~~~
+
+A reference ramp charges the output capacitor with a current of ``C dV/dt``, 2.8 A on the reference board at DVFS_INTERVAL 48. Under a heavy load that current changes nothing that the loop needs. At light load it decides the sign of the valley current. Before an upward ramp the valley is negative, so the body diode of the high side holds the switch node at Vin for most of DT_LH and the rail needs less duty than ``VREF / VIN``. While the ramp runs, the charging current keeps the valley positive and that help is gone, and once the ramp stops it comes back. A downward ramp does the opposite. At PERIOD 112 with DT_LH 4 the body diode is worth up to 0.036 duty, and the integrator takes tens of thousands of clocks to follow such a change, so without help the rail fell 45 mV behind the ramp and overshot by 35 mV after it.
+
+With LIFT_EN set, the loop therefore moves its history at the start of a ramp by the gap between the ideal duty of the reference and the duty it holds, at most the duty of DT_LH, and takes the same amount back once the ramp is over. Under a load that keeps the valley positive, the history holds at least the ideal duty and the gap is zero.
+
+A sample n whose valid comes in clock t is ramping when the state is RUN and ``vref_code`` differs from VREF_TARGET in clock t, and rising when ``vref_code`` is below VREF_TARGET in that clock. The loop keeps a ramp flag H, the lift in force K and a pending lift P, the last two signed in units of 2^-32 duty. All three are zero after reset.
+
+Every sample that reaches the compensator takes P as its lift L[n] in clock t, and P is cleared. L[n] acts together with FF[n] wherever FF[n] moves the history:
+
+``v[n] = max(-2^32, max(0, u[n]) + FF[n] + L[n] - sf[n])``,
+
+and each of the two older values is first raised by ``FF[n] + L[n]``, stopping at -2^32 and 2^32 - 1, and then lowered by sf[n]. A sample that holds the history drops its L[n] with its FF[n].
+
+A sample that reaches the compensator, does not hold the history and has LIFT_EN set in clock t then acts on H, as H stands in clock t + 6:
+
+- H clear and the sample ramping: the sample starts a ramp. H is set on the edge that ends clock t + 6, and K and P both become ``+S`` for a rising sample and ``-S`` otherwise on the edge that ends clock t + 9;
+- H set and the sample not ramping: the sample ends the ramp. H is cleared on the edge that ends clock t + 6, and P becomes ``-K`` and K zero on the edge that ends clock t + 9;
+- otherwise nothing changes.
+
+The size of the lift is
+
+``S = min(max(Q - x, 0), W, 2^31 - 1)`` with ``Q = VREF * FF_STEP`` and ``W = DT_LH * RECIP``,
+
+where VREF is ``vref_code`` of clock t, FF_STEP the value in use in clock t (see Reference feed-forward, whether or not FF_EN is set), DT_LH and ``RECIP = floor(2^32 / PERIOD)`` are those of clock t, and x is v[n-1] after it has been raised by ``FF[n] + L[n]`` and before sf[n] lowers it. Q is the duty that holds the reference with an ideal switch, W the duty of DT_LH. The lift of a ramp's first sample therefore acts on the command of sample n + 2, and the lift taken back at its end on that of the sample after the ending one.
+
+H, K and P are cleared on the edge that ends every clock in which LIFT_EN is clear, the loop does not run or the state is not RUN. The clear wins over a sample's own update, so a sample whose clocks t + 6 to t + 9 include such a clock makes no update of its own. A soft start never sets H, because the state is not RUN, and the taper serves its ramp instead.
+
+For example, at 12 V in (Vin code 2400, VREF_SCALE 102) and PERIOD 112 with DT_LH 4, FF_STEP is 64 * 2785 = 178240 and W is 4 * 38347922 = 153391688 (0.0357 duty). A ramp up from VREF 1100 (0.55 V) with x = 128849018 (0.0300 duty) gives Q = 196064000 (0.0456 duty) and a lift of 67214982 (0.0156 duty). The command of the ramp's third sample is about 0.0156 higher, and the first sample that finds ``vref_code`` equal to VREF_TARGET sets P to -67214982.
+
+The ramp is over at the first sample that finds ``vref_code`` equal to VREF_TARGET, even while the last reference step is still pending in FF. A target that moves again before that keeps the ramp and its lift, also when the direction reverses. A load step during a ramp is left to the nonlinear path and the compensator. When the loop stops during a ramp, the history is cleared with the lift. Clearing LIFT_EN during a ramp leaves the lift in the history for the integrator to remove.
+
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -750,6 +783,7 @@ ERR_AVG         4                                       4
 AW_SHIFT        3                                       3
 DUTY_MAX        0xE000                                  0xE000
 LEAD_EN         1                                       1
+LIFT_EN         1                                       1
 PHASE_EN        every built phase                       every built phase
 MIN_PHASES      half the built phases, rounded up       as in the low range
 AUTO_PHASE      1                                       1
