@@ -272,6 +272,7 @@ package fg_pkg;
     logic                  ff_en;
     logic                  lead_en;
     logic [2:0]            err_avg;
+    logic                  lift_en;
     // Phase management
     logic [CUR_MAX_W-1:0]  add_th;
     logic [CUR_MAX_W-1:0]  drop_th;

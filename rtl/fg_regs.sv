@@ -320,6 +320,7 @@ module fg_regs
           prog_d.ff_en     = word[3];
           prog_d.lead_en   = word[4];
           prog_d.err_avg   = word[7:5];
+          prog_d.lift_en = word[24];
         end
         W_NL_GAIN: begin
           word = merge(global_view[W_NL_GAIN], pwdata, byte_mask);
@@ -661,7 +662,9 @@ module fg_regs
     global_view[W_BASE_BOUND] = 32'(prog_q.base_bound);
     global_view[W_VREF_SCALE] = 32'(prog_q.vref_scale);
     global_view[W_VLOOP_CFG] = {
-      13'h0,
+      7'h0,
+      prog_q.lift_en,
+      5'h0,
       prog_q.aw_shift,
       prog_q.nl_thresh,
       prog_q.err_avg,

@@ -235,6 +235,7 @@
 #define FG_NL_THRESH_MASK       0xFFu
 #define FG_AW_SHIFT_SHIFT       16
 #define FG_AW_SHIFT_MASK        0x7u
+#define FG_LIFT_EN              (1u << 24)
 
 /* NL_GAIN, DUTY_MAX, DUTY: Q0.16 */
 #define FG_DUTY_MASK            0xFFFFu
