@@ -86,6 +86,9 @@ module fg_vloop
   localparam logic [STEP_W-1:0] STEP_SHIFT = 5'd16;
   localparam logic [STEP_W-1:0] STEP_CLAMP = 5'd5;
   localparam logic [STEP_W-1:0] STEP_RAISE = 5'd6;
+  localparam logic [STEP_W-1:0] STEP_GAP = 5'd7;
+  localparam logic [STEP_W-1:0] STEP_BOUND = 5'd8;
+  localparam logic [STEP_W-1:0] STEP_SETTLE = 5'd9;
   localparam logic [STEP_W-1:0] STEP_LOWER = 5'd9;
 
   typedef enum logic [2:0] {
@@ -351,6 +354,7 @@ module fg_vloop
 
   // Reference feed-forward
   logic signed [FF_SUM_W-1:0] ff_taken;
+  logic [FF_STEP_W-1:0] ff_step;
 
   fg_vloop_ff #(
       .SUM_W(FF_SUM_W)
@@ -366,7 +370,8 @@ module fg_vloop
       .vin_held(vin_held),
       .cfg(cfg),
       .seq(seq),
-      .ff_taken(ff_taken)
+      .ff_taken(ff_taken),
+      .ff_step(ff_step)
   );
 
   // Each phase keeps the reciprocal of the period it started its cycle with, so a report
@@ -714,10 +719,34 @@ module fg_vloop
   assign last_lowered = lower(v_last, sf);
   assign prev_lowered = lower(v_prev, sf);
 
-  // The feed-forward raises the two older values and v[n] once the sample is known to update
-  // the history
+  // Ramp lift, added to FF in the sample that takes it
+  logic signed [LIFT_W-1:0] lift_taken;
+  logic signed [V_W-1:0] raise_sum;
+
+  fg_vloop_lift u_lift (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .start(start),
+      .decide(busy && step == STEP_RAISE && !hold_history),
+      .measure(busy && step == STEP_GAP),
+      .bound(busy && step == STEP_BOUND),
+      .settle(busy && step == STEP_SETTLE),
+      .v_last(v_last),
+      .ff_step(ff_step),
+      .cfg(cfg),
+      .seq(seq),
+      .lift_taken(lift_taken)
+  );
+
+  always_ff @(posedge clk) begin
+    raise_sum <= V_W'(ff_taken) + V_W'(lift_taken);
+  end
+
+  // The feed-forward and the ramp lift raise the two older values and v[n] once the sample is
+  // known to update the history
   function automatic logic signed [V_W-1:0] raise(input logic signed [V_W-1:0] value,
-                                                  input logic signed [FF_SUM_W-1:0] amount);
+                                                  input logic signed [V_W-1:0] amount);
     logic signed [V_W-1:0] sum;
     sum = value + V_W'(amount);
     if (sum < V_MIN) return V_MIN;
@@ -764,8 +793,8 @@ module fg_vloop
         end
       end
       if (busy && step == STEP_RAISE && !hold_history) begin
-        v_last <= raise(v_last, ff_taken);
-        v_prev <= raise(v_prev, ff_taken);
+        v_last <= raise(v_last, raise_sum);
+        v_prev <= raise(v_prev, raise_sum);
       end
       if (busy && step == STEP_LOWER && !hold_history) begin
         v_last <= last_lowered;
@@ -799,7 +828,7 @@ module fg_vloop
       sf <= sf_raw > (PROD_W - SF_SHIFT)'(SF_MAX) ? SF_MAX : SF_W'(sf_raw);
     end
     if (busy && step == STEP_RAISE) begin
-      u_raised <= $signed(V_W'(u_clamped)) + V_W'(ff_taken);
+      u_raised <= $signed(V_W'(u_clamped)) + raise_sum;
     end
     if (busy && step == STEP_LOWER) begin
       v_now <= lower(u_raised, sf);

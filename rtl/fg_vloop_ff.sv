@@ -1,9 +1,10 @@
 // Reference feed-forward of the voltage loop. A serial divider refreshes the duty per
 // reference code from the held Vin every 32 clocks, and every step of the reference while the
 // loop runs adds or takes one such step from a saturating sum. The loop takes the sum with each
-// accepted sample and raises its history by it.
+// accepted sample and raises its history by it. The step itself also serves the ramp lift.
 module fg_vloop_ff
   import fg_pkg::*;
+  import fg_vloop_pkg::*;
 #(
     parameter int SUM_W = 32
 ) (
@@ -18,15 +19,13 @@ module fg_vloop_ff
     input  logic          [VIN_W-1:0] vin_held,
            fg_cfg_if.sink             cfg,
            fg_seq_if.sink             seq,
-    output logic signed   [SUM_W-1:0] ff_taken
+    output logic signed   [    SUM_W-1:0] ff_taken,
+    output logic          [FF_STEP_W-1:0] ff_step
 );
 
   // Divider and sum widths, 2^-32 duty per reference code
   localparam int FF_COUNT_W = 5;
   localparam int FF_NUM_W = VREF_SCALE_W + 16;
-  localparam int FF_QUOT_W = 20;
-  localparam int FF_STEP_SHIFT = 6;
-  localparam int FF_STEP_W = FF_QUOT_W + FF_STEP_SHIFT;
   localparam int FF_SUM_W = SUM_W;
   localparam logic [FF_COUNT_W-1:0] FF_DIVIDE_LAST = 5'd28;
   localparam logic signed [FF_SUM_W:0] FF_SUM_MAX = (FF_SUM_W + 1)'(64'h7FFF_FFFF);
@@ -41,7 +40,6 @@ module fg_vloop_ff
   logic [VIN_W-1:0] ff_rem;
   logic [FF_NUM_W-1:0] ff_quot;
   logic [VIN_W+1:0] ff_trial;
-  logic [FF_STEP_W-1:0] ff_step;
 
   assign ff_trial = {1'b0, ff_rem, ff_num[FF_NUM_W-1]} - (VIN_W + 2)'(ff_den);
 

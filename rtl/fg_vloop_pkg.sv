@@ -11,6 +11,14 @@ package fg_vloop_pkg;
   localparam int LOW_TERM_W = DUTY_W;
   localparam int LOW_SUM_W = LOW_TERM_W + 2;
 
+  // Reference feed-forward step, 64 times a 20-bit quotient
+  localparam int FF_QUOT_W = 20;
+  localparam int FF_STEP_SHIFT = 6;
+  localparam int FF_STEP_W = FF_QUOT_W + FF_STEP_SHIFT;
+
+  // Ramp lift, signed, at most 2^31 - 1 either way
+  localparam int LIFT_W = 32;
+
   // Preload steps, counted in clocks after the first clock of soft start. The divider takes
   // one quotient bit per clock in steps 1 to 16, and the history products of both sets land
   // by the fourth clock of the first sample, when its u[n] reads them.
