@@ -69,6 +69,7 @@ module tb_vloop;
   int start_per_10k;
   bit aw_random;
   bit ff_mode;
+  bit lift_mode;
   bit avg_random;
   bit ramp_down;
   bit bound_low;
@@ -302,6 +303,7 @@ module tb_vloop;
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     active.ff_en = ff_mode && chance(8000);
+    active.lift_en = lift_mode && chance(8500);
     active.lead_en = chance(7000);
     active.err_avg = avg_random ? 3'($urandom) : 3'd0;
     cfg_bus.active = active;
@@ -391,7 +393,16 @@ module tb_vloop;
       end
     end
     if (seq_bus.state != SEQ_RUN) brake_left = 0;
-    if ($urandom_range(99) < vref_change_pct) begin
+    if (lift_mode) begin
+      // The reference ramps to a target that moves now and then, as the sequencer's does in run
+      if (chance(15)) begin
+        active.vref_target = chance(1000) ? seq_bus.vref : VREF_W'($urandom);
+        cfg_bus.active = active;
+      end
+      if ($urandom_range(99) < vref_change_pct && seq_bus.vref != active.vref_target) begin
+        seq_bus.vref = seq_bus.vref + (seq_bus.vref < active.vref_target ? 1'b1 : -1'b1);
+      end
+    end else if ($urandom_range(99) < vref_change_pct) begin
       // Ramps move one code at a time; a few jumps check the sign of larger moves
       if (chance(200)) ramp_down = !ramp_down;
       if (ff_mode && !chance(500)) seq_bus.vref = seq_bus.vref + (ramp_down ? -1'b1 : 1'b1);
@@ -484,6 +495,8 @@ module tb_vloop;
     in.aw_shift = int'(active.aw_shift);
     in.ff_en = active.ff_en;
     in.lead_en = active.lead_en;
+    in.lift_en = active.lift_en;
+    in.vref_target = int'(active.vref_target);
     in.err_avg = int'(active.err_avg);
 
     if (in.running && in.state == SEQ_SOFT_START && state_last != SEQ_SOFT_START) hold_begin(in);
@@ -655,6 +668,7 @@ module tb_vloop;
     start_per_10k = 50;
     aw_random = 0;
     ff_mode = 0;
+    lift_mode = 0;
     avg_random = 0;
     bound_low = 0;
     period_hop = 0;
@@ -738,6 +752,23 @@ module tb_vloop;
         lost_max = 20;
         stop_per_10k = 5;
         restart_per_10k = 3;
+      end
+      "ramp_lift": begin
+        // Ramps in run to moving targets with the lift on, stops in the middle of ramps
+        budget = 1_500_000;
+        want_samples = 8000;
+        ff_mode = 1;
+        lift_mode = 1;
+        vref_change_pct = 8;
+        gap_max = 200;
+        err_mode = ERR_FULL;
+        vin_pct = 3;
+        cfg_change_per_10k = 10;
+        scale_random = 1;
+        report_pct = 2;
+        lost_max = 20;
+        stop_per_10k = 2;
+        restart_per_10k = 1;
       end
       "aw_shift": begin
         want_samples = 3000;
@@ -936,6 +967,23 @@ module tb_vloop;
           );
         end
       end
+      "ramp_lift": begin
+        if (model.lift_starts < 50 || model.lift_ends < 50 || model.lift_used < 100 ||
+            model.lift_zero < 5 || model.lift_capped < 5 || model.lift_between < 5 ||
+            model.lift_falling < 20 || model.lift_cancelled < 1) begin
+          return $sformatf(
+              "lift: %0d starts (%0d falling), %0d ends, %0d used, sizes %0d zero, %0d capped, %0d between, %0d cancelled",
+              model.lift_starts,
+              model.lift_falling,
+              model.lift_ends,
+              model.lift_used,
+              model.lift_zero,
+              model.lift_capped,
+              model.lift_between,
+              model.lift_cancelled
+          );
+        end
+      end
       "nl_shortfall": begin
         if (model.sf_dropped < 100 || model.sf_after_drop < 50 || model.sf_used < 100) begin
           return $sformatf(
@@ -1114,6 +1162,13 @@ module tb_vloop;
         model.aborted);
     $display("%s: ready rose %0d times, %0d to %0d clocks after soft start began", test_name,
              ready_rises_seen, ready_delay_min, ready_delay_max);
+    if (test_name == "ramp_lift") begin
+      $display(
+          "%s: lift of %0d ramps (%0d falling), %0d ends, %0d samples lifted, sizes %0d zero, %0d capped, %0d between, %0d cancelled, %0d dropped",
+          test_name, model.lift_starts, model.lift_falling, model.lift_ends, model.lift_used,
+          model.lift_zero, model.lift_capped, model.lift_between, model.lift_cancelled,
+          model.lift_dropped);
+    end
     if (test_name == "nl_shortfall" || test_name == "random") begin
       $display("%s: shortfall dropped by %0d engaged samples, used by %0d samples right after",
                test_name, model.sf_dropped, model.sf_after_drop);

@@ -12,6 +12,10 @@ package vloop_ref_pkg;
   localparam longint FF_SUM_MAX = 64'h7FFF_FFFF;
   localparam longint FF_SUM_MIN = -64'h8000_0000;
   localparam longint HISTORY_MAX = 64'hFFFF_FFFF;
+  localparam longint LIFT_MAX = 64'h7FFF_FFFF;
+  localparam int LIFT_NONE = 0;
+  localparam int LIFT_FIRST = 1;
+  localparam int LIFT_LAST = 2;
   localparam longint SF_LIMIT = 64'h1_0000_0000;
   localparam longint HISTORY_MIN = -SF_LIMIT;
 
@@ -44,6 +48,8 @@ package vloop_ref_pkg;
     int         aw_shift;
     bit         ff_en;
     bit         lead_en;
+    bit         lift_en;
+    int         vref_target;
     int         err_avg;
     bit         start[REF_PHASES];
     bit         report[REF_PHASES];
@@ -154,6 +160,19 @@ package vloop_ref_pkg;
     int        vref_last;
     longint    ff_pending;
     longint    ff_taken;
+
+    // Ramp lift: the flag H, the lift in force K, the pending lift P and the update of the
+    // newest sample, decided in clock decide_at and written in clock settle_at
+    bit        lift_held;
+    longint    lift_kept;
+    longint    lift_pending;
+    bit        lift_asked;
+    longint    lift_decide_at;
+    longint    lift_settle_at;
+    bit        lift_ramping;
+    bit        lift_rising;
+    longint    lift_size;
+    int        lift_action;
     longint    err_last;
     longint    v_last;
     longint    v_prev;
@@ -196,6 +215,15 @@ package vloop_ref_pkg;
     int        ff_no_vin;
     int        ff_sat;
     int        ff_clamped;
+    int        lift_starts;
+    int        lift_ends;
+    int        lift_zero;
+    int        lift_capped;
+    int        lift_between;
+    int        lift_falling;
+    int        lift_cancelled;
+    int        lift_dropped;
+    int        lift_used;
     int        sf_dropped;
     int        sf_braked;
     int        sf_after_drop;
@@ -234,7 +262,42 @@ package vloop_ref_pkg;
       ff_step   = 0;
       ff_den_ok = 0;
       vref_last = 0;
+      clear_lift();
       clear_history();
+    endfunction
+
+    function void clear_lift();
+      if (lift_action != LIFT_NONE) lift_cancelled++;
+      lift_held = 0;
+      lift_kept = 0;
+      lift_pending = 0;
+      lift_asked = 0;
+      lift_action = LIFT_NONE;
+    endfunction
+
+    // The edge that ends this clock: the decision of clock t + 6, the write of clock t + 9, and
+    // the clear, which wins over both
+    function void lift_clock(ref_in_t in);
+      if (lift_asked && now == lift_decide_at) begin
+        lift_asked = 0;
+        if (!lift_held && lift_ramping) lift_action = LIFT_FIRST;
+        else if (lift_held && !lift_ramping) lift_action = LIFT_LAST;
+        lift_held = lift_ramping;
+      end
+      if (lift_action != LIFT_NONE && now == lift_settle_at) begin
+        if (lift_action == LIFT_FIRST) begin
+          lift_kept = lift_rising ? lift_size : -lift_size;
+          lift_pending = lift_kept;
+          lift_starts++;
+          if (!lift_rising) lift_falling++;
+        end else begin
+          lift_pending = -lift_kept;
+          lift_kept = 0;
+          lift_ends++;
+        end
+        lift_action = LIFT_NONE;
+      end
+      if (!in.lift_en || !in.running || in.state != SEQ_RUN) clear_lift();
     endfunction
 
     function void clear_history();
@@ -347,6 +410,7 @@ package vloop_ref_pkg;
 
       if (accept) quiet = 1;
       else if (quiet < REF_GAP) quiet++;
+      lift_clock(in);
       feed_forward_divider(in);
       soft_start_last = in.state == SEQ_SOFT_START;
       vref_last = in.vref;
@@ -493,6 +557,8 @@ package vloop_ref_pkg;
       longint v;
       longint last;
       longint prev;
+      longint lift;
+      longint gap;
       pending_t p;
 
       samples++;
@@ -574,24 +640,49 @@ package vloop_ref_pkg;
       first_due = 0;
       pending.push_back(p);
 
-      // Above the bound the whole history holds, and the losses and FF taken are dropped
+      // The pending lift is taken in any case
+      lift = lift_pending;
+      lift_pending = 0;
+
+      // Above the bound the whole history holds, and the losses, FF and lift taken are dropped
       if (frozen) begin
         history_held++;
+        if (lift != 0) lift_dropped++;
         return;
       end
       if (first_history) err_last = mean;
       first_history = 0;
 
       if (sf != 0) sf_used++;
-      v = u_clamped + ff_taken - sf;
+      v = u_clamped + ff_taken + lift - sf;
       if (v < HISTORY_MIN) v = HISTORY_MIN;
       if (ff_taken != 0) ff_used++;
+      if (lift != 0) lift_used++;
 
-      // The older values move up with the feed-forward, stopping at -2^32 and 2^32 - 1, then
-      // down with v[n], stopping at -2^32
+      // The older values move up with the feed-forward and the lift, stopping at -2^32 and
+      // 2^32 - 1, then down with v[n], stopping at -2^32
       if (v_last + ff_taken > HISTORY_MAX || v_last + ff_taken < HISTORY_MIN) ff_clamped++;
-      last = clamp(v_last + ff_taken, HISTORY_MIN, HISTORY_MAX);
-      prev = clamp(v_prev + ff_taken, HISTORY_MIN, HISTORY_MAX);
+      last = clamp(v_last + ff_taken + lift, HISTORY_MIN, HISTORY_MAX);
+      prev = clamp(v_prev + ff_taken + lift, HISTORY_MIN, HISTORY_MAX);
+
+      // Ramp lift of this sample, from the raised v[n-1]
+      if (in.lift_en) begin
+        gap = longint'(in.vref) * ff_step - last;
+        lift_size = gap;
+        if (gap <= 0) lift_size = 0;
+        if (lift_size > longint'(in.dt_lh) * in.recip) lift_size = longint'(in.dt_lh) * in.recip;
+        if (lift_size > LIFT_MAX) lift_size = LIFT_MAX;
+        if (in.state == SEQ_RUN && in.vref != in.vref_target && !lift_held) begin
+          if (lift_size == 0) lift_zero++;
+          else if (lift_size < gap) lift_capped++;
+          else lift_between++;
+        end
+        lift_ramping = in.state == SEQ_RUN && in.vref != in.vref_target;
+        lift_rising = in.vref < in.vref_target;
+        lift_asked = 1;
+        lift_decide_at = now + 6;
+        lift_settle_at = now + 9;
+      end
       if (!newest_only) begin
         last = lower(last, sf);
         prev = lower(prev, sf);
