@@ -21,6 +21,8 @@ fg_vloop_mul.sv
 fg_vloop_preload.sv
 fg_vloop_ff.sv
 fg_vloop_lift.sv
+fg_vloop_loss.sv
+fg_vloop_window.sv
 fg_vloop.sv
 fg_phase_avg.sv
 fg_phase_mean.sv

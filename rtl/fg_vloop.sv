@@ -1,12 +1,9 @@
-// Voltage loop: error intake, compensator with two coefficient sets, nonlinear load-step
-// path and anti-windup on the delivered duty. Each accepted sample starts a fixed schedule
-// on one pipelined multiplier. The sample's own products (b0 e[n], then the nonlinear gain)
-// go first, so the command is out VLOOP_LAT clocks after the valid, and the rest of the
-// schedule scales the phases' pending losses into the shortfall, moves the whole history down
-// by it and sums both sets' history terms for the next sample. Soft start begins from a
-// preload: a serial divider works out the duty that holds the reference at the present Vin, and the loop takes its first sample
-// once the history sums of that duty are in place. The PWM starts no phase until that sample's
-// command is out.
+// Voltage loop: error intake, compensator with two coefficient sets, nonlinear load-step path
+// and anti-windup on the delivered duty. Each accepted sample starts a fixed schedule on one
+// pipelined multiplier, whose first products give the command VLOOP_LAT clocks after the valid
+// while the rest moves the history by the shortfall, the feed-forward and the ramp lift and sums
+// both sets' history terms for the next sample. Soft start begins from a preloaded history, and
+// the PWM starts no phase until the first sample's command is out.
 module fg_vloop
   import fg_pkg::*;
   import fg_vloop_pkg::*;
@@ -44,15 +41,8 @@ module fg_vloop
   localparam int B_SHIFT = HIST_FRAC - B_COEF_FRAC;
   localparam int HALF_SHIFT = HIST_FRAC - DUTY_W - 1;
 
-  // Pending losses, in 2^-24 duty: lost clocks times RECIP / 256 of the reported cycle
-  localparam int RECIP_DROP = 8;
-  localparam int CYCLE_RECIP_W = RECIP_W - RECIP_DROP;
-  localparam int LOSS_W = TON_W + CYCLE_RECIP_W;
-  localparam int PAIR_W = LOSS_W + 1;
-  localparam int QUAD_W = LOSS_W + 2;
-  localparam int TOTAL_W = LOSS_W + 3;
+  // Shortfall, from the pending losses in 2^-24 duty
   localparam int SF_SHIFT = 8;
-  localparam int TRIM_SCALE = 8;  // duty LSB 2^-16 to loss units 2^-24
 
   // On-time bound in duty, floor(UB * RECIP / 2^16), from two partial products
   localparam int ROOM_W = PERIOD_W + 2;
@@ -186,47 +176,17 @@ module fg_vloop
   // Error window. The compensator's b terms take the mean of the last 2^ERR_AVG errors, in
   // units of 1/16 LSB, so the ripple of the output does not toggle b0 e between the phase
   // starts. The nonlinear path and the protection keep the raw sample.
-  localparam int WIN_DEPTH = 16;
-  localparam int AVG_MAX = 4;
-  localparam int WIN_SUM_W = VERR_W + AVG_MAX;
-  localparam int MEAN_W = VERR_W + AVG_MAX;
-
-  logic signed [VERR_W-1:0] window[WIN_DEPTH];
-  logic signed [WIN_SUM_W-1:0] window_sum[AVG_MAX+1];
-  logic signed [WIN_SUM_W-1:0] window_next[AVG_MAX+1];
-  logic [2:0] avg_shift;
   logic signed [MEAN_W-1:0] mean_now;
 
-  assign avg_shift = (cfg.active.err_avg > 3'(AVG_MAX)) ? 3'(AVG_MAX) : cfg.active.err_avg;
-
-  always_comb begin
-    for (int k = 0; k <= AVG_MAX; k++) begin
-      window_next[k] = window_sum[k] + WIN_SUM_W'(code) - WIN_SUM_W'(window[(1<<k)-1]);
-    end
-    mean_now = '0;
-    for (int k = 0; k <= AVG_MAX; k++) begin
-      if (avg_shift == 3'(k)) begin
-        mean_now = MEAN_W'(window_next[k] <<< (AVG_MAX - k));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !running) begin
-      for (int i = 0; i < WIN_DEPTH; i++) begin
-        window[i] <= '0;
-      end
-      for (int k = 0; k <= AVG_MAX; k++) begin
-        window_sum[k] <= '0;
-      end
-    end else if (start) begin
-      window[0] <= code;
-      for (int i = 1; i < WIN_DEPTH; i++) begin
-        window[i] <= window[i-1];
-      end
-      window_sum <= window_next;
-    end
-  end
+  fg_vloop_window u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .start(start),
+      .code(code),
+      .cfg(cfg),
+      .mean_now(mean_now)
+  );
 
   // Settings and coefficients of the accepted clock. The history products of sample n use
   // these, and u[n+1] adds them to the b0 of its own clock, so a new set acts fully from the
@@ -374,177 +334,23 @@ module fg_vloop
       .ff_step(ff_step)
   );
 
-  // Each phase keeps the reciprocal of the period it started its cycle with, so a report
-  // that comes after a period commit is still converted with its own period, and the trim
-  // that the PWM added to the command at that start
-  logic [CYCLE_RECIP_W-1:0] cycle_recip[NUM_PHASES];
-  logic [TRIM_W-2:0] cycle_trim[NUM_PHASES];
+  // Pending losses of the phases, summed for the sample that takes them
+  logic [LOSS_TOTAL_W-1:0] loss_total;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (!rst_n) begin
-        cycle_recip[p] <= '0;
-        cycle_trim[p]  <= '0;
-      end else if (pwm.start[p]) begin
-        cycle_recip[p] <= CYCLE_RECIP_W'(cfg.period_recip >> RECIP_DROP);
-        cycle_trim[p]  <= phases.trim[p][TRIM_W-1] ? '0 : phases.trim[p][TRIM_W-2:0];
-      end
-    end
-  end
-
-  // Lost clocks of each report, then their duty less the positive trim's part
-  logic [NUM_PHASES-1:0] lost_valid;
-  logic [TON_W-1:0] lost[NUM_PHASES];
-  logic [CYCLE_RECIP_W-1:0] lost_recip[NUM_PHASES];
-  logic [TRIM_W-2:0] lost_trim[NUM_PHASES];
-  logic [NUM_PHASES-1:0] loss_valid;
-  logic [LOSS_W-1:0] loss[NUM_PHASES];
-  logic [LOSS_W-1:0] loss_trim[NUM_PHASES];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (!rst_n || !running) begin
-        lost_valid[p] <= 1'b0;
-        loss_valid[p] <= 1'b0;
-      end else begin
-        lost_valid[p] <= pwm.report_valid[p] && phases.mask[p];
-        loss_valid[p] <= lost_valid[p];
-      end
-      lost[p]       <= (pwm.report[p].ton_cmd > pwm.report[p].ton_dlv) ?
-          pwm.report[p].ton_cmd - pwm.report[p].ton_dlv : '0;
-      lost_recip[p] <= cycle_recip[p];
-      lost_trim[p] <= cycle_trim[p];
-      loss[p] <= LOSS_W'(lost[p]) * LOSS_W'(lost_recip[p]);
-      loss_trim[p] <= LOSS_W'(lost_trim[p]) << TRIM_SCALE;
-    end
-  end
-
-  // Newest loss of each phase, kept until its next report and cleared while the phase is
-  // out of the mask, so an added phase counts as uncut until it has been cut
-  logic [LOSS_W-1:0] newest[NUM_PHASES];
-  logic [NUM_PHASES-1:0] landed;
-  logic [LOSS_W:0] net[NUM_PHASES];
-
-  always_comb begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      net[p] = {1'b0, loss[p]} - {1'b0, loss_trim[p]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (!rst_n || !running) begin
-        newest[p] <= '0;
-        landed[p] <= 1'b0;
-      end else begin
-        landed[p] <= loss_valid[p];
-        if (loss_valid[p]) begin
-          newest[p] <= net[p][LOSS_W] ? '0 : net[p][LOSS_W-1:0];
-        end else if (!phases.mask[p]) begin
-          newest[p] <= '0;
-        end
-      end
-    end
-  end
-
-  // Least newest loss over the active phases, one compare level per clock. The top bit marks
-  // a slot with no active phase, which loses every compare.
-  localparam int CANDIDATE_W = LOSS_W + 1;
-
-  function automatic logic [CANDIDATE_W-1:0] least(input logic [CANDIDATE_W-1:0] a,
-                                                   input logic [CANDIDATE_W-1:0] b);
-    return (b < a) ? b : a;
-  endfunction
-
-  logic [CANDIDATE_W-1:0] candidate[MAX_PHASES];
-  logic [CANDIDATE_W-1:0] least_pair[MAX_PHASES/2];
-  logic [CANDIDATE_W-1:0] least_quad[MAX_PHASES/4];
-  logic [CANDIDATE_W-1:0] least_all;
-  logic [NUM_PHASES-1:0] landed_pair;
-  logic [NUM_PHASES-1:0] landed_quad;
-  logic [NUM_PHASES-1:0] count_valid;
-  logic [LOSS_W-1:0] counted;
-
-  always_comb begin
-    for (int p = 0; p < MAX_PHASES; p++) begin
-      candidate[p] = {1'b1, LOSS_W'(0)};
-      if (p < NUM_PHASES) begin
-        if (phases.mask[p]) begin
-          candidate[p] = {1'b0, newest[p]};
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < MAX_PHASES / 2; k++) begin
-      least_pair[k] <= least(candidate[2*k], candidate[2*k+1]);
-    end
-    for (int k = 0; k < MAX_PHASES / 4; k++) begin
-      least_quad[k] <= least(least_pair[2*k], least_pair[2*k+1]);
-    end
-    least_all <= least(least_quad[0], least_quad[1]);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !running) begin
-      landed_pair <= '0;
-      landed_quad <= '0;
-      count_valid <= '0;
-    end else begin
-      landed_pair <= landed;
-      landed_quad <= landed_pair;
-      count_valid <= landed_quad;
-    end
-  end
-
-  assign counted = least_all[LOSS_W] ? '0 : least_all[LOSS_W-1:0];
-
-  // Pending loss per phase. A newer report replaces the older one, so a long gap in the error
-  // samples lowers the history by one cycle of each phase at most. An engaged sample drops
-  // them, because part of its command was the nonlinear term, which the history never held.
-  // A sample taken under the sequencer's release brake drops them too, because the pulses
-  // that the brake cut were cut on purpose and the load has not changed the duty it needs.
-  logic [LOSS_W-1:0] pending[NUM_PHASES];
-  logic [LOSS_W-1:0] taken  [MAX_PHASES];
-  logic              braked;
-
-  assign braked = seq.kill != KILL_NONE;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (!rst_n || !running || start) begin
-        pending[p] <= '0;
-      end else if (count_valid[p]) begin
-        pending[p] <= counted;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < MAX_PHASES; p++) begin
-      if (p >= NUM_PHASES || !start || engage || braked) begin
-        taken[p] <= '0;
-      end else begin
-        taken[p] <= (count_valid[p] ? counted : pending[p]) >> cfg.active.aw_shift;
-      end
-    end
-  end
-
-  // Sum of the taken losses, one add level per clock
-  logic [PAIR_W-1:0] pair_sum[MAX_PHASES/2];
-  logic [QUAD_W-1:0] quad_sum[MAX_PHASES/4];
-  logic [TOTAL_W-1:0] loss_total;
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < MAX_PHASES / 2; k++) begin
-      pair_sum[k] <= PAIR_W'(taken[2*k]) + PAIR_W'(taken[2*k+1]);
-    end
-    for (int k = 0; k < MAX_PHASES / 4; k++) begin
-      quad_sum[k] <= QUAD_W'(pair_sum[2*k]) + QUAD_W'(pair_sum[2*k+1]);
-    end
-    loss_total <= TOTAL_W'(quad_sum[0]) + TOTAL_W'(quad_sum[1]);
-  end
+  fg_vloop_loss #(
+      .NUM_PHASES(NUM_PHASES)
+  ) u_loss (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .start(start),
+      .engage(engage),
+      .cfg(cfg),
+      .pwm(pwm),
+      .phases(phases),
+      .seq(seq),
+      .loss_total(loss_total)
+  );
 
   // On-time bound of the sample's settings in duty, for the history clamp
   logic [  TON_W-1:0] bound_on;

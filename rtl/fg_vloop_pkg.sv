@@ -16,6 +16,15 @@ package fg_vloop_pkg;
   localparam int FF_STEP_SHIFT = 6;
   localparam int FF_STEP_W = FF_QUOT_W + FF_STEP_SHIFT;
 
+  // Mean of the error window, in 1/16 LSB
+  localparam int AVG_MAX = 4;
+  localparam int MEAN_W = VERR_W + AVG_MAX;
+
+  // Pending losses, in 2^-24 duty: lost clocks times RECIP / 256 of the reported cycle
+  localparam int CYCLE_RECIP_W = RECIP_W - 8;
+  localparam int LOSS_W = TON_W + CYCLE_RECIP_W;
+  localparam int LOSS_TOTAL_W = LOSS_W + 3;
+
   // Ramp lift, signed, at most 2^31 - 1 either way
   localparam int LIFT_W = 32;
 

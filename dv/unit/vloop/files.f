@@ -10,6 +10,8 @@
 ../../../rtl/fg_vloop_preload.sv
 ../../../rtl/fg_vloop_ff.sv
 ../../../rtl/fg_vloop_lift.sv
+../../../rtl/fg_vloop_loss.sv
+../../../rtl/fg_vloop_window.sv
 ../../../rtl/fg_vloop.sv
 ../../../rtl/checkers/fg_vloop_checker.sv
 vloop_ref_pkg.sv
