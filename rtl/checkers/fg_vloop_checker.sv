@@ -20,7 +20,11 @@ module fg_vloop_checker
     input logic              hold_history,
     input logic [      33:0] v_last,
     input logic [      33:0] v_prev,
-    input logic              ff_waiting
+    input logic              ff_waiting,
+    input logic              lift_allowed,
+    input logic              lift_held,
+    input logic [      31:0] lift_kept,
+    input logic [      31:0] lift_pending
 );
 
   localparam int GAP = 16;
@@ -124,6 +128,17 @@ module fg_vloop_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       preload_ready && preload_duty == preload_max && preload_max != '0);
 
+  // Ramp lift, gone in the clock after a clock outside RUN or with LIFT_EN clear
+  lift_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) !lift_allowed |=> !lift_held &&
+      lift_kept == '0 && lift_pending == '0)
+  else $error("ramp lift kept outside RUN");
+
+  lift_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lift_kept != 32'h8000_0000 &&
+      lift_pending != 32'h8000_0000)
+  else $error("ramp lift beyond 2^31 - 1");
+
 endmodule
 
 bind fg_vloop fg_vloop_checker u_vloop_checker (
@@ -145,5 +160,9 @@ bind fg_vloop fg_vloop_checker u_vloop_checker (
     .hold_history(hold_history),
     .v_last(v_last),
     .v_prev(v_prev),
-    .ff_waiting(u_ff.ff_pending != '0)
+    .ff_waiting(u_ff.ff_pending != '0),
+    .lift_allowed(running && seq.state == SEQ_RUN && cfg.active.lift_en),
+    .lift_held(u_lift.held),
+    .lift_kept(u_lift.kept),
+    .lift_pending(u_lift.pending)
 );
