@@ -580,6 +580,8 @@ For example, at 12 V in (Vin code 2400, VREF_SCALE 102) and PERIOD 112 with DT_L
 
 The ramp is over at the first sample that finds ``vref_code`` equal to VREF_TARGET, even while the last reference step is still pending in FF. A target that moves again before that keeps the ramp and its lift, also when the direction reverses. A load step during a ramp is left to the nonlinear path and the compensator. When the loop stops during a ramp, the history is cleared with the lift. Clearing LIFT_EN during a ramp leaves the lift in the history for the integrator to remove.
 
+On the reference board at PERIOD 112 with a 1 S load only and the recommended settings, the ramps of the feed-forward example stay within 23 mV of the reference DAC voltage on the way up at 5 V and 12 V in and within 26 mV on the way down at 5 V in, and ``pgood`` stays high (top-level test ``dvfs_light``). The ramp down at 12 V in still lags by up to 35.5 mV. In its middle the command is zero, and a skipped pulse still opens the low side for both dead times, so with the inductor current negative the switch node sits at Vin for 8 of 112 clocks. That is 0.86 V on average, above the rail, and the rail cannot fall at the rate of the ramp whatever the loop commands. Under 12 A the gap is zero except at PERIOD 1500, where the ripple of each inductor is larger than its share of the load, and the ramps of the feed-forward example stay within 17.2 mV.
+
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
