@@ -454,8 +454,8 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-78
      - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
      - medium
-     - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
-     - None yet; listed as an open case.
+     - Partly fixed. The ramp lift (LIFT_EN, recommended on) moves the history at the first sample of a ramp in run by the gap between the ideal duty of the reference and the history, at most the duty of DT_LH, up for a rising ramp and down for a falling one, and takes the same amount back at the first sample after the ramp. At light load that gap is the body diode's share, and under 12 A it is zero except at PERIOD 1500, where the inductor ripple exceeds each phase's load. ``dvfs_light`` now stays within 21.0 mV (up) and 25.0 mV (down) at 5 V in and 22.8 mV (up) at 12 V in, against 45 mV before. The ramp down at 12 V in still lags by 35.5 mV with ``pgood`` low for 15,551 clocks (Verilator 35.4 mV, 15,682 clocks). The command is zero there, and the dead times of the skipped pulses hold the switch node at Vin for 8 of 112 clocks (0.86 V on average), so the rail cannot fall faster. A PWM that keeps the low side on through a skipped pulse, or a slower ramp at light load, would be needed. ``dvfs_track`` stays within 17.2 mV (13.9 mV before, at 12 V in and PERIOD 1500) and keeps 11.9 mV at PERIOD 112. Two other rules were tried first. Putting the whole history back to its value before the ramp plus FF cured the overshoot after the ramp but also dropped what the integrator had learned about FF under load (24.4 mV in ``dvfs_track`` at 5 V and PERIOD 1500), and an extra integral gain during ramps started to ring before it helped.
+     - Top-level tests ``dvfs_light`` and ``dvfs_track`` (``make test`` and ``make coverage``), voltage loop unit test ``ramp_lift``.
    * - DR-79
      - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step misses it. Each phase that AUTO_PHASE drops after the step moves the interleave offsets of the others later, their longer low-side times take about 5.5 A out of the inductors, and Vout dips by about 20 mV from about 36,000 clocks on. The 5 V step up at PERIOD 1500 also missed its 12,000 clocks once (17,032 under Verilator on one seed).
      - medium
