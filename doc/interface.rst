@@ -556,11 +556,11 @@ With LIFT_EN set, the loop therefore moves its history at the start of a ramp by
 
 A sample n whose valid comes in clock t is ramping when the state is RUN and ``vref_code`` differs from VREF_TARGET in clock t, and rising when ``vref_code`` is below VREF_TARGET in that clock. The loop keeps a ramp flag H, the lift in force K and a pending lift P, the last two signed in units of 2^-32 duty. All three are zero after reset.
 
-Every sample that reaches the compensator takes P as its lift L[n] in clock t, and P is cleared. L[n] acts together with FF[n] wherever FF[n] moves the history:
+Every sample that reaches the compensator takes P as its lift L[n] in clock t. A sample that does not hold the history clears P on the edge that ends clock t + 6. A sample that holds the history leaves P as it is, so the lift waits for the next sample that does not hold it and is never lost to a hold. No other sample can write P between clocks t and t + 6, because samples are at least 16 clocks apart. L[n] acts together with FF[n] wherever FF[n] moves the history:
 
 ``v[n] = max(-2^32, max(0, u[n]) + FF[n] + L[n] - sf[n])``,
 
-and each of the two older values is first raised by ``FF[n] + L[n]``, stopping at -2^32 and 2^32 - 1, and then lowered by sf[n]. A sample that holds the history drops its L[n] with its FF[n].
+and each of the two older values is first raised by ``FF[n] + L[n]``, stopping at -2^32 and 2^32 - 1, and then lowered by sf[n]. A sample that holds the history drops its FF[n] but not the lift, which stays in P.
 
 A sample that reaches the compensator, does not hold the history and has LIFT_EN set in clock t then acts on H, as H stands in clock t + 6:
 
@@ -572,11 +572,13 @@ The size of the lift is
 
 ``S = min(max(Q - x, 0), W, 2^31 - 1)`` with ``Q = VREF * FF_STEP`` and ``W = DT_LH * RECIP``,
 
-where VREF is ``vref_code`` of clock t, FF_STEP the value in use in clock t (see Reference feed-forward, whether or not FF_EN is set), DT_LH and ``RECIP = floor(2^32 / PERIOD)`` are those of clock t, and x is v[n-1] after it has been raised by ``FF[n] + L[n]`` and before sf[n] lowers it. Q is the duty that holds the reference with an ideal switch, W the duty of DT_LH. The lift of a ramp's first sample therefore acts on the command of sample n + 2, and the lift taken back at its end on that of the sample after the ending one.
+where VREF is ``vref_code`` of clock t, FF_STEP the value in use in clock t (see Reference feed-forward, whether or not FF_EN is set), DT_LH and ``RECIP = floor(2^32 / PERIOD)`` are those of clock t, and x is v[n-1] after it has been raised by ``FF[n] + L[n]`` and before sf[n] lowers it. Q is the duty that holds the reference with an ideal switch, W the duty of DT_LH.
 
-H, K and P are cleared on the edge that ends every clock in which LIFT_EN is clear, the loop does not run or the state is not RUN. The clear wins over a sample's own update, so a sample whose clocks t + 6 to t + 9 include such a clock makes no update of its own. A soft start never sets H, because the state is not RUN, and the taper serves its ramp instead.
+A value that sample n writes to P is taken by the first later sample m that does not hold the history, and it first moves the command of sample m + 1. The start lift and the take-back follow the same rule. When no sample holds the history in between, m is n + 1, so both first move the command of sample n + 2, the second sample after the one that starts or ends the ramp.
 
-For example, at 12 V in (Vin code 2400, VREF_SCALE 102) and PERIOD 112 with DT_LH 4, FF_STEP is 64 * 2785 = 178240 and W is 4 * 38347922 = 153391688 (0.0357 duty). A ramp up from VREF 1100 (0.55 V) with x = 128849018 (0.0300 duty) gives Q = 196064000 (0.0456 duty) and a lift of 67214982 (0.0156 duty). The command of the ramp's third sample is about 0.0156 higher, and the first sample that finds ``vref_code`` equal to VREF_TARGET sets P to -67214982.
+H, K and P are cleared on the edge that ends every clock in which LIFT_EN is clear, the loop does not run or the state is not RUN. The clear wins over a sample's own update, so a sample whose clocks t + 6 to t + 9 include such a clock makes no update of its own. A clear in clocks t to t + 5 does not cancel the sample's update, which then acts on the cleared H in clock t + 6. A soft start never sets H, because the state is not RUN, and the taper serves its ramp instead.
+
+For example, at 12 V in (Vin code 2400, VREF_SCALE 102) and PERIOD 112 with DT_LH 4, FF_STEP is 64 * 2785 = 178240 and W is 4 * 38347922 = 153391688 (0.0357 duty). A ramp up from VREF 1100 (0.55 V) with x = 128849018 (0.0300 duty) gives Q = 196064000 (0.0456 duty) and a lift of 67214982 (0.0156 duty). Without holds, the command of the ramp's third sample is about 0.0156 higher. The first sample that finds ``vref_code`` equal to VREF_TARGET sets P to -67214982, and the take-back lowers the command of the second sample after it by about 0.0156. If the sample right after the ending one holds the history, P keeps -67214982 and the take-back moves to the command after the next sample that does not hold.
 
 The ramp is over at the first sample that finds ``vref_code`` equal to VREF_TARGET, even while the last reference step is still pending in FF. A target that moves again before that keeps the ramp and its lift, also when the direction reverses. A load step during a ramp is left to the nonlinear path and the compensator. When the loop stops during a ramp, the history is cleared with the lift. Clearing LIFT_EN during a ramp leaves the lift in the history for the integrator to remove.
 
