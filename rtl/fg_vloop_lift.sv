@@ -2,7 +2,8 @@
 // light load no longer drives the valley current negative, so the body diode of the high side
 // stops adding to the pulses. The first sample of the ramp therefore lifts the history by the gap
 // between the ideal duty of the reference and the history, at most the duty of DT_LH, and the
-// first sample after the ramp takes the same lift back. Each lift is taken by the next sample.
+// first sample after the ramp takes the same lift back. Each lift is taken by the next sample
+// that does not hold the history, because a holding sample would lose it.
 module fg_vloop_lift
   import fg_pkg::*;
   import fg_vloop_pkg::*;
@@ -96,7 +97,8 @@ module fg_vloop_lift
       kept    <= '0;
       pending <= '0;
     end else begin
-      if (start) begin
+      // A sample that holds the history leaves the pending lift for the next one
+      if (decide) begin
         pending <= '0;
       end
       if (decide && use_q) begin
