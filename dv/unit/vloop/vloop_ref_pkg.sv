@@ -166,6 +166,7 @@ package vloop_ref_pkg;
     bit        lift_held;
     longint    lift_kept;
     longint    lift_pending;
+    bit        lift_pending_end;
     bit        lift_asked;
     longint    lift_decide_at;
     longint    lift_settle_at;
@@ -222,7 +223,8 @@ package vloop_ref_pkg;
     int        lift_between;
     int        lift_falling;
     int        lift_cancelled;
-    int        lift_dropped;
+    int        lift_deferred;
+    int        lift_deferred_end;
     int        lift_used;
     int        sf_dropped;
     int        sf_braked;
@@ -262,16 +264,18 @@ package vloop_ref_pkg;
       ff_step   = 0;
       ff_den_ok = 0;
       vref_last = 0;
-      clear_lift();
+      clear_lift(1);
       clear_history();
     endfunction
 
-    function void clear_lift();
+    // A sample asked before the clear still decides in clock t + 6, unless the loop stopped
+    function void clear_lift(bit stopped);
       if (lift_action != LIFT_NONE) lift_cancelled++;
       lift_held = 0;
       lift_kept = 0;
       lift_pending = 0;
-      lift_asked = 0;
+      lift_pending_end = 0;
+      if (stopped) lift_asked = 0;
       lift_action = LIFT_NONE;
     endfunction
 
@@ -288,16 +292,18 @@ package vloop_ref_pkg;
         if (lift_action == LIFT_FIRST) begin
           lift_kept = lift_rising ? lift_size : -lift_size;
           lift_pending = lift_kept;
+          lift_pending_end = 0;
           lift_starts++;
           if (!lift_rising) lift_falling++;
         end else begin
           lift_pending = -lift_kept;
+          lift_pending_end = 1;
           lift_kept = 0;
           lift_ends++;
         end
         lift_action = LIFT_NONE;
       end
-      if (!in.lift_en || !in.running || in.state != SEQ_RUN) clear_lift();
+      if (!in.lift_en || !in.running || in.state != SEQ_RUN) clear_lift(!in.running);
     endfunction
 
     function void clear_history();
@@ -640,16 +646,16 @@ package vloop_ref_pkg;
       first_due = 0;
       pending.push_back(p);
 
-      // The pending lift is taken in any case
+      // Above the bound the whole history holds, and the losses and FF taken are dropped. The
+      // pending lift stays for the next sample that does not hold.
       lift = lift_pending;
-      lift_pending = 0;
-
-      // Above the bound the whole history holds, and the losses, FF and lift taken are dropped
       if (frozen) begin
         history_held++;
-        if (lift != 0) lift_dropped++;
+        if (lift != 0) lift_deferred++;
+        if (lift != 0 && lift_pending_end) lift_deferred_end++;
         return;
       end
+      lift_pending = 0;
       if (first_history) err_last = mean;
       first_history = 0;
 
