@@ -70,6 +70,7 @@ module tb_vloop;
   bit aw_random;
   bit ff_mode;
   bit lift_mode;
+  bit lift_short;
   bit avg_random;
   bit ramp_down;
   bit bound_low;
@@ -298,12 +299,12 @@ module tb_vloop;
       active.dt_lh   = DT_W'(pick(4, 20));
       active.dt_hl   = DT_W'(pick(4, 20));
       active.min_off = MIN_OFF_W'(pick(1, 60));
-      active.max_on  = TON_W'(chance(2000) ? pick(1, period) : 2047);
+      active.max_on  = TON_W'(chance(lift_short ? 6000 : 2000) ? pick(1, period) : 2047);
     end
     active.aw_shift = '0;
     if (aw_random) active.aw_shift = AW_SHIFT_W'($urandom);
     active.ff_en = ff_mode && chance(8000);
-    active.lift_en = lift_mode && chance(8500);
+    active.lift_en = lift_mode && (lift_short || chance(8500));
     active.lead_en = chance(7000);
     active.err_avg = avg_random ? 3'($urandom) : 3'd0;
     cfg_bus.active = active;
@@ -397,6 +398,7 @@ module tb_vloop;
       // The reference ramps to a target that moves now and then, as the sequencer's does in run
       if (chance(15)) begin
         active.vref_target = chance(1000) ? seq_bus.vref : VREF_W'($urandom);
+        if (lift_short) active.vref_target = VREF_W'(int'(seq_bus.vref) + pick(-12, 12));
         cfg_bus.active = active;
       end
       if ($urandom_range(99) < vref_change_pct && seq_bus.vref != active.vref_target) begin
@@ -669,6 +671,7 @@ module tb_vloop;
     aw_random = 0;
     ff_mode = 0;
     lift_mode = 0;
+    lift_short = 0;
     avg_random = 0;
     bound_low = 0;
     period_hop = 0;
@@ -764,6 +767,26 @@ module tb_vloop;
         err_mode = ERR_FULL;
         vin_pct = 3;
         cfg_change_per_10k = 10;
+        scale_random = 1;
+        report_pct = 2;
+        lost_max = 20;
+        stop_per_10k = 2;
+        restart_per_10k = 1;
+      end
+      "lift_hold": begin
+        // Ramps with the lift on and a low on-time bound, so samples right after a lift or its
+        // take-back often hold the history
+        budget = 1_500_000;
+        want_samples = 8000;
+        ff_mode = 1;
+        lift_mode = 1;
+        lift_short = 1;
+        bound_low = 1;
+        vref_change_pct = 8;
+        gap_max = 200;
+        err_mode = ERR_FULL;
+        vin_pct = 3;
+        cfg_change_per_10k = 300;
         scale_random = 1;
         report_pct = 2;
         lost_max = 20;
@@ -984,6 +1007,19 @@ module tb_vloop;
           );
         end
       end
+      "lift_hold": begin
+        if (model.lift_starts < 50 || model.lift_ends < 20 || model.lift_deferred < 20 ||
+            model.lift_deferred_end < 5 || model.history_held < 100) begin
+          return $sformatf(
+              "lift: %0d starts, %0d ends, %0d kept over a hold (%0d take-backs), %0d held",
+              model.lift_starts,
+              model.lift_ends,
+              model.lift_deferred,
+              model.lift_deferred_end,
+              model.history_held
+          );
+        end
+      end
       "nl_shortfall": begin
         if (model.sf_dropped < 100 || model.sf_after_drop < 50 || model.sf_used < 100) begin
           return $sformatf(
@@ -1162,12 +1198,12 @@ module tb_vloop;
         model.aborted);
     $display("%s: ready rose %0d times, %0d to %0d clocks after soft start began", test_name,
              ready_rises_seen, ready_delay_min, ready_delay_max);
-    if (test_name == "ramp_lift") begin
+    if (test_name == "ramp_lift" || test_name == "lift_hold") begin
       $display(
-          "%s: lift of %0d ramps (%0d falling), %0d ends, %0d samples lifted, sizes %0d zero, %0d capped, %0d between, %0d cancelled, %0d dropped",
+          "%s: lift of %0d ramps (%0d falling), %0d ends, %0d samples lifted, sizes %0d zero, %0d capped, %0d between, %0d cancelled, %0d kept over a hold (%0d take-backs)",
           test_name, model.lift_starts, model.lift_falling, model.lift_ends, model.lift_used,
           model.lift_zero, model.lift_capped, model.lift_between, model.lift_cancelled,
-          model.lift_dropped);
+          model.lift_deferred, model.lift_deferred_end);
     end
     if (test_name == "nl_shortfall" || test_name == "random") begin
       $display("%s: shortfall dropped by %0d engaged samples, used by %0d samples right after",
