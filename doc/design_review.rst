@@ -466,7 +466,7 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
-   * - DR-81
+   * - DR-87
      - The step from 3 A to 21 A at 12 V in and PERIOD 1500 overshoots by 50.5 mV (seed 1, simulator). The overshoot engages the nonlinear path downwards, and under Verilator phase management then drops a phase about 7,000 clocks after the step, so the rail dips and rings again. The step recovers in 9,706 to 9,947 clocks in the simulator but in 16,208 to 16,691 under Verilator against 12,000. At PERIOD 450 the same step overshoots by 19.2 mV in the simulator and 20.0 mV under Verilator against 20 mV.
      - medium
      - Not fixed. The overshoot was first put down to windup of the compensator while the nonlinear path is engaged, and two rules against it were built. Holding the whole history on every engaged sample, as above DH, gave 45.0 mV and a recovery of 20,941 clocks at PERIOD 1500 and 37.1 mV at PERIOD 450, because the first sample after the hold pairs a new mean with the old error history and the zeros answer that with a kick. Passing the compensator the error stopped at ±NL_THRESH on engaged samples gave 43.4 to 50.3 mV and 9,713 to 16,948 clocks over the three seeds in both simulators, and 22.2 mV (22.6 mV under Verilator) at PERIOD 450. A third rule that held only the duty history and kept the error history moving left the loop without an integrator while engaged and ran into a limit cycle. None was kept. A trace of seed 1 then showed that the compensator had not wound up. When the nonlinear path lets go, u is 3,802 in Q0.16, below the 3,950 or so that holds 21 A, and it stays at or below 3,961 until the overshoot peaks. The charge comes from the engaged pulses themselves. At PERIOD 1500 each of the three active phases takes the command at its own start and keeps it for a whole period, so an engaged command of up to 7,026 gives an on-time of 160 clocks and raises that inductor's current by about 25 A. The three phases then carry 31 to 44 A against the 21.7 A load for about 900 clocks, and the added phases only start after the rise has begun. Lowering NL_GAIN to 120 made it worse (57.8 mV), because the path stays engaged longer. A fix has to take the extra volt-seconds of the engaged pulses back once the path lets go, or size the nonlinear term in on-time clocks rather than duty, and either needs a new rule in the specification and the reference model.
