@@ -466,6 +466,11 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
+   * - DR-86
+     - Two faults of the ramp lift. A sample that held the history right after the ramp-ending sample dropped its lift, and that lift was the take-back, so up to 0.0357 duty (DT_LH 4 at PERIOD 112) stayed in the history for good. A hold right after the starting sample left the history low by the lift instead. The specification also said that the take-back acts on the command of the sample after the ending one, while by its formulas it first moves the command of the second sample after it, as the start lift does.
+     - low
+     - Fixed. A sample that holds the history leaves P pending for the next sample that does not hold it, and only such a sample clears P, in clock t + 6. The Ramp lift section now states when a value written to P first moves a command. The unit reference had also cancelled a sample's update on a clear in clocks t to t + 5, against the rule that only clocks t + 6 to t + 9 cancel it, and now follows the rule.
+     - Voltage loop unit test ``lift_hold`` (``make test`` and ``make coverage``), which keeps 24 lifts over a hold, 9 of them take-backs (23 and 11 under Verilator), and fails on the design before the fix with 7,272 mismatches (7,257 under Verilator). Unit test ``ramp_lift`` passes in both simulators.
    * - DR-87
      - The step from 3 A to 21 A at 12 V in and PERIOD 1500 overshoots by 50.5 mV (seed 1, simulator). The overshoot engages the nonlinear path downwards, and under Verilator phase management then drops a phase about 7,000 clocks after the step, so the rail dips and rings again. The step recovers in 9,706 to 9,947 clocks in the simulator but in 16,208 to 16,691 under Verilator against 12,000. At PERIOD 450 the same step overshoots by 19.2 mV in the simulator and 20.0 mV under Verilator against 20 mV.
      - medium
