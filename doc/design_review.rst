@@ -454,8 +454,8 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-78
      - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
      - medium
-     - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
-     - None yet; listed as an open case.
+     - Partly fixed. The ramp lift (LIFT_EN, recommended on) moves the history at the first sample of a ramp in run by the gap between the ideal duty of the reference and the history, at most the duty of DT_LH, up for a rising ramp and down for a falling one, and takes the same amount back at the first sample after the ramp. At light load that gap is the body diode's share, and under 12 A it is zero except at PERIOD 1500, where the inductor ripple exceeds each phase's load. ``dvfs_light`` now stays within 21.0 mV (up) and 25.0 mV (down) at 5 V in and 22.8 mV (up) at 12 V in, against 45 mV before. The ramp down at 12 V in still lags by 35.5 mV with ``pgood`` low for 15,551 clocks (Verilator 35.4 mV, 15,682 clocks). The command is zero there, and the dead times of the skipped pulses hold the switch node at Vin for 8 of 112 clocks (0.86 V on average), so the rail cannot fall faster. A PWM that keeps the low side on through a skipped pulse, or a slower ramp at light load, would be needed. ``dvfs_track`` stays within 17.2 mV (13.9 mV before, at 12 V in and PERIOD 1500) and keeps 11.9 mV at PERIOD 112. Two other rules were tried first. Putting the whole history back to its value before the ramp plus FF cured the overshoot after the ramp but also dropped what the integrator had learned about FF under load (24.4 mV in ``dvfs_track`` at 5 V and PERIOD 1500), and an extra integral gain during ramps started to ring before it helped.
+     - Top-level tests ``dvfs_light`` and ``dvfs_track`` (``make test`` and ``make coverage``), voltage loop unit test ``ramp_lift``.
    * - DR-79
      - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step misses it. Each phase that AUTO_PHASE drops after the step moves the interleave offsets of the others later, their longer low-side times take about 5.5 A out of the inductors, and Vout dips by about 20 mV from about 36,000 clocks on. The 5 V step up at PERIOD 1500 also missed its 12,000 clocks once (17,032 under Verilator on one seed).
      - medium
@@ -466,6 +466,16 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
+   * - DR-86
+     - Two faults of the ramp lift. A sample that held the history right after the ramp-ending sample dropped its lift, and that lift was the take-back, so up to 0.0357 duty (DT_LH 4 at PERIOD 112) stayed in the history for good. A hold right after the starting sample left the history low by the lift instead. The specification also said that the take-back acts on the command of the sample after the ending one, while by its formulas it first moves the command of the second sample after it, as the start lift does.
+     - low
+     - Fixed. A sample that holds the history leaves P pending for the next sample that does not hold it, and only such a sample clears P, in clock t + 6. The Ramp lift section now states when a value written to P first moves a command. The unit reference had also cancelled a sample's update on a clear in clocks t to t + 5, against the rule that only clocks t + 6 to t + 9 cancel it, and now follows the rule.
+     - Voltage loop unit test ``lift_hold`` (``make test`` and ``make coverage``), which keeps 24 lifts over a hold, 9 of them take-backs (23 and 11 under Verilator), and fails on the design before the fix with 7,272 mismatches (7,257 under Verilator). Unit test ``ramp_lift`` passes in both simulators.
+   * - DR-87
+     - The step from 3 A to 21 A at 12 V in and PERIOD 1500 overshoots by 50.5 mV (seed 1, simulator). The overshoot engages the nonlinear path downwards, and under Verilator phase management then drops a phase about 7,000 clocks after the step, so the rail dips and rings again. The step recovers in 9,706 to 9,947 clocks in the simulator but in 16,208 to 16,691 under Verilator against 12,000. At PERIOD 450 the same step overshoots by 19.2 mV in the simulator and 20.0 mV under Verilator against 20 mV.
+     - medium
+     - Not fixed. The overshoot was first put down to windup of the compensator while the nonlinear path is engaged, and two rules against it were built. Holding the whole history on every engaged sample, as above DH, gave 45.0 mV and a recovery of 20,941 clocks at PERIOD 1500 and 37.1 mV at PERIOD 450, because the first sample after the hold pairs a new mean with the old error history and the zeros answer that with a kick. Passing the compensator the error stopped at ±NL_THRESH on engaged samples gave 43.4 to 50.3 mV and 9,713 to 16,948 clocks over the three seeds in both simulators, and 22.2 mV (22.6 mV under Verilator) at PERIOD 450. A third rule that held only the duty history and kept the error history moving left the loop without an integrator while engaged and ran into a limit cycle. None was kept. A trace of seed 1 then showed that the compensator had not wound up. When the nonlinear path lets go, u is 3,802 in Q0.16, below the 3,950 or so that holds 21 A, and it stays at or below 3,961 until the overshoot peaks. The charge comes from the engaged pulses themselves. At PERIOD 1500 each of the three active phases takes the command at its own start and keeps it for a whole period, so an engaged command of up to 7,026 gives an on-time of 160 clocks and raises that inductor's current by about 25 A. The three phases then carry 31 to 44 A against the 21.7 A load for about 900 clocks, and the added phases only start after the rise has begun. Lowering NL_GAIN to 120 made it worse (57.8 mV), because the path stays engaged longer. A fix has to take the extra volt-seconds of the engaged pulses back once the path lets go, or size the nonlinear term in on-time clocks rather than duty, and either needs a new rule in the specification and the reference model.
+     - Top-level tests ``step_12v_300k``, ``step_12v_300k_s2``, ``step_12v_300k_s3`` and ``nl_step_1m`` (``make test`` and ``make coverage``), listed as known issues.
 
 Decision bound at 8-bit samples
 -------------------------------
