@@ -359,9 +359,24 @@ The pre-check works in 1/256 LSB, two bits finer than the baseline, because at l
 - ``F_p = min(131071, floor(REF * INV_L_p / 1024))``;
 - ``D_p = floor(DIODE * DT_LH * INV_L_p / 1024)``.
 
-R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
+R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier.
 
-The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of R for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
+The two formulas take Vout as REF, which holds while the rail is near its reference. When ERR_SCALE is not zero, a rail that has sagged is taken at the Vout that the error samples show. ERR_SCALE is the error LSB in reference codes, unsigned Q4.4 (4.0 on the reference board, where the error LSB is 2 mV and the reference code 0.5 mV). In clock c let e be the newest error sample whose valid came in clock c - 7 or earlier, accepted or not, and take ERR_SCALE, VREF_SCALE and ``vref_code`` (VREF) of clock c - 6. The error rule is on in clock c when that ERR_SCALE is not zero and at least one error valid has come since reset in clock c - 7 or earlier. The sample is low when ``e > PG_WIN``, with the PG_WIN active in the sample's valid clock (the same test as the window below, applied to this sample). When the error rule is on and the sample is low, R_p and F_p of clock c are worked out from
+
+``V = floor( max(0, 16 VREF - e * ERR_SCALE) * VREF_SCALE / 16384 )``
+
+instead of REF:
+
+- ``R_p = min(131071, ceil(max(0, VIN - V) * INV_L_p / 1024))``;
+- ``F_p = min(131071, floor(V * INV_L_p / 1024))``,
+
+with VIN and INV_L_p of clock c - 4 as before. Otherwise R_p and F_p are the ones given above, with REF of clock c - 4. E_p and D_p do not depend on the error rule. Here e is positive, so ``e * ERR_SCALE`` is at most 65025 and ``16 VREF`` at most 65520, both in 1/16 reference code, and V is at most REF's largest value (14 bits). V is rounded down, and a lower V raises R_p and lowers F_p, so the rounding can only cut early.
+
+For example, at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102) with ERR_SCALE 0x40, a sample e = 40 (80 mV low) gives ``16 * 1500 - 40 * 64 = 21440``, V = floor(21440 * 102 / 16384) = 133 (0.665 V), against REF = 149.
+
+A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether the error rule was on in its start clock. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. A cycle counts the fall when it is settled (below) and either is in the window or had the error rule on in its start clock. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
+
+With ERR_SCALE zero (its reset value) the error rule is never on and the pre-check works from the reference alone. The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. This is safe but costly. The prediction is high by the whole fall, 4.3 to 5.6 LSB per pulse at 4 MHz and 12 V in on the reference board, so six knee-limited phases carry 0.65 to 0.85 A less than in the window. A rail that dips past PG_WIN under a load step inside that band then has every pulse cut short of the limit, cannot climb back, and falls to UVP. The error rule removes that band, because a cycle out of the window counts the fall and the rise at the Vout of its error sample. A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
 
 We tried two other rules. Letting the current rise as if Vout were zero out of the window can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped under a load step then stayed down at 0.677 V. Taking the window from ``pgood`` instead would keep the pre-check cautious for PG_DEB samples after the rail is back, and would also drop it for a rail above its reference, where the prediction is safe.
 
@@ -374,7 +389,7 @@ Let x be the newest sample of the phase on its lane by clock s + 2, drop markers
 
 A cycle that fails one of these gets no pre-check request, and its peak test during the pulse still acts. The last two rules keep a sample that was taken before the phase's last pulse, which shows the current before that pulse's rise, from cutting late.
 
-A commit can also make the sample stale, because it may have been taken under an old period, ADC_LAT, knee or KNEE_MARGIN. A cycle is settled when no commit activated between the phase's previous start s' and its own start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and is not settled. A cycle that is not settled still makes its pre-check, but counts no fall, which can only cut early whatever was in force when x was taken. This also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee. A first version made no pre-check at all in such a cycle, which left a 4 MHz pulse without protection after every commit, a DVFS step included, because at that on-time the peak test cannot act.
+A commit can also make the sample stale, because it may have been taken under an old period, ADC_LAT, knee or KNEE_MARGIN. A cycle is settled when no commit activated between the phase's previous start s' and its own start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and is not settled. A cycle that is not settled still makes its pre-check, but counts no fall, with the error rule or without it, which can only cut early whatever was in force when x was taken. This also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee. A first version made no pre-check at all in such a cycle, which left a 4 MHz pulse without protection after every commit, a DVFS step included, because at that on-time the peak test cannot act.
 
 The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the end of that clock. Up to the rise ``r = s + 1 + DT_LH`` the current falls for
 
@@ -382,7 +397,7 @@ The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the e
 
 clocks, with the cycle's DT_LH and ADC_LAT. With ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/256 LSB, is
 
-``G = 256 (L - x) - 128 + F k + D`` for a settled cycle in the window, and ``G = 256 (L - x) - 128`` otherwise.
+``G = 256 (L - x) - 128 + F k + D`` for a cycle that counts the fall, and ``G = 256 (L - x) - 128`` otherwise.
 
 The term -128 takes the sample half an LSB above its code, which covers the rounding of the conversion and the trim. The current after j clocks of ``hs_on`` is predicted as ``(256 L - G + R j) / 256``. The pulse may run for J clocks, the largest j >= 0 with ``R j < G``, or zero when G is zero or negative. J is unbounded when R is zero and G is positive. G and J are exact, and every rounding of the rule (the half LSB, R_p rounded up, F_p and D_p rounded down) makes the prediction higher, so the rule itself never cuts late.
 
@@ -415,7 +430,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must cover the peak sense noise plus ``0.25 (R / 256) J`` for the longest peak-mode run J, which is at least 12 LSB at 4 MHz and 12 V on the reference board with inductors at ±20 %. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Out of the window, or in a cycle that is not settled, the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must cover the peak sense noise plus ``0.25 (R / 256) J`` for the longest peak-mode run J, which is at least 12 LSB at 4 MHz and 12 V on the reference board with inductors at ±20 %. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -776,6 +791,7 @@ HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
+ERR_SCALE       0x40 (4.0 reference codes)              0x40
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
