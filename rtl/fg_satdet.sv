@@ -1,8 +1,10 @@
 // Saturation detector: Vin intake, expected slopes per phase, one pipeline per lane.
 // The expected on-time slope, the off-time slope and the dead-time fall are
 // recomputed every clock from the newest Vin code, the reference code and the
-// active settings four clocks earlier. Each lane decides its samples and sends
-// the truncation requests, knees and corrections out.
+// active settings four clocks earlier. With ERR_SCALE set, a sagging rail is
+// taken at the Vout of the error sample for the pre-check's rise and fall,
+// three stages ahead. Each lane decides its samples and sends the truncation
+// requests, knees and corrections out.
 module fg_satdet
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -35,6 +37,11 @@ module fg_satdet
   localparam int OFF_PROD_W = REF_W + INV_L_W;
   localparam int DL_W = VIN_W + DT_W;
   localparam int DEAD_PROD_W = DL_W + INV_L_W;
+  localparam int ERR_MAG_W = VERR_W - 1;
+  localparam int ERR_PROD_W = ERR_MAG_W + ERR_SCALE_W;
+  localparam int LOWERED_W = VREF_W + ERR_SCALE_FRAC;
+  localparam int VOUT_PROD_W = LOWERED_W + VREF_SCALE_W;
+  localparam int VOUT_SHIFT = ERR_SCALE_FRAC + VREF_SCALE_FRAC;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
   // Slot counter, in step with the sense unit's
@@ -78,27 +85,125 @@ module fg_satdet
     end
   end
 
-  // Stage 2: headroom
+  // Newest error sample, and whether it puts Vout at most PG_WIN below the reference
+  logic near_ref_q;
+  logic err_seen_q;
+  logic [ERR_MAG_W-1:0] err_q;
+  logic signed [VERR_W:0] err_wide;
+  logic signed [VERR_W:0] win_wide;
+
+  assign err_wide = {verr_code[VERR_W-1], verr_code};
+  assign win_wide = {2'b00, cfg.active.pg_win};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      near_ref_q <= 1'b0;
+      err_seen_q <= 1'b0;
+      err_q <= '0;
+    end else if (verr_valid) begin
+      near_ref_q <= err_wide <= win_wide;
+      err_seen_q <= 1'b1;
+      err_q <= verr_code[ERR_MAG_W-1:0];
+    end
+  end
+
+  // Error rule, stage 1: the sag in 1/16 reference code. Only the magnitude
+  // bits are kept, because the sag is used only for a sample above PG_WIN.
+  logic [ERR_PROD_W-1:0] sag_e1;
+  logic [VREF_W-1:0] vref_e1;
+  logic [VREF_SCALE_W-1:0] vref_scale_e1;
+  logic rule_e1;
+  logic low_e1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sag_e1 <= '0;
+      vref_e1 <= '0;
+      vref_scale_e1 <= '0;
+      rule_e1 <= 1'b0;
+      low_e1 <= 1'b0;
+    end else begin
+      sag_e1 <= ERR_PROD_W'(err_q) * ERR_PROD_W'(cfg.active.err_scale);
+      vref_e1 <= seq.vref;
+      vref_scale_e1 <= cfg.active.vref_scale;
+      rule_e1 <= err_seen_q && (cfg.active.err_scale != '0);
+      low_e1 <= !near_ref_q;
+    end
+  end
+
+  // Error rule, stage 2: the lowered reference, stopping at zero
+  logic [LOWERED_W-1:0] lowered_e2;
+  logic [VREF_SCALE_W-1:0] vref_scale_e2;
+  logic rule_e2;
+  logic sagged_e2;
+  logic [LOWERED_W-1:0] vref_fine;
+
+  assign vref_fine = {vref_e1, {ERR_SCALE_FRAC{1'b0}}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lowered_e2 <= '0;
+      vref_scale_e2 <= '0;
+      rule_e2 <= 1'b0;
+      sagged_e2 <= 1'b0;
+    end else begin
+      lowered_e2 <= (vref_fine > LOWERED_W'(sag_e1)) ? vref_fine - LOWERED_W'(sag_e1) : '0;
+      vref_scale_e2 <= vref_scale_e1;
+      rule_e2 <= rule_e1;
+      sagged_e2 <= rule_e1 && low_e1;
+    end
+  end
+
+  // Error rule, stage 3: Vout in Vin codes, in step with the reference
+  logic [REF_W-1:0] vout_e3;
+  logic rule_e3;
+  logic sagged_e3;
+  logic [VOUT_PROD_W-1:0] vout_prod;
+
+  assign vout_prod = VOUT_PROD_W'(lowered_e2) * VOUT_PROD_W'(vref_scale_e2);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vout_e3   <= '0;
+      rule_e3   <= 1'b0;
+      sagged_e3 <= 1'b0;
+    end else begin
+      vout_e3   <= REF_W'(vout_prod >> VOUT_SHIFT);
+      rule_e3   <= rule_e2;
+      sagged_e3 <= sagged_e2;
+    end
+  end
+
+  // Stage 2: headroom, and the pre-check's Vout and headroom
   logic [HEAD_W-1:0] head_2;
-  logic [REF_W-1:0] ref_2;
+  logic [HEAD_W-1:0] rise_head_2;
+  logic [REF_W-1:0] vout_2;
   logic [DL_W-1:0] dl_2;
   logic seen_2;
+  logic rule_2;
   logic [INV_L_W-1:0] inv_l_2[NUM_PHASES];
+  logic [REF_W-1:0] vout_pick;
+
+  assign vout_pick = sagged_e3 ? vout_e3 : ref_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_2 <= '0;
-      ref_2  <= '0;
-      dl_2   <= '0;
+      rise_head_2 <= '0;
+      vout_2 <= '0;
+      dl_2 <= '0;
       seen_2 <= 1'b0;
+      rule_2 <= 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         inv_l_2[p] <= '0;
       end
     end else begin
-      head_2  <= (REF_W'(vin_q) > ref_q) ? HEAD_W'(REF_W'(vin_q) - ref_q) : '0;
-      ref_2   <= ref_q;
-      dl_2    <= dl_q;
-      seen_2  <= seen_q;
+      head_2 <= (REF_W'(vin_q) > ref_q) ? HEAD_W'(REF_W'(vin_q) - ref_q) : '0;
+      rise_head_2 <= (REF_W'(vin_q) > vout_pick) ? HEAD_W'(REF_W'(vin_q) - vout_pick) : '0;
+      vout_2 <= vout_pick;
+      dl_2 <= dl_q;
+      seen_2 <= seen_q;
+      rule_2 <= rule_e3;
       inv_l_2 <= inv_l_q;
     end
   end
@@ -111,28 +216,37 @@ module fg_satdet
 
   logic [PART_W-1:0] scaled_hi_3[NUM_PHASES];
   logic [PART_W-1:0] scaled_lo_3[NUM_PHASES];
+  logic [PART_W-1:0] rise_hi_3[NUM_PHASES];
+  logic [PART_W-1:0] rise_lo_3[NUM_PHASES];
   logic [OFF_PART_W-1:0] off_hi_3[NUM_PHASES];
   logic [OFF_PART_W-1:0] off_lo_3[NUM_PHASES];
   logic [DEAD_PROD_W-1:0] dead_3[NUM_PHASES];
   logic seen_3;
+  logic rule_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_3 <= 1'b0;
+      rule_3 <= 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         scaled_hi_3[p] <= '0;
         scaled_lo_3[p] <= '0;
+        rise_hi_3[p] <= '0;
+        rise_lo_3[p] <= '0;
         off_hi_3[p] <= '0;
         off_lo_3[p] <= '0;
         dead_3[p] <= '0;
       end
     end else begin
       seen_3 <= seen_2;
+      rule_3 <= rule_2;
       for (int p = 0; p < NUM_PHASES; p++) begin
         scaled_hi_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
         scaled_lo_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
-        off_hi_3[p] <= OFF_PART_W'(ref_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
-        off_lo_3[p] <= OFF_PART_W'(ref_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
+        rise_hi_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        rise_lo_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
+        off_hi_3[p] <= OFF_PART_W'(vout_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        off_lo_3[p] <= OFF_PART_W'(vout_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
         dead_3[p] <= DEAD_PROD_W'(dl_2) * DEAD_PROD_W'(inv_l_2[p]);
       end
     end
@@ -146,19 +260,23 @@ module fg_satdet
   logic [FINE_W-1:0] off_slope[SLOTS];
   logic [DEAD_W-1:0] dead_fall[SLOTS];
   logic armed;
+  logic rule_4;
   logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
+  logic [EXP_PROD_W-1:0] rise_prod[NUM_PHASES];
   logic [OFF_PROD_W-1:0] off_prod[NUM_PHASES];
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      exp_prod[p] = (EXP_PROD_W'(scaled_hi_3[p]) << HALF_W) + EXP_PROD_W'(scaled_lo_3[p]);
-      off_prod[p] = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
+      exp_prod[p]  = (EXP_PROD_W'(scaled_hi_3[p]) << HALF_W) + EXP_PROD_W'(scaled_lo_3[p]);
+      rise_prod[p] = (EXP_PROD_W'(rise_hi_3[p]) << HALF_W) + EXP_PROD_W'(rise_lo_3[p]);
+      off_prod[p]  = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed   <= 1'b0;
+      rule_4  <= 1'b0;
       rise_up <= '0;
       for (int p = 0; p < SLOTS; p++) begin
         expected[p]  <= '0;
@@ -167,12 +285,13 @@ module fg_satdet
         dead_fall[p] <= '0;
       end
     end else begin
-      armed <= seen_3;
+      armed  <= seen_3;
+      rule_4 <= rule_3;
       for (int p = 0; p < NUM_PHASES; p++) begin
         expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
-        rise_fine[p] <= exp_prod[p][EXP_PROD_W-1] ? '1 : FINE_W'(exp_prod[p] >> PRE_SHIFT);
-        rise_up[p] <= !exp_prod[p][EXP_PROD_W-1] && |exp_prod[p][PRE_SHIFT-1:0]
-            && !(&exp_prod[p][EXP_PROD_W-2:PRE_SHIFT]);
+        rise_fine[p] <= rise_prod[p][EXP_PROD_W-1] ? '1 : FINE_W'(rise_prod[p] >> PRE_SHIFT);
+        rise_up[p] <= !rise_prod[p][EXP_PROD_W-1] && |rise_prod[p][PRE_SHIFT-1:0]
+            && !(&rise_prod[p][EXP_PROD_W-2:PRE_SHIFT]);
         off_slope[p] <= |off_prod[p][OFF_PROD_W-1:PRE_SHIFT+FINE_W] ? '1
             : FINE_W'(off_prod[p] >> PRE_SHIFT);
         dead_fall[p] <= DEAD_W'(dead_3[p] >> PRE_SHIFT);
@@ -182,17 +301,10 @@ module fg_satdet
 
   assign stat.vin_seen = seen_q;
 
-  // Whether the newest error sample puts Vout at most PG_WIN below the reference
-  logic near_ref_q;
+  // A cycle counts the fall when in the window or under the error rule
+  logic count_fall;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      near_ref_q <= 1'b0;
-    end else if (verr_valid) begin
-      near_ref_q <= $signed({verr_code[VERR_W-1], verr_code}) <=
-          $signed({2'b00, cfg.active.pg_win});
-    end
-  end
+  assign count_fall = near_ref_q || rule_4;
 
   // Lanes
   logic [SLOTS-1:0] start;
@@ -258,7 +370,7 @@ module fg_satdet
         .off_slope     (off_slope[l*LANE_PHASES+:LANE_PHASES]),
         .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
         .activate      (cfg.activate),
-        .near_ref      (near_ref_q),
+        .near_ref      (count_fall),
         .armed         (armed),
         .knee_init     (knee_init[l*LANE_PHASES+:LANE_PHASES]),
         .knee_load     (knee_load[l*LANE_PHASES+:LANE_PHASES]),

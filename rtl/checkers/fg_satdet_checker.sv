@@ -11,6 +11,12 @@ module fg_satdet_checker
     input logic [SLOT_W-1:0] slot,
     input logic              vin_valid,
 
+    input logic [ERR_SCALE_W-1:0] err_scale,
+    input logic                   near_ref,
+    input logic                   count_fall,
+    input logic [      VIN_W-1:0] head,
+    input logic [      VIN_W-1:0] rise_head,
+
     input logic                   lane_valid[NUM_LANES],
     input logic                   lane_drop [NUM_LANES],
     input logic [PHASE_IDX_W-1:0] lane_phase[NUM_LANES],
@@ -32,6 +38,9 @@ module fg_satdet_checker
   // at least four clocks after a Vin code
   localparam int ARM_CLOCKS = 26;
 
+  // The error rule takes ERR_SCALE six clocks before the start
+  localparam int ERR_RULE_CLOCKS = 7;
+
   logic [CYC_W-1:0] cyc_now[NUM_PHASES];
   logic [NUM_PHASES-1:0] pre_open;
   logic [15:0] asked[NUM_PHASES];
@@ -46,8 +55,24 @@ module fg_satdet_checker
   logic [NUM_PHASES-1:0] load_q;
   logic signed [CUR_MAX_W-1:0] knee_q[NUM_PHASES];
   logic signed [BASE_W-1:0] corr_q[NUM_PHASES];
+  logic [ERR_RULE_CLOCKS-1:0] scale_zero;
 
   assign slot_lane = slot + 1'b1;
+
+  // ERR_SCALE zero in each of the last seven clocks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_zero <= '0;
+    end else begin
+      scale_zero <= {scale_zero[ERR_RULE_CLOCKS-2:0], err_scale == '0};
+    end
+  end
+
+  // With ERR_SCALE zero the pre-check keeps the reference rule: the rise takes the
+  // expected slope's headroom and the fall is counted only in the window
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &scale_zero |-> rise_head == head && count_fall == near_ref)
+  else $error("error rule acting with ERR_SCALE zero");
 
   // Post-blanking samples of the previous clock, per phase
   always_ff @(posedge clk) begin
@@ -199,6 +224,11 @@ bind fg_satdet fg_satdet_checker #(
     .rst_n     (rst_n),
     .slot      (slot),
     .vin_valid (vin_valid),
+    .err_scale (cfg.active.err_scale),
+    .near_ref  (near_ref_q),
+    .count_fall(count_fall),
+    .head      (head_2),
+    .rise_head (rise_head_2),
     .lane_valid(lane.valid),
     .lane_drop (lane.drop),
     .lane_phase(lane.phase),
