@@ -89,8 +89,14 @@ module tb_satdet_env
   int vref_end;
   int vref_step_clocks;
   int diode;
+  int err_scale;
   int sag_percent;
   bit m_near_ref;
+  int m_err;
+  bit m_err_seen;
+  bit m_rule;
+  bit m_sagged;
+  int pre_sagged;
   cfg_t cfg_now;
   int stale_every;
   int gap_percent;
@@ -147,6 +153,7 @@ module tb_satdet_env
     vref_end = 500;
     vref_step_clocks = 64;
     diode = 0;
+    err_scale = 0;
     sag_percent = 0;
     stale_every = 0;
     gap_percent = 0;
@@ -236,6 +243,16 @@ module tb_satdet_env
     int inv_l[NUM_PHASES];
   } intake_t;
 
+  // What the error rule takes six clocks before the start
+  typedef struct {
+    int err;
+    bit seen;
+    bit low;
+    int err_scale;
+    int vref;
+    int vref_scale;
+  } err_intake_t;
+
   // Model state
   record_t rec[NUM_PHASES][2];
   bit w_open[NUM_PHASES];
@@ -270,6 +287,7 @@ module tb_satdet_env
   int pre_negative;
   bit seen_rise_clamp;
   bit seen_off_clamp;
+  bit seen_off_slope;
   bit seen_rise_floor;
   int m_ton[NUM_PHASES];
   int m_pre_fire_at[NUM_PHASES];
@@ -290,6 +308,7 @@ module tb_satdet_env
   int m_learn_shift_due[NUM_PHASES];
   int knee_at_start[NUM_PHASES];
   intake_t m_line[4];
+  err_intake_t m_err_line[5];
   int m_expected[NUM_PHASES];
   bit m_armed;
   int older_exact_hits;
@@ -376,29 +395,43 @@ module tb_satdet_env
     return int'(value);
   endfunction
 
-  // Pre-check slopes in 1/256 LSB per clock, from the same intake as the expected
-  // slope: the rise floored with its rounding bit, the off-time fall and the dead-time fall
-  function automatic longint rise_product(intake_t entry, int p);
+  // Vout of the pre-check in Vin codes: the reference, or under the error rule with
+  // a low sample the reference lowered by the error
+  function automatic bit sagged(err_intake_t late);
+    return late.seen && late.err_scale != 0 && late.low;
+  endfunction
+
+  function automatic longint pre_vout(intake_t entry, err_intake_t late);
+    longint lowered;
+    if (!sagged(late)) return (longint'(entry.vref) * entry.scale) >>> 10;
+    lowered = 16 * longint'(late.vref) - longint'(late.err) * late.err_scale;
+    if (lowered < 0) lowered = 0;
+    return (lowered * late.vref_scale) >>> 14;
+  endfunction
+
+  // Pre-check slopes in 1/256 LSB per clock: the rise floored with its rounding
+  // bit, the off-time fall and the dead-time fall
+  function automatic longint rise_product(intake_t entry, err_intake_t late, int p);
     longint head;
-    head = entry.vin - ((longint'(entry.vref) * entry.scale) >>> 10);
+    head = entry.vin - pre_vout(entry, late);
     if (head < 0) head = 0;
     return head * entry.inv_l[p];
   endfunction
 
-  function automatic int rise_fine_of(intake_t entry, int p);
-    longint product = rise_product(entry, p);
+  function automatic int rise_fine_of(intake_t entry, err_intake_t late, int p);
+    longint product = rise_product(entry, late, p);
     if (product >= (longint'(1) << 27)) return 131071;
     return int'(product >>> 10);
   endfunction
 
-  function automatic bit rise_up_of(intake_t entry, int p);
-    longint product = rise_product(entry, p);
+  function automatic bit rise_up_of(intake_t entry, err_intake_t late, int p);
+    longint product = rise_product(entry, late, p);
     return product < (longint'(1) << 27) && product % 1024 != 0 && (product >>> 10) != 131071;
   endfunction
 
-  function automatic int off_slope_of(intake_t entry, int p);
+  function automatic int off_slope_of(intake_t entry, err_intake_t late, int p);
     longint value;
-    value = (((longint'(entry.vref) * entry.scale) >>> 10) * entry.inv_l[p]) >>> 10;
+    value = (pre_vout(entry, late) * entry.inv_l[p]) >>> 10;
     if (value > 131071) value = 131071;
     return int'(value);
   endfunction
@@ -457,7 +490,6 @@ module tb_satdet_env
       m_snap_ok[p] = 0;
       m_off_slope[p] = 0;
       m_rise_fine[p] = 0;
-      m_near_ref = 0;
       m_rise_up[p] = 0;
       m_dead_fall[p] = 0;
       m_ton[p] = 0;
@@ -478,6 +510,14 @@ module tb_satdet_env
     for (int i = 0; i < 4; i++) begin
       m_line[i] = '{default: 0};
     end
+    for (int i = 0; i < 5; i++) begin
+      m_err_line[i] = '{default: 0};
+    end
+    m_near_ref = 0;
+    m_err = 0;
+    m_err_seen = 0;
+    m_rule = 0;
+    m_sagged = 0;
     m_armed = 0;
     exp_vin_seen = 0;
   endfunction
@@ -643,6 +683,7 @@ module tb_satdet_env
   function automatic void model_step(int now_clock, int slot_now, lane_event_t events[NUM_LANES],
                                      bit event_valid[NUM_LANES]);
     bit pre_fire[NUM_PHASES];
+    err_intake_t err_now;
 
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (m_hs_prev[p] && !pwm_bus.hs[p]) m_fall_clock[p] = now_clock;
@@ -823,7 +864,8 @@ module tb_satdet_env
         fresh.off_slope = m_off_slope[p];
         fresh.rise_fine = m_rise_fine[p];
         fresh.rise_up = m_rise_up[p];
-        fresh.in_window = m_near_ref;
+        fresh.in_window = m_near_ref || m_rule;
+        if (m_sagged) pre_sagged++;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
         fresh.settled = !m_moved[p];
@@ -850,8 +892,20 @@ module tb_satdet_env
       end
     end
 
+    // Error rule intake, from the error samples of earlier clocks
+    err_now.err = m_err;
+    err_now.seen = m_err_seen;
+    err_now.low = !m_near_ref;
+    err_now.err_scale = cfg_bus.active.err_scale;
+    err_now.vref = seq_bus.vref;
+    err_now.vref_scale = cfg_bus.active.vref_scale;
+
     // Error sample against the window, seen by starts from the next clock
-    if (verr_valid) m_near_ref = $signed(verr_code) <= int'(cfg_bus.active.pg_win);
+    if (verr_valid) begin
+      m_near_ref = $signed(verr_code) <= int'(cfg_bus.active.pg_win);
+      m_err = $signed(verr_code);
+      m_err_seen = 1;
+    end
 
     // Expected slope intake
     if (vin_valid) begin
@@ -867,15 +921,22 @@ module tb_satdet_env
     end
     for (int p = 0; p < NUM_PHASES; p++) begin
       m_expected[p] = expected_of(m_line[2], p);
-      m_off_slope[p] = off_slope_of(m_line[2], p);
-      m_rise_fine[p] = rise_fine_of(m_line[2], p);
-      m_rise_up[p] = rise_up_of(m_line[2], p);
+      m_off_slope[p] = off_slope_of(m_line[2], m_err_line[4], p);
+      m_rise_fine[p] = rise_fine_of(m_line[2], m_err_line[4], p);
+      m_rise_up[p] = rise_up_of(m_line[2], m_err_line[4], p);
       if (m_rise_fine[p] == 131071) seen_rise_clamp = 1;
       if (m_off_slope[p] == 131071) seen_off_clamp = 1;
+      if (m_off_slope[p] != 0) seen_off_slope = 1;
       m_dead_fall[p] = dead_fall_of(m_line[2], p);
       if (!pwm_bus.start[p] && cfg_bus.activate) m_moved[p] = 1;
     end
     m_armed   = m_line[2].seen;
+    m_rule    = m_err_line[4].seen && m_err_line[4].err_scale != 0;
+    m_sagged  = sagged(m_err_line[4]);
+    for (int i = 4; i > 0; i--) begin
+      m_err_line[i] = m_err_line[i-1];
+    end
+    m_err_line[0] = err_now;
     m_line[3] = m_line[2];
     m_line[2] = m_line[1];
     m_line[1] = m_line[0];
@@ -1198,6 +1259,7 @@ module tb_satdet_env
         cfg_now.knee_margin = CUR_MAX_W'((cfg_now.knee_margin == CUR_MAX_W'(knee_margin)) ?
                                          knee_margin + 12 : knee_margin);
         cfg_now.diode = VIN_W'($urandom_range(0, 200));
+        if (err_scale != 0) cfg_now.err_scale = (cfg_now.err_scale == '0) ? ERR_SCALE_W'(err_scale) : '0;
         cfg_bus.active <= cfg_now;
       end
     end
@@ -1224,6 +1286,7 @@ module tb_satdet_env
     c.knee_margin = CUR_MAX_W'(knee_margin);
     c.vref_scale = VREF_SCALE_W'(vref_scale);
     c.diode = VIN_W'(diode);
+    c.err_scale = ERR_SCALE_W'(err_scale);
     cfg_now = c;
     cfg_bus.active <= c;
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -1462,10 +1525,12 @@ module tb_satdet_env
     end
     checked_clocks = 0;
     pre_after_commit = 0;
+    pre_sagged = 0;
     pre_withheld_sample = 0;
     pre_negative = 0;
     seen_rise_clamp = 0;
     seen_off_clamp = 0;
+    seen_off_slope = 0;
     seen_rise_floor = 0;
     exp_valid = 0;
     dump_fd = 0;
@@ -1893,6 +1958,7 @@ module tb_satdet_env
         void'($value$plusargs("PERIOD=%d", period));
         void'($value$plusargs("VREF=%d", vref_start));
         void'($value$plusargs("DIODE=%d", diode));
+        void'($value$plusargs("ERR_SCALE=%h", err_scale));
         vref_end = vref_start;
         run_clocks = run_clocks / 112 * period;
         budget = run_clocks + 10_000;
@@ -2051,6 +2117,7 @@ module tb_satdet_env
             test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
         $display("%s: off slope %0d, dead-time fall %0d; %0d after a commit, %0d withheld for the sample",
                  test_name, m_off_slope[0], m_dead_fall[0], pre_after_commit, pre_withheld_sample);
+        $display("%s: %0d cycles under the error rule with a low sample", test_name, pre_sagged);
         if (pre_wrong != 0) reason = $sformatf("%0d pre-check requests off the rule", pre_wrong);
         else if (pre_cuts < 100) reason = "too few cuts at the allowed on-time";
         else if (scenario == "precheck_cut" && pre_cancels < 20) reason = "too few cancels";
@@ -2058,10 +2125,12 @@ module tb_satdet_env
           reason = "too few pre-checks without the fall after an activation";
         else if (scenario == "precheck_sample" && pre_withheld_sample < 20)
           reason = "too few pre-checks withheld for an old or on-time sample";
-        else if (m_off_slope[0] == 0) reason = "no off-time slope";
+        else if (!seen_off_slope) reason = "no off-time slope";
         else if (diode != 0 && m_dead_fall[0] == 0) reason = "no dead-time fall";
         else if (scenario == "precheck_lead" && pre_early < 20)
           reason = "too few allowed on-times shorter than the earliest request leaves";
+        else if (err_scale != 0 && sag_percent != 0 && pre_sagged < 100)
+          reason = $sformatf("only %0d cycles under the error rule with a low sample", pre_sagged);
       end
       "precheck_light": begin
         $display("%s: %0d peak-mode pre-checks from a negative sample, %0d requests, %0d peak requests",
