@@ -434,6 +434,23 @@ The rule's own rounding (the first four terms) adds at most about 1.6 LSB and al
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
+Out of the window under the error rule, the terms of the table hold as they are except the last Vout term, which is replaced by the terms below. A Vout error of 1 mV over one clock moves the current through 150 nH by 14.8 µA, so it moves the prediction by ``0.00059 (J + k)`` LSB.
+
+===========================================  ============================  ======  ============  ============
+term                                         size in LSB                   effect  12 V, clocks  5 V, clocks
+===========================================  ============================  ======  ============  ============
+V rounded down to a Vin code (0 to 5 mV)     0 to 0.003 (J + k)            early   0 to 0.02     0 to 0.18
+rounding of the error code (1 mV)            0.0006 (J + k)                either  0.004         0.04
+ERR_SCALE 1 % off the board, 100 mV sag      0.0006 (J + k)                either  0.004         0.04
+rail falling 0.067 mV per clock after it     0.00004 (23 + J + k) (J + k)  late    0.02 (J 28)   0.4 (J 135)
+newest sample low, older one within PG_WIN   as the PG_WIN term above      late    0.12 (J 28)   1.1 (J 135)
+===========================================  ============================  ======  ============  ============
+
+The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
+
+With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280, KNEE_MARGIN 0) and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is 37.25 A in all, 0.8 A under the 38.05 A at which a slow load ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
+
+
 Requests and learning
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -442,6 +459,21 @@ The first confirmation or peak hit of a cycle raises the phase's truncation requ
 A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
 
 For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
+
+Capacity at the limit
+~~~~~~~~~~~~~~~~~~~~~
+
+A phase whose every pulse is cut carries a mean current that the cut current, the period and the two slopes fix, whatever the loop commands. Let I be that mean, R the inductor's DCR plus one switch's on-resistance, ``a = Vout + I R``, ``b = Vin - Vout - I R`` and t_clk the clock period. Below its knee I_k the inductor has inductance L, so the current rises by ``b t_clk / L`` and falls by ``a t_clk / L`` per clock. Above the knee the inductance drops to L / s and both slopes are s times steeper (s = 2 on the board of the top-level testbench). The body diode adds ``Vd (DT_LH + DT_HL) t_clk / L`` to the fall of each period. In continuous conduction, with every pulse cut at the current I_p and ``T = PERIOD t_clk``:
+
+- When I_p is at or under the knee (peak mode, I_p at most KNEE - KNEE_MARGIN), the ripple is ``dI = (a T + Vd (DT_LH + DT_HL) t_clk) b / (L Vin)`` and the phase carries ``I_p - dI / 2``.
+- When I_p lies above the knee (slope mode, where the cut follows the knee by the detection latency), the current spends ``t_s = (I_p - I_k) L Vin / (s a b)`` of the period above the knee, at a mean of ``(I_p + I_k) / 2``. The rest of the period, ``T - t_s``, is a triangle from I_k down by ``(T - t_s) a b / (L Vin)`` and back, and the phase carries the time-weighted mean of the two parts.
+
+N such phases carry N times that mean, and it grows as Vout falls. A larger load pulls the rail down until the capacity meets it, and when that point lies below the UVP threshold, UVP trips and the sequencer goes through FAULT_WAIT and retries (hiccup). The loop cannot prevent it, because every pulse already ends at its limit.
+
+On the reference board of the load-step section (150 nH, 3.6 mOhm, 0.7 V diodes, DT_LH and DT_HL 4) at 12 V in and 0.75 V out with every knee at 7 A:
+
+- At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. A load raised slowly by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 38.05 A.
+- At PERIOD 1500 in slope mode the cuts land at about 12.6 A. With a = 0.762 V the current spends 265 clocks above the knee and falls to -6.1 A, so a phase carries 2.1 A and six carry 12.7 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.634 V) the valley rises to -3.7 A and six phases carry 20.0 A. In the top-level testbench the rail leaves PG_WIN at 12.75 A and UVP trips at 19.75 A. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
 
 PWM
 ---
@@ -818,5 +850,6 @@ VLOOP_LAT       6       accepted error valid, to the duty command
 BAL_LAT         13      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the peak-mode pre-check request
+ERR_RULE_LAT    7       error valid at the ports, to the pre-check's R_p and F_p
 PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history
 ==============  ======  ================================================================
