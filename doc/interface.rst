@@ -446,9 +446,9 @@ rail falling 0.067 mV per clock after it     0.00004 (23 + J + k) (J + k)  late 
 newest sample low, older one within PG_WIN   as the PG_WIN term above      late    0.12 (J 28)   1.1 (J 135)
 ===========================================  ============================  ======  ============  ============
 
-The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
+The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. It also loses the margin that the missing fall gave it, so sense noise on x now reaches the limit out of the window as it does in it. ERR_SCALE must therefore go with a KNEE_MARGIN that covers the peak sense noise, as the peak-mode rule above asks. For example, the top-level test ``peak_fallback`` (±2 LSB of noise, 6 A knees, PERIOD 112) lets 491 of 1061 pulses saturate uncut with ERR_SCALE 0x40 and KNEE_MARGIN 0, by at most 0.04 A, and none with KNEE_MARGIN 2. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
 
-With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280, KNEE_MARGIN 0) and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is 37.25 A in all, 0.8 A under the 38.05 A at which a slow load ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
+With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280), no sense noise, KNEE_MARGIN 0 and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is 37.25 A in all, 0.8 A under the 38.05 A at which a slow load ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
 
 
 Requests and learning
@@ -827,6 +827,8 @@ ERR_SCALE       0x40 (4.0 reference codes)              0x40
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
+
+ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on the reference board. On a board with sense noise it is set only together with a KNEE_MARGIN that covers that noise (see Mode).
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
