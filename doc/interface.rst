@@ -376,7 +376,7 @@ For example, at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102) with ERR_SCAL
 
 A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether the error rule was on in its start clock. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. A cycle counts the fall when it is settled (below) and either is in the window or had the error rule on in its start clock. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
 
-With ERR_SCALE zero (its reset value) the error rule is never on and the pre-check works from the reference alone. The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. This is safe but costly. The prediction is high by the whole fall, 4.3 to 5.6 LSB per pulse at 4 MHz and 12 V in on the reference board, so six knee-limited phases carry 0.65 to 0.85 A less than in the window. A rail that dips past PG_WIN under a load step inside that band then has every pulse cut short of the limit, cannot climb back, and falls to UVP. The error rule removes that band, because a cycle out of the window counts the fall and the rise at the Vout of its error sample. A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
+With ERR_SCALE zero (its reset value) the error rule is never on and the pre-check works from the reference alone. The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. This is safe but costly. The prediction is high by the whole fall, 4.3 to 5.6 LSB per pulse at 4 MHz and 12 V in on the reference board, so six knee-limited phases carry 0.65 to 0.85 A less than in the window. A rail that dips past PG_WIN under a load step inside that band then has every pulse cut short of the limit and climbs back slowly, if at all. The error rule gives such a cycle its fall back, counted with the rise at the Vout of its error sample. A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
 
 We tried two other rules. Letting the current rise as if Vout were zero out of the window can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped under a load step then stayed down at 0.677 V. Taking the window from ``pgood`` instead would keep the pre-check cautious for PG_DEB samples after the rail is back, and would also drop it for a rail above its reference, where the prediction is safe.
 
