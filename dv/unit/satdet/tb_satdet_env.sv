@@ -334,6 +334,9 @@ module tb_satdet_env
   bit exp_peak_mode[NUM_PHASES];
   bit exp_vin_seen;
   int exp_e[NUM_PHASES];
+  int exp_rise[NUM_PHASES];
+  int exp_off[NUM_PHASES];
+  bit exp_count_fall;
   bit exp_fire_sample[NUM_PHASES];
   int exp_fire_index[NUM_PHASES];
   bit exp_fire_slope[NUM_PHASES];
@@ -505,6 +508,8 @@ module tb_satdet_env
       exp_corr[p] = 0;
       exp_peak_mode[p] = 1;
       exp_e[p] = 0;
+      exp_rise[p] = 0;
+      exp_off[p] = 0;
     end
     m_intake = '{default: 0};
     for (int i = 0; i < 4; i++) begin
@@ -520,6 +525,7 @@ module tb_satdet_env
     m_sagged = 0;
     m_armed = 0;
     exp_vin_seen = 0;
+    exp_count_fall = 0;
   endfunction
 
   function automatic int find_record(int p, int cyc);
@@ -948,7 +954,10 @@ module tb_satdet_env
       exp_corr[p] = m_corr[p];
       exp_peak_mode[p] = !rec[p][0].slope;
       exp_e[p] = m_expected[p];
+      exp_rise[p] = m_rise_fine[p] + m_rise_up[p];
+      exp_off[p] = m_off_slope[p];
     end
+    exp_count_fall = m_near_ref || m_rule;
     exp_vin_seen = m_intake.seen;
   endfunction
 
@@ -1361,6 +1370,16 @@ module tb_satdet_env
       if (int'(u_dut.expected[p]) != exp_e[p]) begin
         fail($sformatf("phase %0d expected slope %0d, model %0d", p, u_dut.expected[p], exp_e[p]));
       end
+      if (int'(u_dut.rise_fine[p]) + int'(u_dut.rise_up[p]) != exp_rise[p]) begin
+        fail($sformatf("phase %0d pre-check rise %0d, model %0d", p,
+                       int'(u_dut.rise_fine[p]) + int'(u_dut.rise_up[p]), exp_rise[p]));
+      end
+      if (int'(u_dut.off_slope[p]) != exp_off[p]) begin
+        fail($sformatf("phase %0d off-time fall %0d, model %0d", p, u_dut.off_slope[p], exp_off[p]));
+      end
+    end
+    if (u_dut.count_fall !== exp_count_fall) begin
+      fail($sformatf("fall counted %0b, model %0b", u_dut.count_fall, exp_count_fall));
     end
   endfunction
 
@@ -1960,6 +1979,8 @@ module tb_satdet_env
         void'($value$plusargs("DIODE=%d", diode));
         void'($value$plusargs("ERR_SCALE=%h", err_scale));
         vref_end = vref_start;
+        void'($value$plusargs("VREF_END=%d", vref_end));
+        void'($value$plusargs("VREF_STEP=%d", vref_step_clocks));
         run_clocks = run_clocks / 112 * period;
         budget = run_clocks + 10_000;
         if (scenario == "precheck_sample") ton_max = 90;
