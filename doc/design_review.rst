@@ -419,7 +419,7 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-71
      - Out of the window the prediction is high by the whole fall, 4.3 to 5.6 LSB per phase at the recommended settings, so the limited phases carry 0.65 to 0.85 A less over six phases. A load step to a load inside that band undershoots past PG_WIN, and from then on every pulse is cut at the lower limit, so the rail cannot return to the window and falls to UVP.
      - medium
-     - With ERR_SCALE set (0x40 on the reference board), a cycle counts the fall out of the window too, and its rise and fall take Vout from the error sample, lowered from the reference by ``e * ERR_SCALE``. Three stages in front of the slope multipliers bring V in step with the reference, so E_p, PRECHECK_LAT and TRUNC_LAT keep their latencies. ERR_SCALE zero keeps the old rule, and a checker asserts it. At PERIOD 450 and 5 V in, cuts with the rail sagging now land 0 or 1 clock early instead of up to three. A step from 3 A to 36.5 A on 7 A knees at PERIOD 112 returns to PG_WIN in 17,263 clocks instead of 75,634. Out of the window the cycle no longer has the missing fall as a margin for sense noise, so ERR_SCALE needs a KNEE_MARGIN that covers the noise (``peak_fallback`` with ±2 LSB: 491 pulses saturate uncut at KNEE_MARGIN 0, none at 2). A step to 37 A instead holds the rail at 0.709 to 0.711 V for 160,000 clocks with only 5 to 15 % of the pulses cut, because the loop's command stays flat there; with ERR_SCALE zero that step returned in about 39,000 clocks. Open on the loop side.
+     - With ERR_SCALE set (0x40 on the reference board), a cycle counts the fall out of the window too, and its rise and fall take Vout from the error sample, lowered from the reference by ``e * ERR_SCALE``. Three stages in front of the slope multipliers bring V in step with the reference, so E_p, PRECHECK_LAT and TRUNC_LAT keep their latencies. ERR_SCALE zero keeps the old rule, and a checker asserts it. At PERIOD 450 and 5 V in, cuts with the rail sagging now land 0 or 1 clock early instead of up to three. A step from 3 A to 36.5 A on 7 A knees at PERIOD 112 returns to PG_WIN in 17,263 to 17,470 clocks over three seeds in the simulator and in 14,034 under Verilator, against 75,634 to 77,801 with ERR_SCALE zero. Out of the window the cycle no longer has the missing fall as a margin for sense noise, so ERR_SCALE needs a KNEE_MARGIN that covers the noise (``peak_fallback`` with ±2 LSB: 491 pulses saturate uncut at KNEE_MARGIN 0, none at 2). A step to 37 A instead holds the rail at 0.709 to 0.711 V for 160,000 clocks with only 5 to 15 % of the pulses cut, because the loop's command stays flat there; with ERR_SCALE zero that step returned in about 39,000 clocks. Open on the loop side.
      - Detector tests ``precheck_err``, ``precheck_err_fall``, ``precheck_err_stale`` and ``precheck_err_max`` against the testbench model. The recovery bound in the interface specification, section Mode, has no top-level test yet.
    * - DR-72
      - PERIOD 112, DT_LH 4, ADC_LAT 12. A deferred start 20 clocks after a 4-clock pulse found as its newest sample one strobed in the previous cycle's DT_LH, off-time and with the right id, so the prediction started from the current before that pulse and cut about 4 clocks late.
