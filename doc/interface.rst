@@ -448,7 +448,7 @@ newest sample low, older one within PG_WIN   as the PG_WIN term above      late 
 
 The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. It also loses the margin that the missing fall gave it, so sense noise on x now reaches the limit out of the window as it does in it. ERR_SCALE must therefore go with a KNEE_MARGIN that covers the peak sense noise, as the peak-mode rule above asks. For example, the top-level test ``peak_fallback`` (±2 LSB of noise, 6 A knees, PERIOD 112) lets 491 of 1061 pulses saturate uncut with ERR_SCALE 0x40 and KNEE_MARGIN 0, by at most 0.04 A, and none with KNEE_MARGIN 2. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
 
-With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280), no sense noise, KNEE_MARGIN 0 and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is 37.25 A in all, 0.8 A under the 38.05 A at which a slow load ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
+With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280), no sense noise, KNEE_MARGIN 0 and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is about 37.2 A in all, 0.8 A under the load at which a slow ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
 
 
 Requests and learning
@@ -472,8 +472,8 @@ N such phases carry N times that mean, and it grows as Vout falls. A larger load
 
 On the reference board of the load-step section (150 nH, 3.6 mOhm, 0.7 V diodes, DT_LH and DT_HL 4) at 12 V in and 0.75 V out with every knee at 7 A:
 
-- At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. A load raised slowly by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 38.05 A.
-- At PERIOD 1500 in slope mode the cuts land at about 12.6 A. With a = 0.762 V the current spends 265 clocks above the knee and falls to -6.1 A, so a phase carries 2.1 A and six carry 12.7 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.634 V) the valley rises to -3.7 A and six phases carry 20.0 A. In the top-level testbench the rail leaves PG_WIN at 12.75 A and UVP trips at 19.75 A. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
+- At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. In the top-level testbench a constant load raised by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 37.3 A, about 38 A with the 1 S load.
+- At PERIOD 1500 in slope mode the cuts land at about 12.6 A. With a = 0.762 V the current spends 265 clocks above the knee and falls to -6.1 A, so a phase carries 2.1 A and six carry 12.7 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.634 V) the valley rises to -3.7 A and six phases carry 20.0 A. In the top-level testbench the rail is out of PG_WIN at a constant load of 12 A, and UVP trips at 19 A, each with the 1 S load besides. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
 
 PWM
 ---
