@@ -363,7 +363,7 @@ R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active setti
 
 The two formulas take Vout as REF, which holds while the rail is near its reference. When ERR_SCALE is not zero, a rail that has sagged is taken at the Vout that the error samples show. ERR_SCALE is the error LSB in reference codes, unsigned Q4.4 (4.0 on the reference board, where the error LSB is 2 mV and the reference code 0.5 mV). In clock c let e be the newest error sample whose valid came in clock c - 7 or earlier, accepted or not, and take ERR_SCALE, VREF_SCALE and ``vref_code`` (VREF) of clock c - 6. The error rule is on in clock c when that ERR_SCALE is not zero and at least one error valid has come since reset in clock c - 7 or earlier. The sample is low when ``e > PG_WIN``, with the PG_WIN active in the sample's valid clock (the same test as the window below, applied to this sample). When the error rule is on and the sample is low, R_p and F_p of clock c are worked out from
 
-``V = floor( max(0, 16 VREF - e * ERR_SCALE) * VREF_SCALE / 16384 )``
+``V = floor( max(0, 16 VREF - e * ERR_SCALE) * VREF_SCALE / 16384 )`` for e below 255, and ``V = 0`` for e = 255,
 
 instead of REF:
 
@@ -373,6 +373,8 @@ instead of REF:
 with VIN and INV_L_p of clock c - 4 as before. Otherwise R_p and F_p are the ones given above, with REF of clock c - 4. E_p and D_p do not depend on the error rule. Here e is positive, so ``e * ERR_SCALE`` is at most 65025 and ``16 VREF`` at most 65520, both in 1/16 reference code, and V is at most REF's largest value (14 bits). V is rounded down, and a lower V raises R_p and lowers F_p, so the rounding can only cut early.
 
 For example, at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102) with ERR_SCALE 0x40, a sample e = 40 (80 mV low) gives ``16 * 1500 - 40 * 64 = 21440``, V = floor(21440 * 102 / 16384) = 133 (0.665 V), against REF = 149.
+
+The error code stops at 255 (510 mV on the reference board), so a sample at 255 only says that Vout is at least that far below the reference. The formula would then give a V above Vout by any amount, and a V above Vout lowers R_p and raises F_p, which cuts late. For example, in a soft start at 5 V in and PERIOD 450 towards VREF_TARGET 1800 into a load above the capacity of the limit (UVP is masked in soft start), a rail at 0.25 V gives e = 255 and V = 0.39 V. With J + k about 36 the prediction comes out about 3 LSB low, and the cut lands about a clock late. A sample at the ceiling therefore takes V = 0, the steepest rise and no fall from Vout. The prediction is then high by the fall that Vout would give, so such a cycle can only cut early, at any depth of sag. D still counts, because the diode's drop adds to the fall at any Vout.
 
 A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether the error rule was on in its start clock. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. A cycle counts the fall when it is settled (below) and either is in the window or had the error rule on in its start clock. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
 
@@ -430,7 +432,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must cover the peak sense noise plus ``0.25 (R / 256) J`` for the longest peak-mode run J, which is at least 12 LSB at 4 MHz and 12 V on the reference board with inductors at ±20 %. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -446,7 +448,7 @@ rail falling 0.067 mV per clock after it     0.00004 (23 + J + k) (J + k)  late 
 newest sample low, older one within PG_WIN   as the PG_WIN term above      late    0.12 (J 28)   1.1 (J 135)
 ===========================================  ============================  ======  ============  ============
 
-The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. It also loses the margin that the missing fall gave it, so sense noise on x now reaches the limit out of the window as it does in it. ERR_SCALE must therefore go with a KNEE_MARGIN that covers the peak sense noise, as the peak-mode rule above asks. For example, the top-level test ``peak_fallback`` (±2 LSB of noise, 6 A knees, PERIOD 112) lets 491 of 1061 pulses saturate uncut with ERR_SCALE 0x40 and KNEE_MARGIN 0, by at most 0.04 A, and none with KNEE_MARGIN 2. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
+The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. The terms take e below 255. A sample at the code ceiling adds no late term, because V = 0 lies below every Vout, and the cycle is early by ``0.00059 Vout (J + k)`` LSB with Vout in mV. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. It also loses the margin that the missing fall gave it, so sense noise on x now reaches the limit out of the window as it does in it. ERR_SCALE must therefore go with the KNEE_MARGIN that the peak-mode rule above gives. For example, the top-level test ``peak_fallback`` (±2 LSB of noise, 6 A knees, PERIOD 112) lets 491 of 1061 pulses saturate uncut with ERR_SCALE 0x40 and KNEE_MARGIN 0, by at most 0.04 A, and none with KNEE_MARGIN 2. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
 
 With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280), no sense noise, KNEE_MARGIN 0 and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is about 37.2 A in all, 0.8 A under the load at which a slow ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
 
@@ -824,11 +826,12 @@ RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
+KNEE_MARGIN     2 (±2 LSB of sense noise)               2
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
 
-ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on the reference board. On a board with sense noise it is set only together with a KNEE_MARGIN that covers that noise (see Mode).
+ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on the reference board. KNEE_MARGIN follows the peak-mode rule of Mode. The reference board has ±2 LSB of current sense noise and its inductors at their INV_L, so the rule gives 2. A board whose inductors spread adds the spread term, and ERR_SCALE is set only together with that KNEE_MARGIN, because out of the window the missing fall no longer covers the noise. For example, the top-level test ``peak_fallback`` with ERR_SCALE 0x40 lets 491 of 1061 pulses saturate uncut at KNEE_MARGIN 0 and none at 2.
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
