@@ -2,9 +2,9 @@
 // The expected on-time slope, the off-time slope and the dead-time fall are
 // recomputed every clock from the newest Vin code, the reference code and the
 // active settings four clocks earlier. With ERR_SCALE set, a sagging rail is
-// taken at the Vout of the error sample for the pre-check's rise and fall,
-// three stages ahead. Each lane decides its samples and sends the truncation
-// requests, knees and corrections out.
+// taken at the Vout of the error sample (zero at the code ceiling) for the
+// pre-check's rise and fall, three stages ahead. Each lane decides its samples
+// and sends the truncation requests, knees and corrections out.
 module fg_satdet
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -42,6 +42,7 @@ module fg_satdet
   localparam int LOWERED_W = VREF_W + ERR_SCALE_FRAC;
   localparam int VOUT_PROD_W = LOWERED_W + VREF_SCALE_W;
   localparam int VOUT_SHIFT = ERR_SCALE_FRAC + VREF_SCALE_FRAC;
+  localparam logic [ERR_MAG_W-1:0] ERR_CEIL = '1;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
   // Slot counter, in step with the sense unit's
@@ -88,6 +89,7 @@ module fg_satdet
   // Newest error sample, and whether it puts Vout at most PG_WIN below the reference
   logic near_ref_q;
   logic err_seen_q;
+  logic err_ceil_q;
   logic [ERR_MAG_W-1:0] err_q;
   logic signed [VERR_W:0] err_wide;
   logic signed [VERR_W:0] win_wide;
@@ -99,10 +101,12 @@ module fg_satdet
     if (!rst_n) begin
       near_ref_q <= 1'b0;
       err_seen_q <= 1'b0;
+      err_ceil_q <= 1'b0;
       err_q <= '0;
     end else if (verr_valid) begin
       near_ref_q <= err_wide <= win_wide;
       err_seen_q <= 1'b1;
+      err_ceil_q <= !verr_code[VERR_W-1] && (verr_code[ERR_MAG_W-1:0] == ERR_CEIL);
       err_q <= verr_code[ERR_MAG_W-1:0];
     end
   end
@@ -114,6 +118,7 @@ module fg_satdet
   logic [VREF_SCALE_W-1:0] vref_scale_e1;
   logic rule_e1;
   logic low_e1;
+  logic ceil_e1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -122,16 +127,19 @@ module fg_satdet
       vref_scale_e1 <= '0;
       rule_e1 <= 1'b0;
       low_e1 <= 1'b0;
+      ceil_e1 <= 1'b0;
     end else begin
       sag_e1 <= ERR_PROD_W'(err_q) * ERR_PROD_W'(cfg.active.err_scale);
       vref_e1 <= seq.vref;
       vref_scale_e1 <= cfg.active.vref_scale;
       rule_e1 <= err_seen_q && (cfg.active.err_scale != '0);
       low_e1 <= !near_ref_q;
+      ceil_e1 <= err_ceil_q;
     end
   end
 
-  // Error rule, stage 2: the lowered reference, stopping at zero
+  // Error rule, stage 2: the lowered reference, stopping at zero. A sample at the
+  // code ceiling gives no upper bound on Vout, so it takes zero as well.
   logic [LOWERED_W-1:0] lowered_e2;
   logic [VREF_SCALE_W-1:0] vref_scale_e2;
   logic rule_e2;
@@ -147,7 +155,7 @@ module fg_satdet
       rule_e2 <= 1'b0;
       sagged_e2 <= 1'b0;
     end else begin
-      lowered_e2 <= (vref_fine > LOWERED_W'(sag_e1)) ? vref_fine - LOWERED_W'(sag_e1) : '0;
+      lowered_e2 <= (!ceil_e1 && vref_fine > LOWERED_W'(sag_e1)) ? vref_fine - LOWERED_W'(sag_e1) : '0;
       vref_scale_e2 <= vref_scale_e1;
       rule_e2 <= rule_e1;
       sagged_e2 <= rule_e1 && low_e1;

@@ -4,7 +4,8 @@ module fg_satdet_checker
 #(
     parameter int NUM_PHASES = 6,
     parameter int NUM_LANES = 2,
-    parameter int SLOTS = 8
+    parameter int SLOTS = 8,
+    parameter int VOUT_W = 14
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -16,6 +17,9 @@ module fg_satdet_checker
     input logic                   count_fall,
     input logic [      VIN_W-1:0] head,
     input logic [      VIN_W-1:0] rise_head,
+    input logic                   err_ceiling,
+    input logic                   sagged,
+    input logic [     VOUT_W-1:0] vout,
 
     input logic                   lane_valid[NUM_LANES],
     input logic                   lane_drop [NUM_LANES],
@@ -41,6 +45,9 @@ module fg_satdet_checker
   // The error rule takes ERR_SCALE six clocks before the start
   localparam int ERR_RULE_CLOCKS = 7;
 
+  // The newest sample's ceiling flag reaches the stage-3 Vout three clocks later
+  localparam int CEILING_CLOCKS = 3;
+
   logic [CYC_W-1:0] cyc_now[NUM_PHASES];
   logic [NUM_PHASES-1:0] pre_open;
   logic [15:0] asked[NUM_PHASES];
@@ -56,6 +63,7 @@ module fg_satdet_checker
   logic signed [CUR_MAX_W-1:0] knee_q[NUM_PHASES];
   logic signed [BASE_W-1:0] corr_q[NUM_PHASES];
   logic [ERR_RULE_CLOCKS-1:0] scale_zero;
+  logic [CEILING_CLOCKS-1:0] ceiling_line;
 
   assign slot_lane = slot + 1'b1;
 
@@ -73,6 +81,19 @@ module fg_satdet_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       &scale_zero |-> rise_head == head && count_fall == near_ref)
   else $error("error rule acting with ERR_SCALE zero");
+
+  // A low sample at the code ceiling takes Vout as zero, four clocks on
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ceiling_line <= '0;
+    end else begin
+      ceiling_line <= {ceiling_line[CEILING_CLOCKS-2:0], err_ceiling};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ceiling_line[CEILING_CLOCKS-1] && sagged |=> vout == '0)
+  else $error("error rule took a Vout above zero from a sample at the code ceiling");
 
   // Post-blanking samples of the previous clock, per phase
   always_ff @(posedge clk) begin
@@ -218,28 +239,32 @@ endmodule
 bind fg_satdet fg_satdet_checker #(
     .NUM_PHASES(NUM_PHASES),
     .NUM_LANES (NUM_LANES),
-    .SLOTS     (SLOTS)
+    .SLOTS     (SLOTS),
+    .VOUT_W    (REF_W)
 ) u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .slot      (slot),
-    .vin_valid (vin_valid),
-    .err_scale (cfg.active.err_scale),
-    .near_ref  (near_ref_q),
-    .count_fall(count_fall),
-    .head      (head_2),
-    .rise_head (rise_head_2),
-    .lane_valid(lane.valid),
-    .lane_drop (lane.drop),
-    .lane_phase(lane.phase),
-    .lane_tag  (lane.tag),
-    .start     (start),
-    .cyc       (cyc),
-    .knee_load (knee_load),
-    .req       (req),
-    .req_cyc   (req_cyc),
-    .confirm   (confirm),
-    .peak_mode (peak_mode),
-    .knee      (knee),
-    .corr      (corr)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .slot       (slot),
+    .vin_valid  (vin_valid),
+    .err_scale  (cfg.active.err_scale),
+    .near_ref   (near_ref_q),
+    .count_fall (count_fall),
+    .head       (head_2),
+    .rise_head  (rise_head_2),
+    .err_ceiling(err_ceil_q),
+    .sagged     (sagged_e3),
+    .vout       (vout_2),
+    .lane_valid (lane.valid),
+    .lane_drop  (lane.drop),
+    .lane_phase (lane.phase),
+    .lane_tag   (lane.tag),
+    .start      (start),
+    .cyc        (cyc),
+    .knee_load  (knee_load),
+    .req        (req),
+    .req_cyc    (req_cyc),
+    .confirm    (confirm),
+    .peak_mode  (peak_mode),
+    .knee       (knee),
+    .corr       (corr)
 );
