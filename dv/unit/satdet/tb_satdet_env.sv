@@ -15,6 +15,7 @@ module tb_satdet_env
   localparam int CUR_MAX = (1 << (CUR_W - 1)) - 1;
   localparam int CUR_MIN = -(1 << (CUR_W - 1));
   localparam int NEVER = 32'h7fff_ffff;
+  localparam int ERR_CEILING = (1 << (VERR_W - 1)) - 1;
 
   // Build selection: only the selected build gets a clock
   string build_name;
@@ -91,12 +92,15 @@ module tb_satdet_env
   int diode;
   int err_scale;
   int sag_percent;
+  int ceil_percent;
   bit m_near_ref;
   int m_err;
   bit m_err_seen;
   bit m_rule;
   bit m_sagged;
+  bit m_at_ceiling;
   int pre_sagged;
+  int pre_at_ceiling;
   cfg_t cfg_now;
   int stale_every;
   int gap_percent;
@@ -155,6 +159,7 @@ module tb_satdet_env
     diode = 0;
     err_scale = 0;
     sag_percent = 0;
+    ceil_percent = 0;
     stale_every = 0;
     gap_percent = 0;
     ton_min = 40;
@@ -399,7 +404,7 @@ module tb_satdet_env
   endfunction
 
   // Vout of the pre-check in Vin codes: the reference, or under the error rule with
-  // a low sample the reference lowered by the error
+  // a low sample the reference lowered by the error, or zero at the code ceiling
   function automatic bit sagged(err_intake_t late);
     return late.seen && late.err_scale != 0 && late.low;
   endfunction
@@ -407,6 +412,7 @@ module tb_satdet_env
   function automatic longint pre_vout(intake_t entry, err_intake_t late);
     longint lowered;
     if (!sagged(late)) return (longint'(entry.vref) * entry.scale) >>> 10;
+    if (late.err == ERR_CEILING) return 0;
     lowered = 16 * longint'(late.vref) - longint'(late.err) * late.err_scale;
     if (lowered < 0) lowered = 0;
     return (lowered * late.vref_scale) >>> 14;
@@ -523,6 +529,7 @@ module tb_satdet_env
     m_err_seen = 0;
     m_rule = 0;
     m_sagged = 0;
+    m_at_ceiling = 0;
     m_armed = 0;
     exp_vin_seen = 0;
     exp_count_fall = 0;
@@ -872,6 +879,7 @@ module tb_satdet_env
         fresh.rise_up = m_rise_up[p];
         fresh.in_window = m_near_ref || m_rule;
         if (m_sagged) pre_sagged++;
+        if (m_at_ceiling) pre_at_ceiling++;
         fresh.dead_fall = m_dead_fall[p];
         fresh.fall_clocks = 1 + cfg_bus.active.dt_lh + cfg_bus.active.adc_lat;
         fresh.settled = !m_moved[p];
@@ -939,6 +947,7 @@ module tb_satdet_env
     m_armed   = m_line[2].seen;
     m_rule    = m_err_line[4].seen && m_err_line[4].err_scale != 0;
     m_sagged  = sagged(m_err_line[4]);
+    m_at_ceiling = m_sagged && m_err_line[4].err == ERR_CEILING;
     for (int i = 4; i > 0; i--) begin
       m_err_line[i] = m_err_line[i-1];
     end
@@ -1257,7 +1266,8 @@ module tb_satdet_env
     // than PG_WIN for whole stretches of 200 clocks, with the window's edges
     if (t % 200 == 0) ph_sagging = $urandom_range(0, 99) < sag_percent;
     verr_valid <= t % 16 == 3;
-    if (ph_sagging) verr_code <= VERR_W'($urandom_range(16, 255));
+    if (ph_sagging && $urandom_range(0, 99) < ceil_percent) verr_code <= VERR_W'(ERR_CEILING);
+    else if (ph_sagging) verr_code <= VERR_W'($urandom_range(16, 255));
     else verr_code <= VERR_W'(int'($urandom_range(0, 36)) - 20);
 
     // Commit activations that move KNEE_MARGIN and DIODE, active from the next clock
@@ -1545,6 +1555,7 @@ module tb_satdet_env
     checked_clocks = 0;
     pre_after_commit = 0;
     pre_sagged = 0;
+    pre_at_ceiling = 0;
     pre_withheld_sample = 0;
     pre_negative = 0;
     seen_rise_clamp = 0;
@@ -1957,6 +1968,7 @@ module tb_satdet_env
         if (scenario == "precheck_stale") stale_every = 1000;
         if (scenario == "precheck_sample") gap_percent = 10;
         void'($value$plusargs("SAG=%d", sag_percent));
+        void'($value$plusargs("CEIL=%d", ceil_percent));
         blank = 4;
         adc_lat = 31;
         ton_min = 3;
@@ -2138,7 +2150,8 @@ module tb_satdet_env
             test_name, pre_cancels, pre_cuts, pre_early, pre_wrong);
         $display("%s: off slope %0d, dead-time fall %0d; %0d after a commit, %0d withheld for the sample",
                  test_name, m_off_slope[0], m_dead_fall[0], pre_after_commit, pre_withheld_sample);
-        $display("%s: %0d cycles under the error rule with a low sample", test_name, pre_sagged);
+        $display("%s: %0d cycles under the error rule with a low sample, %0d of them at the code ceiling",
+                 test_name, pre_sagged, pre_at_ceiling);
         if (pre_wrong != 0) reason = $sformatf("%0d pre-check requests off the rule", pre_wrong);
         else if (pre_cuts < 100) reason = "too few cuts at the allowed on-time";
         else if (scenario == "precheck_cut" && pre_cancels < 20) reason = "too few cancels";
@@ -2152,6 +2165,8 @@ module tb_satdet_env
           reason = "too few allowed on-times shorter than the earliest request leaves";
         else if (err_scale != 0 && sag_percent != 0 && pre_sagged < 100)
           reason = $sformatf("only %0d cycles under the error rule with a low sample", pre_sagged);
+        else if (ceil_percent != 0 && pre_at_ceiling < 100)
+          reason = $sformatf("only %0d cycles under the error rule at the code ceiling", pre_at_ceiling);
       end
       "precheck_light": begin
         $display("%s: %0d peak-mode pre-checks from a negative sample, %0d requests, %0d peak requests",
