@@ -419,7 +419,7 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-71
      - Out of the window the prediction is high by the whole fall, 4.3 to 5.6 LSB per phase at the recommended settings, so the limited phases carry 0.65 to 0.85 A less over six phases. A load step to a load inside that band undershoots past PG_WIN, and from then on every pulse is cut at the lower limit, so the rail cannot return to the window and falls to UVP.
      - medium
-     - With ERR_SCALE set (0x40 on the reference board), a cycle counts the fall out of the window too, and its rise and fall take Vout from the error sample, lowered from the reference by ``e * ERR_SCALE``. Three stages in front of the slope multipliers bring V in step with the reference, so E_p, PRECHECK_LAT and TRUNC_LAT keep their latencies. ERR_SCALE zero keeps the old rule, and a checker asserts it. At PERIOD 450 and 5 V in, cuts with the rail sagging now land 0 or 1 clock early instead of up to three. A step from 3 A to 36.5 A on 7 A knees at PERIOD 112 returns to PG_WIN in 17,263 to 17,470 clocks over three seeds in the simulator and in 14,034 under Verilator, against 75,634 to 77,801 with ERR_SCALE zero. Out of the window the cycle no longer has the missing fall as a margin for sense noise, so ERR_SCALE needs a KNEE_MARGIN that covers the noise (``peak_fallback`` with ±2 LSB: 491 pulses saturate uncut at KNEE_MARGIN 0, none at 2). A step to 37 A instead holds the rail at 0.709 to 0.711 V for 160,000 clocks with only 5 to 15 % of the pulses cut, because the loop's command stays flat there; with ERR_SCALE zero that step returned in about 39,000 clocks. Open on the loop side.
+     - With ERR_SCALE set (0x40 on the reference board), a cycle counts the fall out of the window too, and its rise and fall take Vout from the error sample, lowered from the reference by ``e * ERR_SCALE``. Three stages in front of the slope multipliers bring V in step with the reference, so E_p, PRECHECK_LAT and TRUNC_LAT keep their latencies. ERR_SCALE zero keeps the old rule, and a checker asserts it. At PERIOD 450 and 5 V in, cuts with the rail sagging now land 0 or 1 clock early instead of up to three. A step from 3 A to 36.5 A on 7 A knees at PERIOD 112 returns to PG_WIN in 17,263 to 17,470 clocks over three seeds in the simulator and in 14,034 under Verilator, against 75,634 to 77,801 with ERR_SCALE zero. Out of the window the cycle no longer has the missing fall as a margin for sense noise, so ERR_SCALE needs a KNEE_MARGIN that covers the noise (``peak_fallback`` with ±2 LSB: 491 pulses saturate uncut at KNEE_MARGIN 0, none at 2). A step to 37 A instead holds the rail at 0.709 to 0.711 V for 160,000 clocks. A trace of that run shows every pulse ending at the pre-check's allowance of 7 or 8 clocks. At 25,000 clocks after the step the command asks for 15 to 17 clocks, and at 130,000 clocks it asks for 8 after balance trims at -1023, so the pulses that count as uncut are those whose command met the allowance. The knees stay at 280, so the rail sits where the capacity of the limit meets the load, and the loop is not the cause. With ERR_SCALE zero the same step returned in about 39,000 clocks, but there one knee had been learned up to 321 (8.0 A) and the mean peak reached 7.09 A, past the inductors' 7 A knee.
      - Detector tests ``precheck_err``, ``precheck_err_fall``, ``precheck_err_stale`` and ``precheck_err_max`` against the testbench model. The recovery bound in the interface specification, section Mode, has no top-level test yet.
    * - DR-72
      - PERIOD 112, DT_LH 4, ADC_LAT 12. A deferred start 20 clocks after a 4-clock pulse found as its newest sample one strobed in the previous cycle's DT_LH, off-time and with the right id, so the prediction started from the current before that pulse and cut about 4 clocks late.
@@ -466,6 +466,16 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
+   * - DR-84
+     - 5 V in, PERIOD 450, VREF_TARGET 1800, a soft start into a load above the capacity of the limit (UVP is masked in soft start) with the rail near 0.25 V. The 9-bit error code stops at 255, so the error rule took V = 0.39 V although Vout was lower. With J + k about 36 the prediction came out about 3 LSB low and the cut about a clock late, and a deeper sag made it worse without limit. The rule took e as an upper bound on Vout's sag, which a sample at the ceiling is not, and the budget had no term for it.
+     - medium
+     - A low sample at the code ceiling (e = 255) takes V = 0, so the rise is the steepest and Vout gives no fall. Such a cycle can only cut early at any depth, and D still counts. The flag rides with the sample into stage 2 of the error rule, so no latency changes. The budget of the error rule in the interface specification, section Mode, states that the ceiling adds no late term, and a checker asserts V = 0 for such a sample.
+     - Detector test ``precheck_err_ceil`` (half of the low samples at 255, VREF 1800, against the testbench model), which fails on the previous rule at its first low sample (off-time fall 363 against 0). The other error-rule detector tests still pass.
+   * - DR-85
+     - The recommended settings gave ERR_SCALE 0x40 but left KNEE_MARGIN at its reset value 0 on a board with ±2 LSB of sense noise. Out of the window the error rule gives a cycle its fall back and with it the margin that covered the noise, so the top-level test ``peak_fallback`` with that pair let 491 of 1061 pulses saturate uncut.
+     - medium
+     - KNEE_MARGIN has a row in the recommended settings, 2 on the reference board, from the peak-mode rule of the interface specification, section Mode, which now reads as an exact bound: the peak sense noise rounded up, plus a term for inductors that may lie below their INV_L. The note under the table gives the same rule and ties ERR_SCALE to it.
+     - Top-level test ``peak_fallback`` at the recommended pair, run from a copy of the testbench whose recommended settings carry both fields: no pulse saturates uncut, of 32,142 pulses at six phases in both simulators and of 42,854 at eight in the simulator. The committed testbench does not carry ERR_SCALE and KNEE_MARGIN in its recommended settings yet, so its ``peak_fallback`` still runs at the reset values of both.
 
 Decision bound at 8-bit samples
 -------------------------------
