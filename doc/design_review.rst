@@ -475,7 +475,7 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - The recommended settings gave ERR_SCALE 0x40 but left KNEE_MARGIN at its reset value 0 on a board with ±2 LSB of sense noise. Out of the window the error rule gives a cycle its fall back and with it the margin that covered the noise, so the top-level test ``peak_fallback`` with that pair let 491 of 1061 pulses saturate uncut.
      - medium
      - KNEE_MARGIN has a row in the recommended settings, 2 on the reference board, from the peak-mode rule of the interface specification, section Mode, which now reads as an exact bound: the peak sense noise rounded up, plus a term for inductors that may lie below their INV_L. The note under the table gives the same rule and ties ERR_SCALE to it.
-     - Top-level test ``peak_fallback`` at the recommended pair, run from a copy of the testbench whose recommended settings carry both fields: no pulse saturates uncut, of 32,142 pulses at six phases in both simulators and of 42,854 at eight in the simulator. The committed testbench does not carry ERR_SCALE and KNEE_MARGIN in its recommended settings yet, so its ``peak_fallback`` still runs at the reset values of both.
+     - Top-level test ``peak_fallback`` at the recommended pair, run from a copy of the testbench whose recommended settings carry both fields: no pulse saturates uncut, of 32,142 pulses at six phases and of 42,854 at eight (42,842 under Verilator), in both simulators. At KNEE_MARGIN 0 the six-phase run lets 391 of 1053 saturating pulses through uncut under Verilator. The committed testbench does not carry ERR_SCALE and KNEE_MARGIN in its recommended settings yet, so its ``peak_fallback`` still runs at the reset values of both.
 
 Decision bound at 8-bit samples
 -------------------------------
