@@ -831,7 +831,7 @@ KNEE_MARGIN     2 (±2 LSB of sense noise)               2
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
 
-ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on the reference board. KNEE_MARGIN follows the peak-mode rule of Mode. The reference board has ±2 LSB of current sense noise and its inductors at their INV_L, so the rule gives 2. A board whose inductors spread adds the spread term, and ERR_SCALE is set only together with that KNEE_MARGIN, because out of the window the missing fall no longer covers the noise. For example, the top-level test ``peak_fallback`` with ERR_SCALE 0x40 lets 491 of 1061 pulses saturate uncut at KNEE_MARGIN 0 and none at 2.
+ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on the reference board. KNEE_MARGIN follows the peak-mode rule of Mode. The reference board has ±2 LSB of current sense noise and its inductors at their INV_L, so the rule gives 2. A board whose inductors spread adds the spread term. ERR_SCALE is set only together with that KNEE_MARGIN, because under the error rule the fall that a cycle out of the window used to leave out no longer covers the noise.
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
