@@ -373,9 +373,26 @@ The pre-check works in 1/256 LSB, two bits finer than the baseline, because at l
 - ``F_p = min(131071, floor(REF * INV_L_p / 1024))``;
 - ``D_p = floor(DIODE * DT_LH * INV_L_p / 1024)``.
 
-R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier. A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
+R_p, F_p and D_p in clock c use the Vin code, ``vref_code`` and the active settings of clock c - 4, as E_p does. F_p is the fall while the low side conducts, and D_p is the extra fall while the low side's body diode carries the current through DT_LH. DIODE is the diode's forward drop in Vin codes. With DIODE zero (its reset value) the dead time is counted at the off-time slope, so the prediction is high by the diode's share and the cut can only come earlier.
 
-The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. The real fall then covers the error of R for every Vout above ``VREF * J / (J + k)`` and, below that, the diode's share still does (3.3 LSB on the reference board at DT_LH 8). A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
+The two formulas take Vout as REF, which holds while the rail is near its reference. When ERR_SCALE is not zero, a rail that has sagged is taken at the Vout that the error samples show. ERR_SCALE is the error LSB in reference codes, unsigned Q4.4 (4.0 on the reference board, where the error LSB is 2 mV and the reference code 0.5 mV). In clock c let e be the newest error sample whose valid came in clock c - 7 or earlier, accepted or not, and take ERR_SCALE, VREF_SCALE and ``vref_code`` (VREF) of clock c - 6. The error rule is on in clock c when that ERR_SCALE is not zero and at least one error valid has come since reset in clock c - 7 or earlier. The sample is low when ``e > PG_WIN``, with the PG_WIN active in the sample's valid clock (the same test as the window below, applied to this sample). When the error rule is on and the sample is low, R_p and F_p of clock c are worked out from
+
+``V = floor( max(0, 16 VREF - e * ERR_SCALE) * VREF_SCALE / 16384 )`` for e below 255, and ``V = 0`` for e = 255,
+
+instead of REF:
+
+- ``R_p = min(131071, ceil(max(0, VIN - V) * INV_L_p / 1024))``;
+- ``F_p = min(131071, floor(V * INV_L_p / 1024))``,
+
+with VIN and INV_L_p of clock c - 4 as before. Otherwise R_p and F_p are the ones given above, with REF of clock c - 4. E_p and D_p do not depend on the error rule. Here e is positive, so ``e * ERR_SCALE`` is at most 65025 and ``16 VREF`` at most 65520, both in 1/16 reference code, and V is at most REF's largest value (14 bits). V is rounded down, and a lower V raises R_p and lowers F_p, so the rounding can only cut early.
+
+For example, at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102) with ERR_SCALE 0x40, a sample e = 40 (80 mV low) gives ``16 * 1500 - 40 * 64 = 21440``, V = floor(21440 * 102 / 16384) = 133 (0.665 V), against REF = 149.
+
+The error code stops at 255 (510 mV on the reference board), so a sample at 255 only says that Vout is at least that far below the reference. The formula would then give a V above Vout by any amount, and a V above Vout lowers R_p and raises F_p, which cuts late. For example, in a soft start at 5 V in and PERIOD 450 towards VREF_TARGET 1800 into a load above the capacity of the limit (UVP is masked in soft start), a rail at 0.25 V gives e = 255 and V = 0.39 V. With J + k about 36 the prediction comes out about 3 LSB low, and the cut lands about a clock late. A sample at the ceiling therefore takes V = 0, the steepest rise and no fall from Vout. The prediction is then high by the fall that Vout would give, so such a cycle can only cut early, at any depth of sag. D still counts, because the diode's drop adds to the fall at any Vout.
+
+A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether the error rule was on in its start clock. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. A cycle counts the fall when it is settled (below) and either is in the window or had the error rule on in its start clock. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
+
+With ERR_SCALE zero (its reset value) the error rule is never on and the pre-check works from the reference alone. The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. This is safe but costly. The prediction is high by the whole fall, 4.3 to 5.6 LSB per pulse at 4 MHz and 12 V in on the reference board, so six knee-limited phases carry 0.65 to 0.85 A less than in the window. A rail that dips past PG_WIN under a load step inside that band then has every pulse cut short of the limit and climbs back slowly, if at all. The error rule gives such a cycle its fall back, counted with the rise at the Vout of its error sample. A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
 
 We tried two other rules. Letting the current rise as if Vout were zero out of the window can never cut late, but it cut about three clocks early at 12 V in, and a rail that dipped under a load step then stayed down at 0.677 V. Taking the window from ``pgood`` instead would keep the pre-check cautious for PG_DEB samples after the rail is back, and would also drop it for a rail above its reference, where the prediction is safe.
 
@@ -388,7 +405,7 @@ Let x be the newest sample of the phase on its lane by clock s + 2, drop markers
 
 A cycle that fails one of these gets no pre-check request, and its peak test during the pulse still acts. The last two rules keep a sample that was taken before the phase's last pulse, which shows the current before that pulse's rise, from cutting late.
 
-A commit can also make the sample stale, because it may have been taken under an old period, ADC_LAT, knee or KNEE_MARGIN. A cycle is settled when no commit activated between the phase's previous start s' and its own start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and is not settled. A cycle that is not settled still makes its pre-check, but counts no fall, which can only cut early whatever was in force when x was taken. This also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee. A first version made no pre-check at all in such a cycle, which left a 4 MHz pulse without protection after every commit, a DVFS step included, because at that on-time the peak test cannot act.
+A commit can also make the sample stale, because it may have been taken under an old period, ADC_LAT, knee or KNEE_MARGIN. A cycle is settled when no commit activated between the phase's previous start s' and its own start, that is, no activating wrap clock w with ``s' <= w < s``. The first cycle of a phase after reset has no previous start and is not settled. A cycle that is not settled still makes its pre-check, but counts no fall, with the error rule or without it, which can only cut early whatever was in force when x was taken. This also covers the knee load of an activation, because a start in clock w + 1 still latches the old knee. A first version made no pre-check at all in such a cycle, which left a 4 MHz pulse without protection after every commit, a DVFS step included, because at that on-time the peak test cannot act.
 
 The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the end of that clock. Up to the rise ``r = s + 1 + DT_LH`` the current falls for
 
@@ -396,7 +413,7 @@ The strobe of x came in clock ``a - 3 - ADC_LAT``, and x is the current at the e
 
 clocks, with the cycle's DT_LH and ADC_LAT. With ``L = KNEE - KNEE_MARGIN``, the gap between the limit and the current at the rise, in 1/256 LSB, is
 
-``G = 256 (L - x) - 128 + F k + D`` for a settled cycle in the window, and ``G = 256 (L - x) - 128`` otherwise.
+``G = 256 (L - x) - 128 + F k + D`` for a cycle that counts the fall, and ``G = 256 (L - x) - 128`` otherwise.
 
 The term -128 takes the sample half an LSB above its code, which covers the rounding of the conversion and the trim. The current after j clocks of ``hs_on`` is predicted as ``(256 L - G + R j) / 256``. The pulse may run for J clocks, the largest j >= 0 with ``R j < G``, or zero when G is zero or negative. J is unbounded when R is zero and G is positive. G and J are exact, and every rounding of the rule (the half LSB, R_p rounded up, F_p and D_p rounded down) makes the prediction higher, so the rule itself never cuts late.
 
@@ -429,9 +446,26 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must cover the peak sense noise plus ``0.25 (R / 256) J`` for the longest peak-mode run J, which is at least 12 LSB at 4 MHz and 12 V on the reference board with inductors at ±20 %. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. Out of the window, or in a cycle that is not settled, the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
+
+Out of the window under the error rule, the terms of the table hold as they are except the last Vout term, which is replaced by the terms below. A Vout error of 1 mV over one clock moves the current through 150 nH by 14.8 µA, so it moves the prediction by ``0.00059 (J + k)`` LSB.
+
+===========================================  ============================  ======  ============  ============
+term                                         size in LSB                   effect  12 V, clocks  5 V, clocks
+===========================================  ============================  ======  ============  ============
+V rounded down to a Vin code (0 to 5 mV)     0 to 0.003 (J + k)            early   0 to 0.02     0 to 0.18
+rounding of the error code (1 mV)            0.0006 (J + k)                either  0.004         0.04
+ERR_SCALE 1 % off the board, 100 mV sag      0.0006 (J + k)                either  0.004         0.04
+rail falling 0.067 mV per clock after it     0.00004 (23 + J + k) (J + k)  late    0.02 (J 28)   0.4 (J 135)
+newest sample low, older one within PG_WIN   as the PG_WIN term above      late    0.12 (J 28)   1.1 (J 135)
+===========================================  ============================  ======  ============  ============
+
+The sample is taken 7 to 23 clocks before the start (an error valid every 16 clocks), plus the error converter's own latency. The fourth term takes the fastest fall of the board, 18 A of load above the phases' current on 600 µF, over the sample's age and the pulse, and a slower converter adds its latency to that age. The last term covers a rail that has just left the window: for that cycle V is still REF, as in the window. The terms take e below 255. A sample at the code ceiling adds no late term, because V = 0 lies below every Vout, and the cycle is early by ``0.00059 Vout (J + k)`` LSB with Vout in mV. Together the new terms stay under a tenth of a clock at 12 V in and under about half a clock at 5 V in, so a cycle out of the window cuts as a cycle in the window does, instead of up to three clocks early. It also loses the margin that the missing fall gave it, so sense noise on x now reaches the limit out of the window as it does in it. ERR_SCALE must therefore go with the KNEE_MARGIN that the peak-mode rule above gives. For example, the top-level test ``peak_fallback`` (±2 LSB of noise, 6 A knees, PERIOD 112) lets 491 of 1061 pulses saturate uncut with ERR_SCALE 0x40 and KNEE_MARGIN 0, by at most 0.04 A, and none with KNEE_MARGIN 2. Run with ERR_SCALE 0x40, the sweep of the top-level test ``precheck_position`` at PERIOD 450 lands every cut with Vout more than 10 mV below the reference 0 or 1 clock early, at 12 V and at 5 V in, where at 5 V such cuts landed up to three clocks early with ERR_SCALE zero. At PERIOD 1500 and 5 V in they land at most two clocks early instead of three.
+
+With ERR_SCALE 0x40 a rail that dipped out of the window under a load step comes back as follows on the reference board at 12 V in, PERIOD 112, six phases, every inductor at a 7 A knee (KNEE_INIT 280), no sense noise, KNEE_MARGIN 0 and the recommended settings otherwise. The load is 1 S plus a constant current that has been 3 A for at least 30,000 clocks of RUN and then steps to 36.5 A. That is about 37.2 A in all, 0.8 A under the load at which a slow ramp leaves the window (see Capacity at the limit below), so inside the 0.65 to 0.85 A that cycles without the fall would lose. The rail falls out of PG_WIN within 200 clocks of the step. Vout must be back within PG_WIN (32 mV) of the reference, and ``pgood`` high, within 20,000 clocks of the step, and both must then hold to the end of a 100,000-clock run after it. No protection may trip. With ERR_SCALE zero the same step took about 75,000 clocks to return.
+
 
 Requests and learning
 ~~~~~~~~~~~~~~~~~~~~~
@@ -441,6 +475,21 @@ The first confirmation or peak hit of a cycle raises the phase's truncation requ
 A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
 
 For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
+
+Capacity at the limit
+~~~~~~~~~~~~~~~~~~~~~
+
+A phase whose every pulse is cut carries a mean current that the cut current, the period and the two slopes fix, whatever the loop commands. Let I be that mean, R the inductor's DCR plus one switch's on-resistance, ``a = Vout + I R``, ``b = Vin - Vout - I R`` and t_clk the clock period. Below its knee I_k the inductor has inductance L, so the current rises by ``b t_clk / L`` and falls by ``a t_clk / L`` per clock. Above the knee the inductance drops to L / s and both slopes are s times steeper (s = 2 on the board of the top-level testbench). The body diode adds ``Vd (DT_LH + DT_HL) t_clk / L`` to the fall of each period. In continuous conduction, with every pulse cut at the current I_p and ``T = PERIOD t_clk``:
+
+- When I_p is at or under the knee (peak mode, I_p at most KNEE - KNEE_MARGIN), the ripple is ``dI = (a T + Vd (DT_LH + DT_HL) t_clk) b / (L Vin)`` and the phase carries ``I_p - dI / 2``.
+- When I_p lies above the knee (slope mode, where the cut follows the knee by the detection latency), the current spends ``t_s = (I_p - I_k) L Vin / (s a b)`` of the period above the knee, at a mean of ``(I_p + I_k) / 2``. The rest of the period, ``T - t_s``, is a triangle from I_k down by ``(T - t_s) a b / (L Vin)`` and back, and the phase carries the time-weighted mean of the two parts.
+
+N such phases carry N times that mean, and it grows as Vout falls. A larger load pulls the rail down until the capacity meets it, and when that point lies below the UVP threshold, UVP trips and the sequencer goes through FAULT_WAIT and retries (hiccup). The loop cannot prevent it, because every pulse already ends at its limit.
+
+On the reference board of the load-step section (150 nH, 3.6 mOhm, 0.7 V diodes, DT_LH and DT_HL 4) at 12 V in and 0.75 V out with every knee at 7 A:
+
+- At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. In the top-level testbench a constant load raised by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 37.3 A, about 38 A with the 1 S load.
+- At PERIOD 1500 in slope mode the cuts land at about 12.6 A. With a = 0.762 V the current spends 265 clocks above the knee and falls to -6.1 A, so a phase carries 2.1 A and six carry 12.7 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.634 V) the valley rises to -3.7 A and six phases carry 20.0 A. In the top-level testbench the rail is out of PG_WIN at a constant load of 12 A, and UVP trips at 19 A, each with the 1 S load besides. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
 
 PWM
 ---
@@ -828,9 +877,13 @@ HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
+ERR_SCALE       0x40 (4.0 reference codes)              0x40
+KNEE_MARGIN     2 (±2 LSB of sense noise)               2
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
+
+ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on the reference board. KNEE_MARGIN follows the peak-mode rule of Mode. The reference board has ±2 LSB of current sense noise and its inductors at their INV_L, so the rule gives 2. A board whose inductors spread adds the spread term. ERR_SCALE is set only together with that KNEE_MARGIN, because under the error rule the fall that a cycle out of the window used to leave out no longer covers the noise.
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
@@ -854,5 +907,6 @@ VLOOP_LAT       6       accepted error valid, to the duty command
 BAL_LAT         13      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the peak-mode pre-check request
+ERR_RULE_LAT    7       error valid at the ports, to the pre-check's R_p and F_p
 PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history
 ==============  ======  ================================================================
