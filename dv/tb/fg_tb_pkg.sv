@@ -1279,6 +1279,7 @@ package fg_tb_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int slope_margin = 'h18;
+    int fit = 0;
     int base_bound = 'h100;
     int vref_scale = 'h400;
     bit coef_sel = 0;
@@ -1289,6 +1290,7 @@ package fg_tb_pkg;
     int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
+    bit anchor_en = 0;
     int err_avg = 0;
     int duty_max = 'hE000;
     int coef_a[6];
@@ -1351,12 +1353,13 @@ package fg_tb_pkg;
         return 32'((base_shift << 24) | (knee_shift << 20) | (int'(peak_backstop) << 19) |
                    (persist << 16) | (curv_min << 8) | ratio);
         "KNEE_MARGIN": return 32'(knee_margin & 'h3FFF);
-        "SAT_MARGIN": return 32'(slope_margin & 'hFF);
+        "SAT_MARGIN": return 32'(((fit & 'hF) << 8) | (slope_margin & 'hFF));
         "BASE_BOUND": return 32'(base_bound & 'hFFFF);
         "VREF_SCALE": return 32'(vref_scale);
         "VLOOP_CFG":
-        return 32'((aw_shift << 16) | (nl_thresh << 8) | (err_avg << 5) | (int'(lead_en) << 4) |
-                   (int'(ff_en) << 3) | (int'(nl_use_b) << 2) | (int'(nl_en) << 1) | int'(coef_sel));
+        return 32'((int'(anchor_en) << 24) | (aw_shift << 16) | (nl_thresh << 8) | (err_avg << 5) |
+                   (int'(lead_en) << 4) | (int'(ff_en) << 3) | (int'(nl_use_b) << 2) |
+                   (int'(nl_en) << 1) | int'(coef_sel));
         "NL_GAIN": return 32'(nl_gain);
         "DUTY_MAX": return 32'(duty_max);
         "ADD_TH": return 32'(add_th & 'h3FFF);
@@ -1570,6 +1573,7 @@ package fg_tb_pkg;
       cfg.adc_lat = (period >= 225) ? 4 : 1;
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.diode = round_real(env.plant.vdiode / VIN_LSB);
+      cfg.err_scale = round_real(16.0 * VERR_LSB / DAC_LSB);
 
       // Loop
       cfg.nl_en = 1;
@@ -1581,6 +1585,7 @@ package fg_tb_pkg;
       cfg.aw_shift = 3;
       cfg.duty_max = 'hE000;
       cfg.lead_en = 1;
+      cfg.anchor_en = 1;
       if (!load_coef("vin12", coef)) fail("no coefficient set vin12");
       for (int k = 0; k < 6; k++) cfg.coef_a[k] = coef[k];
       if (!load_coef("vin5", coef)) fail("no coefficient set vin5");
@@ -1623,6 +1628,7 @@ package fg_tb_pkg;
       cfg.vdeb = 4;
       cfg.ocp_limit = cur_max(sample_width);
       cfg.ocp_deb = 4;
+      cfg.neg_limit = current_code(-10.0, sample_width);
       cfg.hiccup_time = 1024;
       cfg.retry_max = 3;
       cfg.pg_win = 16;
@@ -1684,7 +1690,7 @@ package fg_tb_pkg;
       foreach (names[k]) regs.write(names[k], cfg.word(names[k]));
       if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
       // Written only when changed, so the other tests keep their APB timing
-      if (cfg.slope_margin != 'h18) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
+      if (cfg.slope_margin != 'h18 || cfg.fit != 0) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
       if (cfg.diode != 0 || cfg.err_scale != 0) regs.write_addr(ADDR_PRECHECK, cfg.word("PRECHECK"));
       if (cfg.neg_limit != 0) regs.write_addr(ADDR_DISCHARGE, cfg.word("DISCHARGE"));
       for (int k = 0; k < 6; k++) begin
