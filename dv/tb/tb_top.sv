@@ -71,6 +71,25 @@ module tb_top;
   int port_errors;
   string port_first_error;
 
+  // Running digest of the ports, one line per clock with +PORT_DIGEST=FILE
+  longint unsigned port_digest = 64'hCBF2_9CE4_8422_2325;
+  int digest_fd;
+
+  function automatic longint unsigned digest_mix(longint unsigned digest, longint unsigned value);
+    return (digest ^ value) * 64'h0000_0100_0000_01B3;
+  endfunction
+
+  function automatic longint unsigned digest_snap(longint unsigned digest, fg_port_snap_t snap);
+    digest = digest_mix(digest, {snap.rst_n, snap.psel, snap.penable, snap.pwrite, snap.pstrb,
+                                 snap.paddr, snap.pready, snap.pslverr, snap.irq, snap.pgood});
+    digest = digest_mix(digest, {snap.pwdata, snap.prdata});
+    digest = digest_mix(digest, {snap.isense_strobe, snap.isense_valid, snap.hs_on, snap.ls_on});
+    digest = digest_mix(digest, {snap.verr_valid, snap.verr_code, snap.vin_valid, snap.vin_code,
+                                 snap.vref_code});
+    for (int p = 0; p < 8; p++) digest = digest_mix(digest, 64'(snap.isense_code[p]));
+    return digest;
+  endfunction
+
   function automatic void port_error(string msg);
     port_errors++;
     if (port_first_error == "") port_first_error = msg;
@@ -105,6 +124,8 @@ module tb_top;
     snap.irq = bus.irq;
     snap.pgood = bus.pgood;
     if (sb != null) sb.sample(snap);
+    port_digest = digest_snap(port_digest, snap);
+    if (digest_fd != 0) $fdisplay(digest_fd, "%0d %016h", cycle, port_digest);
 
     // Reset behaviour at the ports
     if (bus.rst_n !== 1'b1 && cycle > 0 &&
@@ -120,7 +141,13 @@ module tb_top;
 
   initial begin : main
     string test_name;
+    string digest_path;
     int mismatches;
+
+    if ($value$plusargs("PORT_DIGEST=%s", digest_path)) begin
+      digest_fd = $fopen(digest_path, "w");
+      if (digest_fd == 0) $fatal(1, "cannot open %s", digest_path);
+    end
     sb = new(NUM_PHASES, SAMPLE_WIDTH, WINDOW);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regulate";
     test = create_test(test_name);
@@ -137,6 +164,8 @@ module tb_top;
               ));
     test.run();
     mismatches = sb.report();
+    $display("port digest %016h over %0d clocks", port_digest, cycle);
+    if (digest_fd != 0) $fclose(digest_fd);
     if (port_errors != 0) test.fail({"port check: ", port_first_error});
     if (mismatches != 0) test.fail($sformatf("scoreboard reported %0d mismatches", mismatches));
     if (test.failed) begin

@@ -1487,6 +1487,79 @@
     endtask
   endclass
 
+  // A short run that draws on every random source of the bench: spread
+  // inductors, sense and error noise, dropped and spurious current samples,
+  // saturating pulses and a reset with noise on the inputs. Its post-check
+  // runs it again with every trace and dump option and compares the ports in
+  // every clock, so an option that shifts the run fails it.
+  class fg_test_trace_repeat extends fg_test_base;
+    real vref = 0.75;
+    real isat = 7.0;
+
+    function new(string name = "trace_repeat");
+      super.new(name);
+      budget_clocks = 110000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int spurious_start, dropped_start, cut_start, knee_code;
+
+      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      cfg.peak_backstop = 1;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.plant.spread(0.2, 1);
+      env.adc.noise_lsb = 2;
+      env.eadc.noise_lsb = 1;
+      env.plant.iload = 6.0;
+      env.mon.keep_pulses = 1;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 90000, ok);
+      if (!ok) return;
+      wait_clocks(3000 + $urandom_range(449, 0));
+
+      // Saturating step with a faulty current converter
+      spurious_start = env.adc.spurious;
+      dropped_start = env.adc.dropped;
+      cut_start = env.mon.total(env.mon.n_truncated);
+      env.adc.gap_permille = 10;
+      env.adc.spurious_permille = 2;
+      env.plant.iload += 18.0;
+      wait_clocks(6000 + $urandom_range(449, 0));
+      env.adc.gap_permille = 0;
+      env.adc.spurious_permille = 0;
+      env.plant.iload -= 18.0;
+      wait_clocks(3000);
+      note($sformatf(
+           "%0d pulses scored, %0d cut in the step, %0d samples dropped, %0d spurious valids",
+           env.mon.pulses.size(), env.mon.total(env.mon.n_truncated) - cut_start,
+           env.adc.dropped - dropped_start, env.adc.spurious - spurious_start));
+      check(env.mon.total(env.mon.n_truncated) > cut_start, "the step cut no pulse");
+      check(env.adc.dropped > dropped_start && env.adc.spurious > spurious_start,
+            "the converter dropped no sample or sent no spurious valid");
+      check_no_faults("after the step");
+
+      // Reset with noise on every input, then the register block from reset
+      @(negedge vif.clk);
+      env.reset_noise = 1;
+      reset_dut(30 + $urandom_range(20, 0));
+      env.reset_noise = 0;
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF, $sformatf("STATE 0x%08h after the reset", raw));
+      apply_settings();
+      enable_rail();
+      wait_clocks(2000);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_PREBIAS, $sformatf("STATE 0x%08h after EN, expected PREBIAS", raw));
+    endtask
+  endclass
+
   function automatic fg_test_base create_core_test(string name);
     case (name)
       "regulate": begin
@@ -1573,6 +1646,10 @@
       end
       "start_offsets": begin
         fg_test_start_offsets t = new();
+        return t;
+      end
+      "trace_repeat": begin
+        fg_test_trace_repeat t = new();
         return t;
       end
       default: return null;
