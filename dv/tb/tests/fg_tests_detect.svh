@@ -1557,8 +1557,200 @@
     endtask
   endclass
 
+  // A deferred start 20 clocks after a 4-clock pulse at PERIOD 112, DT_LH 4
+  // and ADC_LAT 12. The command sits at DUTY_MAX with MAX_ON 8, and the
+  // pre-check holds every phase at its knee, which ends most pulses after 4
+  // clocks. Commits that take the highest phase from rank 5 of six to rank 0
+  // alone move its start from offset 93 to 0, so the start comes 19 clocks
+  // after the one before and, behind a 4-clock pulse, is deferred by one
+  // clock. When the newest sample on the lane by s + 2 was strobed in the
+  // previous cycle's DT_LH, it is off-time and carries the previous id, but
+  // it shows the current before that pulse, and the rule of the strobe
+  // against the newest fall of hs_on refuses it. The cycle then makes no
+  // pre-check, no post-blanking sample of its pulse can act in time, and the
+  // pulse runs all 8 clocks, where a pre-check from that sample would have
+  // cut it after about 4. The rest periods of 112 to 114 move the frame
+  // against the strobe slots, so the case comes up in some trials only.
+  class fg_test_precheck_before_pulse extends fg_test_base;
+    int ton = 8;
+    int trials = 48;
+    real knee_amps = 2.0;
+    int phase;
+    int limit;
+
+    // The watched phase, clock by clock
+    longint starts[$];
+    longint rises[$];
+    longint falls[$];
+    longint valids[$];
+    int widths[16];
+
+    int close_starts;
+    int cases;
+    int deferred;
+    int whole;
+    int crossed;
+
+    function new(string name = "precheck_before_pulse");
+      super.new(name);
+      budget_clocks = 300000;
+    endfunction
+
+    task watch();
+      bit hs_before = 0, ls_before = 0;
+      forever begin
+        bit hs, ls;
+        @(negedge vif.clk);
+        #3;
+        hs = (vif.hs_on[phase] === 1'b1);
+        ls = (vif.ls_on[phase] === 1'b1);
+        if (!ls && ls_before) starts.push_back(env.clock - 1);
+        if (hs && !hs_before) rises.push_back(env.clock);
+        if (!hs && hs_before) begin
+          falls.push_back(env.clock);
+          if (rises.size() > 0 && env.clock - rises[$] < 16) widths[env.clock - rises[$]]++;
+        end
+        if (vif.isense_valid[phase] === 1'b1) valids.push_back(env.clock);
+        hs_before = hs;
+        ls_before = ls;
+        if (starts.size() > 64) void'(starts.pop_front());
+        if (rises.size() > 64) void'(rises.pop_front());
+        if (falls.size() > 64) void'(falls.pop_front());
+        if (valids.size() > 256) void'(valids.pop_front());
+      end
+    endtask
+
+    function bit high_at(longint t);
+      foreach (rises[k]) begin
+        longint fall = -1;
+        foreach (falls[j])
+          if (falls[j] > rises[k]) begin
+            fall = falls[j];
+            break;
+          end
+        if (t >= rises[k] && (fall < 0 || t < fall)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function longint newest_before(longint clocks[$], longint last);
+      longint found = -1;
+      foreach (clocks[k]) if (clocks[k] <= last) found = clocks[k];
+      return found;
+    endfunction
+
+    // The start just seen, against the sample rules of the pre-check
+    task judge(longint s, longint previous);
+      longint valid, strobe, fall, rise = -1, end_clock = -1, crossing = -1;
+      int width, prior_width, commanded = -1;
+      bit in_case;
+      real amps_limit = (real'(limit) - 0.5) * isense_lsb(sample_width);
+
+      close_starts++;
+      valid = newest_before(valids, s - 1);
+      strobe = valid - cfg.adc_lat;
+      fall = newest_before(falls, s + 2);
+      prior_width = int'(fall - (previous + 1 + cfg.dt_lh));
+      in_case = valid >= 0 && strobe >= previous + 1 && !high_at(strobe) && valid + 3 >= s - 60 &&
+          fall >= 0 && strobe < fall;
+
+      // The pulse of this cycle and where the plant crosses the limit
+      wait_until_clock(s + 1 + cfg.dt_lh + ton + 4);
+      if (sb.model.cur[phase] != null && sb.model.cur[phase].start > s - 3 &&
+          sb.model.cur[phase].start < s + 3)
+        commanded = sb.model.cur[phase].ton;
+      foreach (rises[k]) if (rises[k] > s && rises[k] <= s + 1 + cfg.dt_lh) rise = rises[k];
+      if (rise >= 0) foreach (falls[k]) if (falls[k] > rise && end_clock < 0) end_clock = falls[k];
+      width = (rise >= 0 && end_clock >= 0) ? int'(end_clock - rise) : 0;
+      if (rise >= 0)
+        for (longint t = rise; t <= rise + ton; t++)
+          if (crossing < 0 && env.hist_il[phase][int'(t % HISTORY)] >= amps_limit) crossing = t;
+      if (!in_case) return;
+
+      cases++;
+      if (width == ton) whole++;
+      if (crossing >= 0) crossed++;
+
+      // Deferred behind a 4-clock pulse: one clock past the end of its MIN_OFF
+      if (prior_width == 4 && s == fall + cfg.dt_hl + cfg.min_off - 1) deferred++;
+      note($sformatf(
+           "case at start %0d, %0d after the previous start, whose pulse ran %0d clocks: sample strobed at %0d, newest fall %0d, rise %0d, width %0d (model TON %0d), limit crossed at %0d",
+           s, s - previous, prior_width, strobe, fall, rise, width, commanded, crossing));
+      check(width == ton && commanded == ton, $sformatf(
+            "start %0d: the pulse after a refused sample ran %0d of %0d clocks (model TON %0d)",
+            s, width, ton, commanded));
+    endtask
+
+    task body();
+      bit ok;
+      real mean, vmin, vmax;
+      int defer_count;
+      string text = "";
+
+      max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      cfg.auto_phase = 0;
+      cfg.dt_lh = 4;
+      cfg.adc_lat = 12;
+      phase = num_phases - 1;
+      limit = current_code(knee_amps, sample_width);
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = limit;
+      env.plant.gload = real'(num_phases) * 3.5;
+      env.keep_history = 1;
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 60000, ok);
+      if (!ok) return;
+      fork
+        watch();
+      join_none
+
+      wait_clocks(6000);
+      measure_vout(2000, mean, vmin, vmax);
+      for (int k = 0; k < 16; k++) widths[k] = 0;
+      wait_clocks(20 * cfg.period);
+      for (int k = 0; k <= ton; k++) text = {text, $sformatf(" %0d", widths[k])};
+      note($sformatf("rail at %.4f V, limit %0d, pulses of 0 to %0d clocks:%s", mean, limit, ton,
+                     text));
+      clear_counter("CNT_DEFER");
+
+      for (int trial = 0; trial < trials; trial++) begin
+        longint stop;
+        cfg.period = 112 + trial % 3;
+        cfg.phase_en = (1 << num_phases) - 1;
+        apply_settings();
+        wait_clocks(cfg.period * (20 + $urandom_range(9, 0)) + $urandom_range(cfg.period, 0));
+        cfg.period = 112;
+        cfg.phase_en = 1 << phase;
+        program_settings();
+        regs.write("COMMIT", 1);
+        stop = env.clock + 600;
+        while (env.clock < stop) begin
+          @(negedge vif.clk);
+          #4;
+          if (starts.size() > 1 && starts[$] >= env.clock - 2 && starts[$] - starts[$-1] < 32) begin
+            judge(starts[$], starts[$-1]);
+            break;
+          end
+        end
+      end
+      read_counter("CNT_DEFER", defer_count);
+      note($sformatf(
+           "figure: %0d starts close after the previous one (CNT_DEFER %0d), %0d with the sample strobed before the previous pulse, %0d of those deferred behind a 4-clock pulse, %0d ran whole, %0d crossed the limit",
+           close_starts, defer_count, cases, deferred, whole, crossed));
+      check(close_starts >= trials / 2, $sformatf(
+            "only %0d of %0d trials gave a start close after the one before", close_starts, trials));
+      check(deferred > 0 && defer_count >= deferred, $sformatf(
+            "%0d cases deferred behind a 4-clock pulse (%0d cases in all), CNT_DEFER %0d",
+            deferred, cases, defer_count));
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
+      "precheck_before_pulse": begin
+        fg_test_precheck_before_pulse t = new();
+        return t;
+      end
       "latency": begin
         fg_test_latency t = new();
         return t;
