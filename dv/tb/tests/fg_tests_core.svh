@@ -1560,6 +1560,84 @@
     endtask
   endclass
 
+  // OVP at 0.75 V under 6 A at one input (+DISCHARGE_VIN): the low sides
+  // discharge the output until the end condition of the OVP discharge, the
+  // output never goes below 0 V through the hiccup, and the restart after it
+  // reaches RUN and regulates
+  class fg_test_ovp_discharge extends fg_test_base;
+    real vref = 0.75;
+    real vin = 12.0;
+
+    function new(string name = "ovp_discharge");
+      super.new(name);
+      budget_clocks = 650000;
+      void'($value$plusargs("DISCHARGE_VIN=%f", vin));
+    endfunction
+
+    task body();
+      bit ok, reached, both_low;
+      bit [31:0] raw;
+      int seen[$];
+      int state;
+      real vlow = 1.0e9, ilow = 1.0e9, vfault;
+      longint fault_clock = -1, quiet_clock = -1, wait_end;
+      string label = $sformatf("%.1f V in", vin);
+
+      rail_defaults(vin, vref, 450, 150e-9, recommended_set(vin));
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(20000 + $urandom_range(449, 0));
+      check(vif.pgood === 1'b1, {label, ": no pgood before the fault"});
+
+      // The error converter reports an overvoltage for VDEB samples
+      vfault = env.plant.vout;
+      env.eadc.force_code  = -200;
+      env.eadc.force_count = cfg.vdeb;
+
+      // From the fault to the end of FAULT_WAIT, clock by clock
+      wait_end = env.clock + 40000 + longint'(cfg.hiccup_time) * 256;
+      while (env.clock < wait_end) begin
+        @(negedge vif.clk);
+        #3;
+        state = sb.model.seq;
+        if (fault_clock < 0 && (state == SEQ_FAULT_WAIT || state == SEQ_LATCHED))
+          fault_clock = env.clock;
+        if (fault_clock < 0) continue;
+        if (env.plant.vout < vlow) vlow = env.plant.vout;
+        for (int p = 0; p < num_phases; p++) if (env.plant.il[p] < ilow) ilow = env.plant.il[p];
+        both_low = (vif.hs_on === '0 && vif.ls_on === '0);
+        if (quiet_clock < 0 && both_low) quiet_clock = env.clock;
+        if (!both_low) quiet_clock = -1;
+        if (state != SEQ_FAULT_WAIT) break;
+      end
+      note($sformatf(
+           "figure %s: OVP at %.4f V, lowest Vout %.4f V and lowest phase current %.2f A until FAULT_WAIT ended, gates all low from %0d clocks after the fault",
+           label, vfault, vlow, ilow, quiet_clock < 0 ? -1 : quiet_clock - fault_clock));
+      check(fault_clock >= 0, {label, ": no fault state after the forced OVP"});
+      check(vlow >= 0.0, $sformatf("%s: Vout went down to %.4f V after the OVP", label, vlow));
+      check(quiet_clock >= 0, $sformatf(
+            "%s: the low sides were still switched at the end of FAULT_WAIT", label));
+      read_status(raw);
+      check(raw[ST_OVP], $sformatf("%s: STATUS 0x%04h without OVP", label, raw[15:0]));
+
+      // Restart after the hiccup
+      wait_state(SEQ_RUN, 150000, seen, reached);
+      note({"states after the fault: ", state_list(seen)});
+      check(reached, $sformatf("%s: no RUN after the hiccup, states %s", label, state_list(seen)));
+      if (!reached) return;
+      regs.read("STATE", raw);
+      check(raw[27:24] == 1, $sformatf("%s: STATE 0x%08h, expected one retry used", label, raw));
+      wait_clocks(30000);
+      check_regulation(vref, 0.010, 10000, {label, ", after the restart"});
+      regs.read("LOG_STATUS", raw);
+      check(raw[3:0] == 1, $sformatf("%s: %0d fault-log entries, expected the OVP alone", label,
+                                     raw[3:0]));
+    endtask
+  endclass
+
   function automatic fg_test_base create_core_test(string name);
     case (name)
       "regulate": begin
@@ -1650,6 +1728,10 @@
       end
       "trace_repeat": begin
         fg_test_trace_repeat t = new();
+        return t;
+      end
+      "ovp_discharge": begin
+        fg_test_ovp_discharge t = new();
         return t;
       end
       default: return null;
