@@ -1290,7 +1290,7 @@ package fg_tb_pkg;
     int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
-    bit anchor_en = 0;
+    bit lift_en = 0;
     int err_avg = 0;
     int duty_max = 'hE000;
     int coef_a[6];
@@ -1357,7 +1357,7 @@ package fg_tb_pkg;
         "BASE_BOUND": return 32'(base_bound & 'hFFFF);
         "VREF_SCALE": return 32'(vref_scale);
         "VLOOP_CFG":
-        return 32'((int'(anchor_en) << 24) | (aw_shift << 16) | (nl_thresh << 8) | (err_avg << 5) |
+        return 32'((int'(lift_en) << 24) | (aw_shift << 16) | (nl_thresh << 8) | (err_avg << 5) |
                    (int'(lead_en) << 4) | (int'(ff_en) << 3) | (int'(nl_use_b) << 2) |
                    (int'(nl_en) << 1) | int'(coef_sel));
         "NL_GAIN": return 32'(nl_gain);
@@ -1585,7 +1585,7 @@ package fg_tb_pkg;
       cfg.aw_shift = 3;
       cfg.duty_max = 'hE000;
       cfg.lead_en = 1;
-      cfg.anchor_en = 1;
+      cfg.lift_en = 1;
       if (!load_coef("vin12", coef)) fail("no coefficient set vin12");
       for (int k = 0; k < 6; k++) cfg.coef_a[k] = coef[k];
       if (!load_coef("vin5", coef)) fail("no coefficient set vin5");
