@@ -1784,8 +1784,92 @@
     endtask
   endclass
 
+  // A load step at 4 MHz and 12 V in into the band that six phases limited by
+  // the pre-check at a 7 A knee can carry only when their cycles count the
+  // off-time fall. The step from 6 A takes the rail past PG_WIN, and from then
+  // on the cycles are out of the window. The rail must come back into the
+  // window, pgood must return within the bound of the specification, and no
+  // protection may trip.
+  class fg_test_precheck_band extends fg_test_base;
+    real vref = 0.75;
+    real isat = 7.0;
+    real light = 6.0;
+    real band_load = 36.5;
+    int window_clocks = 120000;
+
+    function new(string name = "precheck_band");
+      super.new(name);
+      budget_clocks = 330000;
+      void'($value$plusargs("BAND_LOAD=%f", band_load));
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int knee_code, state;
+      real v, vmin = 1.0e9, pg_volts, settle_sum = 0.0, settle_mean;
+      longint below = -1, back = -1, pgood_back = -1, pgood_fell = -1, uvp = -1, cut_start;
+      int settle_count = 0;
+
+      rail_defaults(12.0, vref, 112, 150e-9, recommended_set(12.0));
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = knee_code;
+      env.plant.iload = light;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(40000);
+      check_regulation(vref, 0.010, 5000, "before the step");
+      check(vif.pgood === 1'b1, "no pgood before the step");
+
+      // The step, then the rail clock by clock
+      pg_volts = real'(cfg.pg_win) * VERR_LSB;
+      cut_start = env.mon.total(env.mon.n_truncated);
+      env.plant.iload = band_load;
+      for (int k = 0; k < window_clocks; k++) begin
+        @(negedge vif.clk);
+        #3;
+        v = env.plant.vout;
+        if (v < vmin) vmin = v;
+        if (below < 0 && v < vref - pg_volts) below = k;
+        if (below >= 0 && back < 0 && v >= vref - pg_volts) back = k;
+        if (pgood_fell < 0 && vif.pgood !== 1'b1) pgood_fell = k;
+        if (pgood_fell >= 0 && pgood_back < 0 && vif.pgood === 1'b1) pgood_back = k;
+        state = sb.model.seq;
+        if (uvp < 0 && state != SEQ_RUN) uvp = k;
+        if (k == window_clocks - 10000) env.clear_window();
+        if (k >= window_clocks - 10000) begin
+          settle_sum += v;
+          settle_count++;
+        end
+      end
+      settle_mean = settle_sum / real'(settle_count);
+      for (int p = 0; p < num_phases; p++)
+        note($sformatf("phase %0d over the last 10,000 clocks: %.3f A mean, %.3f to %.3f A", p,
+                       env.phase_mean(p), env.il_min[p], env.il_max[p]));
+      note($sformatf(
+           "figure %.2f A on 7 A knees: lowest Vout %.4f V, below PG_WIN from clock %0d, back in it at %0d, pgood low from %0d to %0d, mean %.4f V over the last 10,000 clocks, %0d pulses cut, state left RUN at %0d",
+           band_load, vmin, below, back, pgood_fell, pgood_back, settle_mean,
+           env.mon.total(env.mon.n_truncated) - cut_start, uvp));
+      check(below >= 0, $sformatf("the step to %.2f A kept Vout inside PG_WIN (lowest %.4f V)",
+                                  band_load, vmin));
+      check(env.mon.total(env.mon.n_truncated) > cut_start, "no pulse was cut after the step");
+      check(uvp < 0, $sformatf("the sequencer left RUN %0d clocks after the step", uvp));
+      check(back >= 0, $sformatf("Vout never came back within PG_WIN (lowest %.4f V)", vmin));
+      check(pgood_back >= 0, $sformatf("pgood not back within %0d clocks of the step",
+                                       window_clocks));
+      check(vif.pgood === 1'b1, "pgood low at the end of the window");
+      check_no_faults("after the step");
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
+      "precheck_band": begin
+        fg_test_precheck_band t = new();
+        return t;
+      end
       "precheck_before_pulse": begin
         fg_test_precheck_before_pulse t = new();
         return t;
