@@ -23,7 +23,7 @@ seq bench model                  state machine, ramps, debounce, hiccup and powe
 ``fg_model_pkg``                 whole block at the ports, with the scoreboard of the top testbench
 ===============================  ==========================================================================
 
-The compensator coefficients of the top tests come from ``dv/cases/comp_coef.txt``. Fifteen tests also run a Python check on a dump after the simulation (``check_slope.py`` after the four ``detect`` tests, ``check_comp.py`` after ``comp_random`` and ``comp_const``, and ``check_balance.py`` after the six ``balance_step`` tests, ``balance_mask`` and the two ``shed_hold`` tests), and a failing check fails the test. These checks run in both simulators, and an empty or missing dump fails them. ``balance`` carries the balance check too, but it is a listed known issue that fails before the check runs.
+The compensator coefficients of the top tests come from ``dv/cases/comp_coef.txt``. Fifteen tests also run a Python check on a dump after the simulation (``check_slope.py`` after the four ``detect`` tests, ``check_comp.py`` after ``comp_random`` and ``comp_const``, and ``check_balance.py`` after the six ``balance_step`` tests, ``balance_mask`` and the two ``shed_hold`` tests), and a failing check fails the test. The top test ``trace_repeat`` runs ``compare_runs.py`` afterwards, which runs the same command again with every trace and dump option of the testbench and compares the per-clock digest of the ports (``+PORT_DIGEST``) of the two runs. These checks run in both simulators, and an empty or missing dump fails them. ``balance`` carries the balance check too, but it is a listed known issue that fails before the check runs.
 
 Unit tests
 ----------
@@ -236,6 +236,7 @@ uvp_ocp_random          UVP and OCP at random points, every gate low, retry afte
 fault_soft_start        OVP acts in soft start, UVP is masked there, and pre-bias masks both
 fault_commit_shed       faults a few clocks either side of a commit activation and of a shed
 hiccup_latch            two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
+ovp_discharge_5v        OVP at 0.75 V under 6 A at 5 V in: Vout never below 0 V up to the end of FAULT_WAIT, every gate low before it ends, and the restart after the hiccup reaches RUN and regulates (also ``_12v``)
 precharge_start         enable into a precharged output without OVP or a dip
 start_offsets           start positions against the interleave offsets for several periods and masks
 dvfs_ramp               reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
@@ -255,7 +256,7 @@ precharge_4mhz          starts from 0 V at PERIOD 112 and 5 V and 12 V in, no di
 dvfs_track              DVFS ramps between 0.55 V and 0.9 V under 12 A with the feed-forward, at 5 V and 12 V and every period corner
 dvfs_light              the same ramps at PERIOD 112 with a 1 S load only, at 5 V and 12 V
 step_*                  3 A to 21 A and back at 5 V, 7.2 V and 12 V in and PERIOD 1500, 450 and 112, against the load-step bounds (see Loop over the input and switching range)
-start_*                 starts at PERIOD 112 to 1500 from 0 V and from precharges below and above the target, unloaded or loaded, against the start bounds
+start_*                 starts at PERIOD 112 to 1500 from 0 V and from precharges below and above the target, unloaded or loaded, against the start bounds (``start_900_072`` and ``start_1500_072`` start unloaded from 0.72 V at 12 V in, where soft start must stay above 0.705 V)
 release_*               releases of 7 A per phase at two, six and eight phases, 5 V and 12 V, PERIOD 1500 and 112, against the release bound
 adc_lat_4mhz            PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph           two phases saturating together take a saturation fault and latch (two phases)
@@ -270,9 +271,13 @@ plant_step              the plant's differential-mode step against the hand figu
 detection               detection within two samples and false truncations (see below)
 peak_fallback           the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 precheck_crossing       placement of pre-check requests from forced off-time samples at DT_LH 8 and 4, with Vout in the window and 100 mV below the reference
+precheck_crossing_err   the same with ERR_SCALE 0x40, so a cycle whose error sample shows Vout more than PG_WIN low takes its rise and fall from that Vout
 precheck_stale          a full-scale sample still cuts a phase's first pulse after an activation, and one older than 60 clocks cuts nothing
 precheck_commit         300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
 precheck_position       where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
+precheck_before_pulse   starts deferred behind a 4-clock pulse at PERIOD 112, DT_LH 4 and ADC_LAT 12 whose newest sample was strobed in that pulse's DT_LH get no pre-check and run all 8 clocks of MAX_ON, and the test fails when no trial meets the case
+precheck_band           a step from 6 A to 36.5 A at 4 MHz and 12 V in on 7 A knees, inside the band that the limited phases carry only when cycles out of the window count the fall, after which Vout comes back within PG_WIN and pgood returns with no protection tripped
+trace_repeat            a short run over every random source of the bench, run again with every trace and dump option, must give the same ports in every clock
 ======================  =======================================================================================
 
 The lines ending in ``_p8s12w8``, ``_p2s8w4`` and ``_p1s10w5`` run ``latency`` and ``detection`` at other builds, set with ``-G`` parameters (``_p8s12w8`` is eight phases, 12 bits and window 8). ``balance_step`` and ``duty_res`` run at other phase counts in the same way (``_p4`` is four phases), and ``balance_step_s2`` and ``_s3`` repeat the default build with seeds 2 and 3, and ``shed_hold_s4`` runs ``shed_hold`` with seed 4.

@@ -1792,7 +1792,7 @@
   // protection may trip.
   class fg_test_precheck_band extends fg_test_base;
     real vref = 0.75;
-    real isat = 7.0;
+    real knee_amps = 7.0;
     real light = 6.0;
     real band_load = 36.5;
     int window_clocks = 120000;
@@ -1812,7 +1812,7 @@
       int settle_count = 0;
 
       rail_defaults(12.0, vref, 112, 150e-9, recommended_set(12.0));
-      knee_code = current_code(isat, sample_width);
+      knee_code = current_code(knee_amps, sample_width);
       for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = knee_code;
       env.plant.iload = light;
       reset_dut();
