@@ -1614,7 +1614,7 @@
         if (state != SEQ_FAULT_WAIT) break;
       end
       note($sformatf(
-           "figure %s: OVP at %.4f V, lowest Vout %.4f V and lowest phase current %.2f A until FAULT_WAIT ended, gates all low from %0d clocks after the fault",
+           "figure %s: OVP at %.4f V, lowest Vout %.5f V and lowest phase current %.2f A until FAULT_WAIT ended, gates all low from %0d clocks after the fault",
            label, vfault, vlow, ilow, quiet_clock < 0 ? -1 : quiet_clock - fault_clock));
       check(fault_clock >= 0, {label, ": no fault state after the forced OVP"});
       check(vlow >= 0.0, $sformatf("%s: Vout went down to %.4f V after the OVP", label, vlow));
