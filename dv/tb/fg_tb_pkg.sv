@@ -1708,6 +1708,10 @@ package fg_tb_pkg;
     // Program, commit and keep the monitors in step with the new timing
     task apply_settings();
       if (dump_no_cut) cfg.ratio = 'hFF;
+
+      // A board with sense noise sets ERR_SCALE only with a KNEE_MARGIN that covers it
+      if (cfg.err_scale != 0 && cfg.knee_margin < env.adc.noise_lsb)
+        cfg.knee_margin = env.adc.noise_lsb;
       program_settings();
       regs.commit();
       sync_models();
