@@ -1786,44 +1786,51 @@
 
   // A load step at 4 MHz and 12 V in into the band that six phases limited by
   // the pre-check at a 7 A knee can carry only when their cycles count the
-  // off-time fall. The step from 6 A takes the rail past PG_WIN, and from then
-  // on the cycles are out of the window. The rail must come back into the
-  // window, pgood must return within the bound of the specification, and no
-  // protection may trip.
+  // off-time fall. After 30,000 clocks of RUN at 3 A the constant part of the
+  // load steps to 36.5 A, which takes the rail out of PG_WIN, and from then on
+  // the cycles are out of the window. Within 20,000 clocks of the step Vout
+  // must be back within PG_WIN and pgood high, both must hold to the end of
+  // the 100,000 clocks after the step, and no protection may trip.
   class fg_test_precheck_band extends fg_test_base;
     real vref = 0.75;
     real knee_amps = 7.0;
-    real light = 6.0;
+    real light = 3.0;
     real band_load = 36.5;
-    int window_clocks = 120000;
+    int window_clocks = 100000;
+    int leave_bound = 200;
+    int return_bound = 20000;
 
     function new(string name = "precheck_band");
       super.new(name);
-      budget_clocks = 330000;
+      budget_clocks = 300000;
       void'($value$plusargs("BAND_LOAD=%f", band_load));
     endfunction
 
     task body();
-      bit ok;
-      bit [31:0] raw;
+      bit ok, in_band, pgood;
       int knee_code, state;
-      real v, vmin = 1.0e9, pg_volts, settle_sum = 0.0, settle_mean;
-      longint below = -1, back = -1, pgood_back = -1, pgood_fell = -1, uvp = -1, cut_start;
-      int settle_count = 0;
+      real v, vmin = 1.0e9, pg_volts;
+      longint below = -1, back = -1, pgood_fell = -1, pgood_back = -1, settled = -1, lapse = -1;
+      longint left_run = -1;
+      longint cut_start;
 
       rail_defaults(12.0, vref, 112, 150e-9, recommended_set(12.0));
       knee_code = current_code(knee_amps, sample_width);
-      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = knee_code;
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = knee_amps;
+      end
       env.plant.iload = light;
       reset_dut();
       apply_settings();
       start_up(vref, 0.3, 120000, ok);
       if (!ok) return;
-      wait_clocks(40000);
+      wait_clocks(30000);
       check_regulation(vref, 0.010, 5000, "before the step");
       check(vif.pgood === 1'b1, "no pgood before the step");
 
-      // The step, then the rail clock by clock
+      // The step, then the rail clock by clock. Settled is the first clock
+      // from which Vout stays within PG_WIN and pgood high.
       pg_volts = real'(cfg.pg_win) * VERR_LSB;
       cut_start = env.mon.total(env.mon.n_truncated);
       env.plant.iload = band_load;
@@ -1831,35 +1838,38 @@
         @(negedge vif.clk);
         #3;
         v = env.plant.vout;
+        in_band = (v >= vref - pg_volts && v <= vref + pg_volts);
+        pgood = (vif.pgood === 1'b1);
         if (v < vmin) vmin = v;
-        if (below < 0 && v < vref - pg_volts) below = k;
-        if (below >= 0 && back < 0 && v >= vref - pg_volts) back = k;
-        if (pgood_fell < 0 && vif.pgood !== 1'b1) pgood_fell = k;
-        if (pgood_fell >= 0 && pgood_back < 0 && vif.pgood === 1'b1) pgood_back = k;
-        state = sb.model.seq;
-        if (uvp < 0 && state != SEQ_RUN) uvp = k;
-        if (k == window_clocks - 10000) env.clear_window();
-        if (k >= window_clocks - 10000) begin
-          settle_sum += v;
-          settle_count++;
+        if (below < 0 && !in_band) below = k;
+        if (below >= 0 && back < 0 && in_band) back = k;
+        if (pgood_fell < 0 && !pgood) pgood_fell = k;
+        if (pgood_fell >= 0 && pgood_back < 0 && pgood) pgood_back = k;
+        if (below >= 0 && in_band && pgood && settled < 0) settled = k;
+        if (settled >= 0 && !(in_band && pgood)) begin
+          if (lapse < 0) lapse = k;
+          settled = -1;
         end
+        state = sb.model.seq;
+        if (left_run < 0 && state != SEQ_RUN) left_run = k;
       end
-      settle_mean = settle_sum / real'(settle_count);
-      for (int p = 0; p < num_phases; p++)
-        note($sformatf("phase %0d over the last 10,000 clocks: %.3f A mean, %.3f to %.3f A", p,
-                       env.phase_mean(p), env.il_min[p], env.il_max[p]));
       note($sformatf(
-           "figure %.2f A on 7 A knees: lowest Vout %.4f V, below PG_WIN from clock %0d, back in it at %0d, pgood low from %0d to %0d, mean %.4f V over the last 10,000 clocks, %0d pulses cut, state left RUN at %0d",
-           band_load, vmin, below, back, pgood_fell, pgood_back, settle_mean,
-           env.mon.total(env.mon.n_truncated) - cut_start, uvp));
-      check(below >= 0, $sformatf("the step to %.2f A kept Vout inside PG_WIN (lowest %.4f V)",
-                                  band_load, vmin));
+           "figure %.2f A after %.2f A on %.1f A knees: out of PG_WIN at clock %0d (bound %0d), lowest Vout %.4f V, back within PG_WIN at %0d, pgood low from %0d to %0d (bound %0d), within PG_WIN with pgood from %0d to the end of %0d clocks, %0d pulses cut",
+           band_load, light, knee_amps, below, leave_bound, vmin, back, pgood_fell, pgood_back,
+           return_bound,
+           settled, window_clocks, env.mon.total(env.mon.n_truncated) - cut_start));
+      check(below >= 0 && below <= leave_bound, $sformatf(
+            "the step to %.2f A left PG_WIN at clock %0d, expected by %0d (lowest %.4f V)",
+            band_load, below, leave_bound, vmin));
       check(env.mon.total(env.mon.n_truncated) > cut_start, "no pulse was cut after the step");
-      check(uvp < 0, $sformatf("the sequencer left RUN %0d clocks after the step", uvp));
-      check(back >= 0, $sformatf("Vout never came back within PG_WIN (lowest %.4f V)", vmin));
-      check(pgood_back >= 0, $sformatf("pgood not back within %0d clocks of the step",
-                                       window_clocks));
-      check(vif.pgood === 1'b1, "pgood low at the end of the window");
+      check(left_run < 0, $sformatf("the sequencer left RUN %0d clocks after the step", left_run));
+      check(back >= 0 && back <= return_bound, $sformatf(
+            "Vout back within PG_WIN %0d clocks after the step, bound %0d", back, return_bound));
+      check(pgood_back >= 0 && pgood_back <= return_bound, $sformatf(
+            "pgood back %0d clocks after the step, bound %0d", pgood_back, return_bound));
+      check(settled >= 0 && settled <= return_bound, $sformatf(
+            "Vout within PG_WIN with pgood from clock %0d to the end, bound %0d (first lapse %0d)",
+            settled, return_bound, lapse));
       check_no_faults("after the step");
     endtask
   endclass
