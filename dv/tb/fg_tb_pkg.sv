@@ -1628,7 +1628,7 @@ package fg_tb_pkg;
       cfg.vdeb = 4;
       cfg.ocp_limit = cur_max(sample_width);
       cfg.ocp_deb = 4;
-      cfg.neg_limit = current_code(-10.0, sample_width);
+      cfg.neg_limit = current_code(-2.5, sample_width);
       cfg.hiccup_time = 1024;
       cfg.retry_max = 3;
       cfg.pg_win = 16;
