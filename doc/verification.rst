@@ -236,7 +236,7 @@ uvp_ocp_random          UVP and OCP at random points, every gate low, retry afte
 fault_soft_start        OVP acts in soft start, UVP is masked there, and pre-bias masks both
 fault_commit_shed       faults a few clocks either side of a commit activation and of a shed
 hiccup_latch            two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
-ovp_discharge_5v        OVP at 0.75 V under 6 A at 5 V in: Vout never below 0 V up to the end of FAULT_WAIT, every gate low before it ends, and the restart after the hiccup reaches RUN and regulates (also ``_12v``)
+ovp_discharge_5v        OVP at 0.75 V under 6 A at 5 V in, after which Vout never goes below 0 V up to the end of FAULT_WAIT, every gate is low before it ends, and the restart after the hiccup reaches RUN and regulates (also ``_12v``)
 precharge_start         enable into a precharged output without OVP or a dip
 start_offsets           start positions against the interleave offsets for several periods and masks
 dvfs_ramp               reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
@@ -276,7 +276,7 @@ precheck_stale          a full-scale sample still cuts a phase's first pulse aft
 precheck_commit         300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
 precheck_position       where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
 precheck_before_pulse   starts deferred behind a 4-clock pulse at PERIOD 112, DT_LH 4 and ADC_LAT 12 whose newest sample was strobed in that pulse's DT_LH get no pre-check and run all 8 clocks of MAX_ON, and the test fails when no trial meets the case
-precheck_band           a step from 3 A to 36.5 A at 4 MHz and 12 V in on 7 A knees, inside the band that the limited phases carry only when cycles out of the window count the fall: the rail leaves PG_WIN within 200 clocks, is back within it with pgood high within 20,000 clocks and stays so to 100,000 clocks, and no protection trips
+precheck_band           a step from 3 A to 36.5 A at 4 MHz and 12 V in on 7 A knees, inside the band that the limited phases carry only when cycles out of the window count the fall. The rail leaves PG_WIN within 200 clocks, is back within it with pgood high within 20,000 clocks and stays so to 100,000 clocks, and no protection trips
 trace_repeat            a short run over every random source of the bench, run again with every trace and dump option, must give the same ports in every clock
 ======================  =======================================================================================
 
