@@ -1733,7 +1733,7 @@
       phase = num_phases - 1;
       limit = current_code(knee_amps, sample_width);
       for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = limit;
-      env.plant.gload = real'(num_phases) * 3.5;
+      env.plant.gload = real'(num_phases) * 3.0;
       env.keep_history = 1;
       reset_dut();
       apply_settings();
