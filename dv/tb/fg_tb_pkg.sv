@@ -1709,9 +1709,9 @@ package fg_tb_pkg;
     task apply_settings();
       if (dump_no_cut) cfg.ratio = 'hFF;
 
-      // A board with sense noise sets ERR_SCALE only with a KNEE_MARGIN that covers it
-      if (cfg.err_scale != 0 && cfg.knee_margin < env.adc.noise_lsb)
-        cfg.knee_margin = env.adc.noise_lsb;
+      // KNEE_MARGIN covers the board's peak sense noise. No test board spreads its
+      // inductors and reaches its knee with a bound on the cuts, so the spread term stays out.
+      if (cfg.knee_margin < env.adc.noise_lsb) cfg.knee_margin = env.adc.noise_lsb;
       program_settings();
       regs.commit();
       sync_models();
