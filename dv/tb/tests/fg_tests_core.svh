@@ -1487,6 +1487,157 @@
     endtask
   endclass
 
+  // A short run that draws on every random source of the bench: spread
+  // inductors, sense and error noise, dropped and spurious current samples,
+  // saturating pulses and a reset with noise on the inputs. Its post-check
+  // runs it again with every trace and dump option and compares the ports in
+  // every clock, so an option that shifts the run fails it.
+  class fg_test_trace_repeat extends fg_test_base;
+    real vref = 0.75;
+    real isat = 7.0;
+
+    function new(string name = "trace_repeat");
+      super.new(name);
+      budget_clocks = 110000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int spurious_start, dropped_start, cut_start, knee_code;
+
+      rail_defaults(12.0, vref, 450, 150e-9, "vin12");
+      cfg.peak_backstop = 1;
+      knee_code = current_code(isat, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      env.plant.spread(0.2, 1);
+      env.adc.noise_lsb = 2;
+      env.eadc.noise_lsb = 1;
+      env.plant.iload = 6.0;
+      env.mon.keep_pulses = 1;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 90000, ok);
+      if (!ok) return;
+      wait_clocks(3000 + $urandom_range(449, 0));
+
+      // Saturating step with a faulty current converter
+      spurious_start = env.adc.spurious;
+      dropped_start = env.adc.dropped;
+      cut_start = env.mon.total(env.mon.n_truncated);
+      env.adc.gap_permille = 10;
+      env.adc.spurious_permille = 2;
+      env.plant.iload += 18.0;
+      wait_clocks(6000 + $urandom_range(449, 0));
+      env.adc.gap_permille = 0;
+      env.adc.spurious_permille = 0;
+      env.plant.iload -= 18.0;
+      wait_clocks(3000);
+      note($sformatf(
+           "%0d pulses scored, %0d cut in the step, %0d samples dropped, %0d spurious valids",
+           env.mon.pulses.size(), env.mon.total(env.mon.n_truncated) - cut_start,
+           env.adc.dropped - dropped_start, env.adc.spurious - spurious_start));
+      check(env.mon.total(env.mon.n_truncated) > cut_start, "the step cut no pulse");
+      check(env.adc.dropped > dropped_start && env.adc.spurious > spurious_start,
+            "the converter dropped no sample or sent no spurious valid");
+      check_no_faults("after the step");
+
+      // Reset with noise on every input, then the register block from reset
+      @(negedge vif.clk);
+      env.reset_noise = 1;
+      reset_dut(30 + $urandom_range(20, 0));
+      env.reset_noise = 0;
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF, $sformatf("STATE 0x%08h after the reset", raw));
+      apply_settings();
+      enable_rail();
+      wait_clocks(2000);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_PREBIAS, $sformatf("STATE 0x%08h after EN, expected PREBIAS", raw));
+    endtask
+  endclass
+
+  // OVP at 0.75 V under 6 A at one input (+DISCHARGE_VIN): the low sides
+  // discharge the output until the end condition of the OVP discharge, the
+  // output never goes below 0 V through the hiccup, and the restart after it
+  // reaches RUN and regulates
+  class fg_test_ovp_discharge extends fg_test_base;
+    real vref = 0.75;
+    real vin = 12.0;
+
+    function new(string name = "ovp_discharge");
+      super.new(name);
+      budget_clocks = 650000;
+      void'($value$plusargs("DISCHARGE_VIN=%f", vin));
+    endfunction
+
+    task body();
+      bit ok, reached, both_low;
+      bit [31:0] raw;
+      int seen[$];
+      int state;
+      real vlow = 1.0e9, ilow = 1.0e9, vfault;
+      longint fault_clock = -1, quiet_clock = -1, wait_end;
+      string label = $sformatf("%.1f V in", vin);
+
+      rail_defaults(vin, vref, 450, 150e-9, recommended_set(vin));
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(20000 + $urandom_range(449, 0));
+      check(vif.pgood === 1'b1, {label, ": no pgood before the fault"});
+
+      // The error converter reports an overvoltage for VDEB samples
+      vfault = env.plant.vout;
+      env.eadc.force_code  = -200;
+      env.eadc.force_count = cfg.vdeb;
+
+      // From the fault to the end of FAULT_WAIT, clock by clock
+      wait_end = env.clock + 40000 + longint'(cfg.hiccup_time) * 256;
+      while (env.clock < wait_end) begin
+        @(negedge vif.clk);
+        #3;
+        state = sb.model.seq;
+        if (fault_clock < 0 && (state == SEQ_FAULT_WAIT || state == SEQ_LATCHED))
+          fault_clock = env.clock;
+        if (fault_clock < 0) continue;
+        if (env.plant.vout < vlow) vlow = env.plant.vout;
+        for (int p = 0; p < num_phases; p++) if (env.plant.il[p] < ilow) ilow = env.plant.il[p];
+        both_low = (vif.hs_on === '0 && vif.ls_on === '0);
+        if (quiet_clock < 0 && both_low) quiet_clock = env.clock;
+        if (!both_low) quiet_clock = -1;
+        if (state != SEQ_FAULT_WAIT) break;
+      end
+      note($sformatf(
+           "figure %s: OVP at %.4f V, lowest Vout %.5f V and lowest phase current %.2f A until FAULT_WAIT ended, gates all low from %0d clocks after the fault",
+           label, vfault, vlow, ilow, quiet_clock < 0 ? -1 : quiet_clock - fault_clock));
+      check(fault_clock >= 0, {label, ": no fault state after the forced OVP"});
+      check(vlow >= 0.0, $sformatf("%s: Vout went down to %.4f V after the OVP", label, vlow));
+      check(quiet_clock >= 0, $sformatf(
+            "%s: the low sides were still switched at the end of FAULT_WAIT", label));
+      read_status(raw);
+      check(raw[ST_OVP], $sformatf("%s: STATUS 0x%04h without OVP", label, raw[15:0]));
+
+      // Restart after the hiccup
+      wait_state(SEQ_RUN, 150000, seen, reached);
+      note({"states after the fault: ", state_list(seen)});
+      check(reached, $sformatf("%s: no RUN after the hiccup, states %s", label, state_list(seen)));
+      if (!reached) return;
+      regs.read("STATE", raw);
+      check(raw[27:24] == 1, $sformatf("%s: STATE 0x%08h, expected one retry used", label, raw));
+      wait_clocks(30000);
+      check_regulation(vref, 0.010, 10000, {label, ", after the restart"});
+      regs.read("LOG_STATUS", raw);
+      check(raw[3:0] == 1, $sformatf("%s: %0d fault-log entries, expected the OVP alone", label,
+                                     raw[3:0]));
+    endtask
+  endclass
+
   function automatic fg_test_base create_core_test(string name);
     case (name)
       "regulate": begin
@@ -1573,6 +1724,14 @@
       end
       "start_offsets": begin
         fg_test_start_offsets t = new();
+        return t;
+      end
+      "trace_repeat": begin
+        fg_test_trace_repeat t = new();
+        return t;
+      end
+      "ovp_discharge": begin
+        fg_test_ovp_discharge t = new();
         return t;
       end
       default: return null;

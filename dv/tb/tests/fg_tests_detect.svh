@@ -528,21 +528,28 @@
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.persist = 1;
 
-      // SAT_MARGIN by the rule for a coarse sense scale: where RATIO lifts the threshold
-      // less than a third of an LSB per sample above the healthy slope at the lowest Vin
-      // of the board (7 V), the margin term alone has to hold the noise back
-      healthy = (7.0 - 1.1) * real'(SAMPLE_SPACING) * TCLK / (150e-9 * isense_lsb(sample_width));
-      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) cfg.slope_margin = 'h24;
-      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
+      // Coarse sense scale: where RATIO lifts the threshold less than a third of an LSB
+      // per sample above the healthy slope at the board's lowest Vin (7 V), every
+      // decision takes a four-sample fit and SLOPE_MARGIN is about three standard
+      // deviations of that fit's slope
       env.adc.noise_lsb = 2;
+      healthy = (7.0 - 1.1) * real'(SAMPLE_SPACING) * TCLK / (150e-9 * isense_lsb(sample_width));
+      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin
+        real sigma;
+        sigma = $sqrt(real'(env.adc.noise_lsb * (env.adc.noise_lsb + 1)) / 15.0);
+        cfg.fit = 4;
+        cfg.slope_margin = round_real(48.0 * sigma);
+      end
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
       note($sformatf(
-           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, SAT_MARGIN 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
+           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, SLOPE_MARGIN 0x%02h, FIT %0d, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
            vin,
            cfg.max_on,
            cfg.ratio,
            cfg.slope_margin,
+           cfg.fit,
            cfg.curv_min,
            cfg.persist,
            cfg.base_shift,
@@ -764,10 +771,14 @@
   // Vout, which keeps the cycles in that window, and once to 100 mV above it.
   // With DT_LH 8 the rise comes after start + PRECHECK_LAT,
   // and with DT_LH 4 before it. The commanded on-time of each cycle is taken
-  // from the PWM part of the model.
+  // from the PWM part of the model. With +ERR_SCALE the error rule is on, so
+  // every cycle counts the fall, and a cycle whose error sample by start - 7
+  // lies more than PG_WIN low takes its rise and fall from that sample's Vout.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
     int diode = 140;
+    int err_scale = 0;
+    int error_trials;
     int limit;
     longint rise;
     longint fall_rate;
@@ -817,6 +828,30 @@
       return 0;
     endfunction
 
+    // Error rule at the start: on when ERR_SCALE is set and an error valid came
+    // by start - 7. When that valid is more than PG_WIN low, the rise and the
+    // fall are worked out again from its Vout in Vin codes, and low is set.
+    function bit error_rule(longint start, output bit low);
+      longint vin, vout;
+      low = 0;
+      if (err_scale == 0) return 0;
+      for (int i = env.verr_clocks.size() - 1; i >= 0; i--)
+        if (env.verr_clocks[i] <= start - 7) begin
+          if (env.verr_codes[i] <= cfg.pg_win) return 1;
+          low  = 1;
+          vout = 16 * longint'(vif.vref_code) - longint'(env.verr_codes[i]) * err_scale;
+          if (vout < 0) vout = 0;
+          vout = (vout * cfg.vref_scale) / 16384;
+          vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
+          rise = ((vin > vout ? vin - vout : 0) * cfg.inv_l[0] + 1023) / 1024;
+          if (rise > 131071) rise = 131071;
+          fall_rate = (vout * cfg.inv_l[0]) / 1024;
+          if (fall_rate > 131071) fall_rate = 131071;
+          return 1;
+        end
+      return 0;
+    endfunction
+
     // Clocks the pulse may run, -1 when it is unbounded
     function int allowed_run(int x, int clocks, bit window);
       longint gap = 256 * longint'(limit - x) - 128;
@@ -847,7 +882,7 @@
     task trial(int p, int x);
       longint start;
       int first, last, width = 0, pulses = 0, expected, commanded = -1, clocks;
-      bit window;
+      bit window, rule, low;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -860,6 +895,9 @@
       wait_until_clock(start + 5);
       env.adc.force_phase = -1;
       window = window_at(start);
+      compute_slopes();
+      rule = error_rule(start, low);
+      if (low) error_trials++;
       wait_until_clock(start + cfg.period - 20);
       read_count(p, last);
       if (sb.model.cur[p] != null && sb.model.cur[p].start > start - 4 &&
@@ -885,11 +923,11 @@
           width = env.mon.pulses[k].width;
         end
 
-      expected = expected_width(x, clocks, window, commanded);
+      expected = expected_width(x, clocks, window || rule, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d k %0d window %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
-           cfg.dt_lh, p, x, clocks, window, allowed_run(x, clocks, window), start, commanded, width,
-           expected, first, last));
+           "DT_LH %0d phase %0d x %0d k %0d window %0d error rule %0d low %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           cfg.dt_lh, p, x, clocks, window, rule, low, allowed_run(x, clocks, window || rule), start,
+           commanded, width, expected, first, last));
       if (expected == 0)
         check(pulses == 0, $sformatf(
               "DT_LH %0d x %0d: pulse of width %0d, expected a cancel", cfg.dt_lh, x, width));
@@ -907,7 +945,7 @@
       cfg.dt_lh = dt_lh;
       cfg.vref_target = vref_target;
       program_settings();
-      regs.write_addr(ADDR_PRECHECK, 32'(diode));
+      regs.write_addr(ADDR_PRECHECK, 32'((err_scale << 16) | diode));
       regs.commit();
       sync_models();
       stop = env.clock + 40000;
@@ -917,10 +955,12 @@
       check(rise > 0, "rise zero, so no run is bounded");
       foreach (phases[i]) begin
         int p = phases[i];
-        bit window;
+        bit window, low;
         int samples[$];
         fall_of[p] = fall_clocks(p, env.mon.track[p].starts[$]);
-        window = window_at(env.mon.track[p].starts[$]);
+        compute_slopes();
+        window = window_at(env.mon.track[p].starts[$]) ||
+            error_rule(env.mon.track[p].starts[$], low);
         note($sformatf(
              "DT_LH %0d reference %0d phase %0d: rise %0d, fall %0d, diode %0d, %0d clocks of fall, window %0d, limit %0d",
              dt_lh, vref_target, p, rise, fall_rate, diode_fall, fall_of[p], window, limit));
@@ -937,6 +977,7 @@
     task body();
       bit ok;
       real vout, current, mean, vmin, vmax;
+      void'($value$plusargs("ERR_SCALE=%d", err_scale));
       max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
       // Every phase switches, so the tested phases stay in the mask
       cfg.auto_phase = 0;
@@ -962,9 +1003,13 @@
       leg(4, dac_code(mean + 0.1));
       env.mon.keep_pulses = 0;
       env.mon.keep_starts = 0;
-      note($sformatf("%0d trials in the window, %0d out of it", windows, outside));
+      note($sformatf("%0d trials in the window, %0d out of it, %0d from a low error sample",
+                     windows, outside, error_trials));
       check(windows >= 20 && outside >= 20, $sformatf(
             "%0d trials in the window and %0d out of it, 20 of each wanted", windows, outside));
+      if (err_scale != 0)
+        check(error_trials >= 20, $sformatf(
+              "%0d trials from a low error sample, 20 wanted", error_trials));
     endtask
   endclass
 
@@ -1551,8 +1596,294 @@
     endtask
   endclass
 
+  // A deferred start 20 clocks after a 4-clock pulse at PERIOD 112, DT_LH 4
+  // and ADC_LAT 12. The command sits at DUTY_MAX with MAX_ON 8, and the
+  // pre-check holds every phase at its knee, which ends most pulses after 4
+  // clocks. Commits that take the highest phase from rank 5 of six to rank 0
+  // alone move its start from offset 93 to 0, so the start comes 19 clocks
+  // after the one before and, behind a 4-clock pulse, is deferred by one
+  // clock. When the newest sample on the lane by s + 2 was strobed in the
+  // previous cycle's DT_LH, it is off-time and carries the previous id, but
+  // it shows the current before that pulse, and the rule of the strobe
+  // against the newest fall of hs_on refuses it. The cycle then makes no
+  // pre-check, no post-blanking sample of its pulse can act in time, and the
+  // pulse runs all 8 clocks, where a pre-check from that sample would have
+  // cut it after about 4. The rest periods of 112 to 114 move the frame
+  // against the strobe slots, so the case comes up in some trials only.
+  class fg_test_precheck_before_pulse extends fg_test_base;
+    int ton = 8;
+    int trials = 48;
+    real knee_amps = 2.0;
+    int phase;
+    int limit;
+
+    // The watched phase, clock by clock
+    longint starts[$];
+    longint rises[$];
+    longint falls[$];
+    longint valids[$];
+    int widths[16];
+
+    int close_starts;
+    int cases;
+    int deferred;
+    int whole;
+    int crossed;
+
+    function new(string name = "precheck_before_pulse");
+      super.new(name);
+      budget_clocks = 300000;
+    endfunction
+
+    task watch();
+      bit hs_before = 0, ls_before = 0;
+      forever begin
+        bit hs, ls;
+        @(negedge vif.clk);
+        #3;
+        hs = (vif.hs_on[phase] === 1'b1);
+        ls = (vif.ls_on[phase] === 1'b1);
+        if (!ls && ls_before) starts.push_back(env.clock - 1);
+        if (hs && !hs_before) rises.push_back(env.clock);
+        if (!hs && hs_before) begin
+          falls.push_back(env.clock);
+          if (rises.size() > 0 && env.clock - rises[$] < 16) widths[env.clock - rises[$]]++;
+        end
+        if (vif.isense_valid[phase] === 1'b1) valids.push_back(env.clock);
+        hs_before = hs;
+        ls_before = ls;
+        if (starts.size() > 64) void'(starts.pop_front());
+        if (rises.size() > 64) void'(rises.pop_front());
+        if (falls.size() > 64) void'(falls.pop_front());
+        if (valids.size() > 256) void'(valids.pop_front());
+      end
+    endtask
+
+    function bit high_at(longint t);
+      foreach (rises[k]) begin
+        longint fall = -1;
+        foreach (falls[j])
+          if (falls[j] > rises[k]) begin
+            fall = falls[j];
+            break;
+          end
+        if (t >= rises[k] && (fall < 0 || t < fall)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function longint newest_before(longint clocks[$], longint last);
+      longint found = -1;
+      foreach (clocks[k]) if (clocks[k] <= last) found = clocks[k];
+      return found;
+    endfunction
+
+    // The start just seen, against the sample rules of the pre-check
+    task judge(longint s, longint previous);
+      longint valid, strobe, fall, rise = -1, end_clock = -1, crossing = -1;
+      int width, prior_width, commanded = -1;
+      bit in_case;
+      real amps_limit = (real'(limit) - 0.5) * isense_lsb(sample_width);
+
+      close_starts++;
+      valid = newest_before(valids, s - 1);
+      strobe = valid - cfg.adc_lat;
+      fall = newest_before(falls, s + 2);
+      prior_width = int'(fall - (previous + 1 + cfg.dt_lh));
+      in_case = valid >= 0 && strobe >= previous + 1 && !high_at(strobe) && valid + 3 >= s - 60 &&
+          fall >= 0 && strobe < fall;
+
+      // The pulse of this cycle and where the plant crosses the limit
+      wait_until_clock(s + 1 + cfg.dt_lh + ton + 4);
+      if (sb.model.cur[phase] != null && sb.model.cur[phase].start > s - 3 &&
+          sb.model.cur[phase].start < s + 3)
+        commanded = sb.model.cur[phase].ton;
+      foreach (rises[k]) if (rises[k] > s && rises[k] <= s + 1 + cfg.dt_lh) rise = rises[k];
+      if (rise >= 0) foreach (falls[k]) if (falls[k] > rise && end_clock < 0) end_clock = falls[k];
+      width = (rise >= 0 && end_clock >= 0) ? int'(end_clock - rise) : 0;
+      if (rise >= 0)
+        for (longint t = rise; t <= rise + ton; t++)
+          if (crossing < 0 && env.hist_il[phase][int'(t % HISTORY)] >= amps_limit) crossing = t;
+      if (!in_case) return;
+
+      cases++;
+      if (width == ton) whole++;
+      if (crossing >= 0) crossed++;
+
+      // Deferred behind a 4-clock pulse: one clock past the end of its MIN_OFF
+      if (prior_width == 4 && s == fall + cfg.dt_hl + cfg.min_off - 1) deferred++;
+      note($sformatf(
+           "case at start %0d, %0d after the previous start, whose pulse ran %0d clocks: sample strobed at %0d, newest fall %0d, rise %0d, width %0d (model TON %0d), limit crossed at %0d",
+           s, s - previous, prior_width, strobe, fall, rise, width, commanded, crossing));
+      check(width == ton && commanded == ton, $sformatf(
+            "start %0d: the pulse after a refused sample ran %0d of %0d clocks (model TON %0d)",
+            s, width, ton, commanded));
+    endtask
+
+    task body();
+      bit ok;
+      real mean, vmin, vmax;
+      int defer_count;
+      string text = "";
+
+      max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
+      cfg.auto_phase = 0;
+      cfg.dt_lh = 4;
+      cfg.adc_lat = 12;
+      phase = num_phases - 1;
+      limit = current_code(knee_amps, sample_width);
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = limit;
+      env.plant.gload = real'(num_phases) * 3.0;
+      env.keep_history = 1;
+      reset_dut();
+      apply_settings();
+      start_up(0.55, 0.0, 60000, ok);
+      if (!ok) return;
+      fork
+        watch();
+      join_none
+
+      wait_clocks(6000);
+      measure_vout(2000, mean, vmin, vmax);
+      for (int k = 0; k < 16; k++) widths[k] = 0;
+      wait_clocks(20 * cfg.period);
+      for (int k = 0; k <= ton; k++) text = {text, $sformatf(" %0d", widths[k])};
+      note($sformatf("rail at %.4f V, limit %0d, pulses of 0 to %0d clocks:%s", mean, limit, ton,
+                     text));
+      clear_counter("CNT_DEFER");
+
+      for (int trial = 0; trial < trials; trial++) begin
+        longint stop;
+        cfg.period = 112 + trial % 3;
+        cfg.phase_en = (1 << num_phases) - 1;
+        apply_settings();
+        wait_clocks(cfg.period * (20 + $urandom_range(9, 0)) + $urandom_range(cfg.period, 0));
+        cfg.period = 112;
+        cfg.phase_en = 1 << phase;
+        program_settings();
+        regs.write("COMMIT", 1);
+        stop = env.clock + 600;
+        while (env.clock < stop) begin
+          @(negedge vif.clk);
+          #4;
+          if (starts.size() > 1 && starts[$] >= env.clock - 2 && starts[$] - starts[$-1] < 32) begin
+            judge(starts[$], starts[$-1]);
+            break;
+          end
+        end
+      end
+      read_counter("CNT_DEFER", defer_count);
+      note($sformatf(
+           "figure: %0d starts close after the previous one (CNT_DEFER %0d), %0d with the sample strobed before the previous pulse, %0d of those deferred behind a 4-clock pulse, %0d ran whole, %0d crossed the limit",
+           close_starts, defer_count, cases, deferred, whole, crossed));
+      check(close_starts >= trials / 2, $sformatf(
+            "only %0d of %0d trials gave a start close after the one before", close_starts, trials));
+      check(deferred > 0 && defer_count >= deferred, $sformatf(
+            "%0d cases deferred behind a 4-clock pulse (%0d cases in all), CNT_DEFER %0d",
+            deferred, cases, defer_count));
+    endtask
+  endclass
+
+  // A load step at 4 MHz and 12 V in into the band that six phases limited by
+  // the pre-check at a 7 A knee can carry only when their cycles count the
+  // off-time fall. After 30,000 clocks of RUN at 3 A the constant part of the
+  // load steps to 36.5 A, which takes the rail out of PG_WIN, and from then on
+  // the cycles are out of the window. Within 20,000 clocks of the step Vout
+  // must be back within PG_WIN and pgood high, both must hold to the end of
+  // the 100,000 clocks after the step, and no protection may trip.
+  class fg_test_precheck_band extends fg_test_base;
+    real vref = 0.75;
+    real knee_amps = 7.0;
+    real light = 3.0;
+    real band_load = 36.5;
+    int window_clocks = 100000;
+    int leave_bound = 200;
+    int return_bound = 20000;
+
+    function new(string name = "precheck_band");
+      super.new(name);
+      budget_clocks = 300000;
+      void'($value$plusargs("BAND_LOAD=%f", band_load));
+    endfunction
+
+    task body();
+      bit ok, in_band, pgood;
+      int knee_code, state;
+      real v, vmin = 1.0e9, pg_volts;
+      longint below = -1, back = -1, pgood_fell = -1, pgood_back = -1, settled = -1, lapse = -1;
+      longint left_run = -1;
+      longint cut_start;
+
+      rail_defaults(12.0, vref, 112, 150e-9, recommended_set(12.0));
+      knee_code = current_code(knee_amps, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = knee_amps;
+      end
+      env.plant.iload = light;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(30000);
+      check_regulation(vref, 0.010, 5000, "before the step");
+      check(vif.pgood === 1'b1, "no pgood before the step");
+
+      // The step, then the rail clock by clock. Settled is the first clock
+      // from which Vout stays within PG_WIN and pgood high.
+      pg_volts = real'(cfg.pg_win) * VERR_LSB;
+      cut_start = env.mon.total(env.mon.n_truncated);
+      env.plant.iload = band_load;
+      for (int k = 0; k < window_clocks; k++) begin
+        @(negedge vif.clk);
+        #3;
+        v = env.plant.vout;
+        in_band = (v >= vref - pg_volts && v <= vref + pg_volts);
+        pgood = (vif.pgood === 1'b1);
+        if (v < vmin) vmin = v;
+        if (below < 0 && !in_band) below = k;
+        if (below >= 0 && back < 0 && in_band) back = k;
+        if (pgood_fell < 0 && !pgood) pgood_fell = k;
+        if (pgood_fell >= 0 && pgood_back < 0 && pgood) pgood_back = k;
+        if (below >= 0 && in_band && pgood && settled < 0) settled = k;
+        if (settled >= 0 && !(in_band && pgood)) begin
+          if (lapse < 0) lapse = k;
+          settled = -1;
+        end
+        state = sb.model.seq;
+        if (left_run < 0 && state != SEQ_RUN) left_run = k;
+      end
+      note($sformatf(
+           "figure %.2f A after %.2f A on %.1f A knees: out of PG_WIN at clock %0d (bound %0d), lowest Vout %.4f V, back within PG_WIN at %0d, pgood low from %0d to %0d (bound %0d), within PG_WIN with pgood from %0d to the end of %0d clocks, %0d pulses cut",
+           band_load, light, knee_amps, below, leave_bound, vmin, back, pgood_fell, pgood_back,
+           return_bound,
+           settled, window_clocks, env.mon.total(env.mon.n_truncated) - cut_start));
+      check(below >= 0 && below <= leave_bound, $sformatf(
+            "the step to %.2f A left PG_WIN at clock %0d, expected by %0d (lowest %.4f V)",
+            band_load, below, leave_bound, vmin));
+      check(env.mon.total(env.mon.n_truncated) > cut_start, "no pulse was cut after the step");
+      check(left_run < 0, $sformatf("the sequencer left RUN %0d clocks after the step", left_run));
+      check(back >= 0 && back <= return_bound, $sformatf(
+            "Vout back within PG_WIN %0d clocks after the step, bound %0d", back, return_bound));
+      check(pgood_back >= 0 && pgood_back <= return_bound, $sformatf(
+            "pgood back %0d clocks after the step, bound %0d", pgood_back, return_bound));
+      check(settled >= 0 && settled <= return_bound, $sformatf(
+            "Vout within PG_WIN with pgood from clock %0d to the end, bound %0d (first lapse %0d)",
+            settled, return_bound, lapse));
+      check_no_faults("after the step");
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
+      "precheck_band": begin
+        fg_test_precheck_band t = new();
+        return t;
+      end
+      "precheck_before_pulse": begin
+        fg_test_precheck_before_pulse t = new();
+        return t;
+      end
       "latency": begin
         fg_test_latency t = new();
         return t;
