@@ -1279,6 +1279,7 @@ package fg_tb_pkg;
     int base_shift = 3;
     int knee_margin = 0;
     int slope_margin = 'h18;
+    int fit = 0;
     int base_bound = 'h100;
     int vref_scale = 'h400;
     bit coef_sel = 0;
@@ -1351,7 +1352,7 @@ package fg_tb_pkg;
         return 32'((base_shift << 24) | (knee_shift << 20) | (int'(peak_backstop) << 19) |
                    (persist << 16) | (curv_min << 8) | ratio);
         "KNEE_MARGIN": return 32'(knee_margin & 'h3FFF);
-        "SAT_MARGIN": return 32'(slope_margin & 'hFF);
+        "SAT_MARGIN": return 32'(((fit & 'hF) << 8) | (slope_margin & 'hFF));
         "BASE_BOUND": return 32'(base_bound & 'hFFFF);
         "VREF_SCALE": return 32'(vref_scale);
         "VLOOP_CFG":
@@ -1684,7 +1685,7 @@ package fg_tb_pkg;
       foreach (names[k]) regs.write(names[k], cfg.word(names[k]));
       if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
       // Written only when changed, so the other tests keep their APB timing
-      if (cfg.slope_margin != 'h18) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
+      if (cfg.slope_margin != 'h18 || cfg.fit != 0) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
       if (cfg.diode != 0 || cfg.err_scale != 0) regs.write_addr(ADDR_PRECHECK, cfg.word("PRECHECK"));
       if (cfg.neg_limit != 0) regs.write_addr(ADDR_DISCHARGE, cfg.word("DISCHARGE"));
       for (int k = 0; k < 6; k++) begin

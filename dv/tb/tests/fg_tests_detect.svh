@@ -528,21 +528,28 @@
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.persist = 1;
 
-      // SAT_MARGIN by the rule for a coarse sense scale: where RATIO lifts the threshold
-      // less than a third of an LSB per sample above the healthy slope at the lowest Vin
-      // of the board (7 V), the margin term alone has to hold the noise back
-      healthy = (7.0 - 1.1) * real'(SAMPLE_SPACING) * TCLK / (150e-9 * isense_lsb(sample_width));
-      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) cfg.slope_margin = 'h24;
-      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
+      // Coarse sense scale: where RATIO lifts the threshold less than a third of an LSB
+      // per sample above the healthy slope at the board's lowest Vin (7 V), every
+      // decision takes a four-sample fit and SLOPE_MARGIN is about three standard
+      // deviations of that fit's slope
       env.adc.noise_lsb = 2;
+      healthy = (7.0 - 1.1) * real'(SAMPLE_SPACING) * TCLK / (150e-9 * isense_lsb(sample_width));
+      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin
+        real sigma;
+        sigma = $sqrt(real'(env.adc.noise_lsb * (env.adc.noise_lsb + 1)) / 15.0);
+        cfg.fit = 4;
+        cfg.slope_margin = round_real(48.0 * sigma);
+      end
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
       note($sformatf(
-           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, SAT_MARGIN 0x%02h, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
+           "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, SLOPE_MARGIN 0x%02h, FIT %0d, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
            vin,
            cfg.max_on,
            cfg.ratio,
            cfg.slope_margin,
+           cfg.fit,
            cfg.curv_min,
            cfg.persist,
            cfg.base_shift,
