@@ -578,6 +578,7 @@ package fg_model_pkg;
     longint off_slope;
     longint diode_term;
     bit in_window;
+    bit err_rule;
     longint prev_start = -1;
     bit after_activation;
 
@@ -765,6 +766,9 @@ package fg_model_pkg;
     longint verr_seen_at[2];
     longint verr_seen_e[2];
     int verr_seen_win[2];
+    longint err_rule_at[$];
+    longint err_rule_e[$];
+    int err_rule_win[$];
     longint last_start[8];
     longint last_fall[8];
     bit hs_before[8];
@@ -1069,6 +1073,9 @@ package fg_model_pkg;
         verr_seen_e[i] = 0;
         verr_seen_win[i] = 0;
       end
+      err_rule_at.delete();
+      err_rule_e.delete();
+      err_rule_win.delete();
       foreach (newest_loss[p]) begin
         newest_loss[p] = 0;
         newest_clocks[p] = 0;
@@ -2046,6 +2053,7 @@ package fg_model_pkg;
       c.off_slope = off_slope(p, now);
       c.diode_term = diode_term(p, now);
       c.in_window = in_window();
+      c.err_rule = err_rule_on(now);
       c.prev_start = last_start[p];
       c.after_activation = activated[p];
       last_start[p] = now;
@@ -2090,12 +2098,37 @@ package fg_model_pkg;
       return (vr * s.vref_scale) >>> 10;
     endfunction
 
+    // Error rule in clock c: on when the ERR_SCALE of clock c - 6 is set and an
+    // error valid came by clock c - 7. With the newest such sample more than
+    // PG_WIN low, Vout in Vin codes is taken from it, and -1 stands for the
+    // reference.
+    function bit err_rule_on(longint c);
+      return active_at(c - 6).err_scale != 0 && err_rule_at.size() > 0 && err_rule_at[0] <= c - 7;
+    endfunction
+
+    function longint err_vout(longint c);
+      fg_model_set s;
+      longint e, v;
+      int i, idx;
+      if (!err_rule_on(c)) return -1;
+      i = err_rule_at.size() - 1;
+      while (err_rule_at[i] > c - 7) i--;
+      e = err_rule_e[i];
+      if (e <= err_rule_win[i]) return -1;
+      s   = active_at(c - 6);
+      idx = vref_hist.size() - 7;
+      v   = 16 * longint'((idx >= 0) ? vref_hist[idx] : 0) - e * s.err_scale;
+      if (v < 0) v = 0;
+      return (v * s.vref_scale) >>> 14;
+    endfunction
+
     function longint rise_slope(int p, longint c);
       fg_model_set s;
-      longint vin, diff, product;
+      longint vin, vout, diff, product;
       s    = active_at(c - EXP_SLOPE_LAT);
       vin  = newest_vin(c - EXP_SLOPE_LAT, 0);
-      diff = vin - ref_codes(s);
+      vout = err_vout(c);
+      diff = vin - ((vout >= 0) ? vout : ref_codes(s));
       if (diff < 0) diff = 0;
       product = (diff * s.inv_l[p] + 1023) >>> 10;
       return (product > 131071) ? 131071 : product;
@@ -2103,9 +2136,10 @@ package fg_model_pkg;
 
     function longint off_slope(int p, longint c);
       fg_model_set s;
-      longint f;
-      s = active_at(c - EXP_SLOPE_LAT);
-      f = (ref_codes(s) * s.inv_l[p]) >>> 10;
+      longint vout, f;
+      s    = active_at(c - EXP_SLOPE_LAT);
+      vout = err_vout(c);
+      f    = (((vout >= 0) ? vout : ref_codes(s)) * s.inv_l[p]) >>> 10;
       return (f > 131071) ? 131071 : f;
     endfunction
 
@@ -2124,6 +2158,14 @@ package fg_model_pkg;
       verr_seen_at[0] = now;
       verr_seen_e[0] = sext(s.verr_code, 9);
       verr_seen_win[0] = act.pg_win;
+      err_rule_at.push_back(now);
+      err_rule_e.push_back(sext(s.verr_code, 9));
+      err_rule_win.push_back(act.pg_win);
+      if (err_rule_at.size() > 16) begin
+        void'(err_rule_at.pop_front());
+        void'(err_rule_e.pop_front());
+        void'(err_rule_win.pop_front());
+      end
     endfunction
 
     // Newest clock in which each hs_on fell
@@ -2145,10 +2187,10 @@ package fg_model_pkg;
 
     // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
     // its lane. The sample must be an off-time sample of the previous cycle,
-    // at most 60 clocks old and taken after the last pulse. In the window and
-    // with no activation since the previous start it is moved down to the
-    // rise by the off-time fall, and the pulse keeps the clocks whose
-    // predicted current stays below the limit.
+    // at most 60 clocks old and taken after the last pulse. In the window or
+    // under the error rule, and with no activation since the previous start,
+    // it is moved down to the rise by the off-time fall, and the pulse keeps
+    // the clocks whose predicted current stays below the limit.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
@@ -2166,12 +2208,12 @@ package fg_model_pkg;
         if (last_fall[p] >= 0 && lane_at[p] - 3 - c.adc_lat < last_fall[p]) continue;
 
         // Gap at the rise in 1/256 LSB, with the sample half an LSB high, and
-        // the fall counted only in a settled cycle in the window; then the
-        // largest run with R j < G
+        // the fall counted only in a settled cycle in the window or under the
+        // error rule; then the largest run with R j < G
         x   = lane_x[p];
         k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
         gap = 256 * (longint'(c.knee_limit) - x) - 128;
-        if (c.in_window && c.prev_start >= 0 && !c.after_activation)
+        if ((c.in_window || c.err_rule) && c.prev_start >= 0 && !c.after_activation)
           gap += c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
         else if (c.rise_slope <= 0) continue;
@@ -2182,7 +2224,7 @@ package fg_model_pkg;
         if (clock > c.rise + c.ton - 2) continue;
 
         note($sformatf(
-             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, limit %0d, run %0d",
+             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, error rule %0d, limit %0d, run %0d",
              p,
              clock,
              x,
@@ -2192,6 +2234,7 @@ package fg_model_pkg;
              c.off_slope,
              c.diode_term,
              c.in_window,
+             c.err_rule,
              c.knee_limit,
              run
              ));
