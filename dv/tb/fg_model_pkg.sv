@@ -579,6 +579,7 @@ package fg_model_pkg;
     longint diode_term;
     bit in_window;
     bit err_rule;
+    bit err_low;
     longint prev_start = -1;
     bit after_activation;
 
@@ -952,6 +953,9 @@ package fg_model_pkg;
     fg_cycle done_cycles[$];
     fg_cycle finished[$];
     fg_trunc_rec truncs[$];
+    int prechecks;
+    int prechecks_err_low;
+    int prechecks_fall;
 
     function new(int num_phases, int sample_width, int window);
       this.num_phases = num_phases;
@@ -2054,6 +2058,7 @@ package fg_model_pkg;
       c.diode_term = diode_term(p, now);
       c.in_window = in_window();
       c.err_rule = err_rule_on(now);
+      c.err_low = err_vout(now) >= 0;
       c.prev_start = last_start[p];
       c.after_activation = activated[p];
       last_start[p] = now;
@@ -2195,6 +2200,7 @@ package fg_model_pkg;
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
         longint x, k, gap, run, clock;
+        bit fall;
         if (precheck_at[p] != now) continue;
         precheck_at[p] = -1;
         c = precheck_cycle[p];
@@ -2210,11 +2216,11 @@ package fg_model_pkg;
         // Gap at the rise in 1/256 LSB, with the sample half an LSB high, and
         // the fall counted only in a settled cycle in the window or under the
         // error rule; then the largest run with R j < G
-        x   = lane_x[p];
-        k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
-        gap = 256 * (longint'(c.knee_limit) - x) - 128;
-        if ((c.in_window || c.err_rule) && c.prev_start >= 0 && !c.after_activation)
-          gap += c.off_slope * k + c.diode_term;
+        x    = lane_x[p];
+        k    = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
+        gap  = 256 * (longint'(c.knee_limit) - x) - 128;
+        fall = (c.in_window || c.err_rule) && c.prev_start >= 0 && !c.after_activation;
+        if (fall) gap += c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
         else if (c.rise_slope <= 0) continue;
         else run = (gap - 1) / c.rise_slope;
@@ -2238,6 +2244,9 @@ package fg_model_pkg;
              c.knee_limit,
              run
              ));
+        prechecks++;
+        if (c.err_low) prechecks_err_low++;
+        if (fall) prechecks_fall++;
         c.trig_kind = "precheck";
         c.trig_x = x;
         c.precheck_clock = clock;
@@ -3583,6 +3592,9 @@ package fg_model_pkg;
           model.counters[0], model.counters[1], model.counters[2], model.counters[3],
           model.counters[4], model.counters[5]);
       $display("  sheds predicted: %0d", model.sheds.size());
+      $display(
+          "  pre-check requests predicted: %0d, %0d counting the fall, %0d from an error sample",
+          model.prechecks, model.prechecks_fall, model.prechecks_err_low);
       $display(
           "  compared every clock: hs_on, ls_on, isense_strobe, vref_code, pgood, pready, pslverr, prdata");
       $display(
