@@ -771,10 +771,14 @@
   // Vout, which keeps the cycles in that window, and once to 100 mV above it.
   // With DT_LH 8 the rise comes after start + PRECHECK_LAT,
   // and with DT_LH 4 before it. The commanded on-time of each cycle is taken
-  // from the PWM part of the model.
+  // from the PWM part of the model. With +ERR_SCALE the error rule is on, so
+  // every cycle counts the fall, and a cycle whose error sample by start - 7
+  // lies more than PG_WIN low takes its rise and fall from that sample's Vout.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
     int diode = 140;
+    int err_scale = 0;
+    int error_trials;
     int limit;
     longint rise;
     longint fall_rate;
@@ -824,6 +828,30 @@
       return 0;
     endfunction
 
+    // Error rule at the start: on when ERR_SCALE is set and an error valid came
+    // by start - 7. When that valid is more than PG_WIN low, the rise and the
+    // fall are worked out again from its Vout in Vin codes, and low is set.
+    function bit error_rule(longint start, output bit low);
+      longint vin, vout;
+      low = 0;
+      if (err_scale == 0) return 0;
+      for (int i = env.verr_clocks.size() - 1; i >= 0; i--)
+        if (env.verr_clocks[i] <= start - 7) begin
+          if (env.verr_codes[i] <= cfg.pg_win) return 1;
+          low  = 1;
+          vout = 16 * longint'(vif.vref_code) - longint'(env.verr_codes[i]) * err_scale;
+          if (vout < 0) vout = 0;
+          vout = (vout * cfg.vref_scale) / 16384;
+          vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
+          rise = ((vin > vout ? vin - vout : 0) * cfg.inv_l[0] + 1023) / 1024;
+          if (rise > 131071) rise = 131071;
+          fall_rate = (vout * cfg.inv_l[0]) / 1024;
+          if (fall_rate > 131071) fall_rate = 131071;
+          return 1;
+        end
+      return 0;
+    endfunction
+
     // Clocks the pulse may run, -1 when it is unbounded
     function int allowed_run(int x, int clocks, bit window);
       longint gap = 256 * longint'(limit - x) - 128;
@@ -854,7 +882,7 @@
     task trial(int p, int x);
       longint start;
       int first, last, width = 0, pulses = 0, expected, commanded = -1, clocks;
-      bit window;
+      bit window, rule, low;
 
       read_count(p, first);
       start = env.mon.track[p].starts[$];
@@ -867,6 +895,9 @@
       wait_until_clock(start + 5);
       env.adc.force_phase = -1;
       window = window_at(start);
+      compute_slopes();
+      rule = error_rule(start, low);
+      if (low) error_trials++;
       wait_until_clock(start + cfg.period - 20);
       read_count(p, last);
       if (sb.model.cur[p] != null && sb.model.cur[p].start > start - 4 &&
@@ -892,11 +923,11 @@
           width = env.mon.pulses[k].width;
         end
 
-      expected = expected_width(x, clocks, window, commanded);
+      expected = expected_width(x, clocks, window || rule, commanded);
       note($sformatf(
-           "DT_LH %0d phase %0d x %0d k %0d window %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
-           cfg.dt_lh, p, x, clocks, window, allowed_run(x, clocks, window), start, commanded, width,
-           expected, first, last));
+           "DT_LH %0d phase %0d x %0d k %0d window %0d error rule %0d low %0d run %0d: start %0d, TON %0d, width %0d (expected %0d), count %0d to %0d",
+           cfg.dt_lh, p, x, clocks, window, rule, low, allowed_run(x, clocks, window || rule), start,
+           commanded, width, expected, first, last));
       if (expected == 0)
         check(pulses == 0, $sformatf(
               "DT_LH %0d x %0d: pulse of width %0d, expected a cancel", cfg.dt_lh, x, width));
@@ -914,7 +945,7 @@
       cfg.dt_lh = dt_lh;
       cfg.vref_target = vref_target;
       program_settings();
-      regs.write_addr(ADDR_PRECHECK, 32'(diode));
+      regs.write_addr(ADDR_PRECHECK, 32'((err_scale << 16) | diode));
       regs.commit();
       sync_models();
       stop = env.clock + 40000;
@@ -924,10 +955,12 @@
       check(rise > 0, "rise zero, so no run is bounded");
       foreach (phases[i]) begin
         int p = phases[i];
-        bit window;
+        bit window, low;
         int samples[$];
         fall_of[p] = fall_clocks(p, env.mon.track[p].starts[$]);
-        window = window_at(env.mon.track[p].starts[$]);
+        compute_slopes();
+        window = window_at(env.mon.track[p].starts[$]) ||
+            error_rule(env.mon.track[p].starts[$], low);
         note($sformatf(
              "DT_LH %0d reference %0d phase %0d: rise %0d, fall %0d, diode %0d, %0d clocks of fall, window %0d, limit %0d",
              dt_lh, vref_target, p, rise, fall_rate, diode_fall, fall_of[p], window, limit));
@@ -944,6 +977,7 @@
     task body();
       bit ok;
       real vout, current, mean, vmin, vmax;
+      void'($value$plusargs("ERR_SCALE=%d", err_scale));
       max_hold_rail(12.0, 0.55, 112, ton, 150e-9);
       // Every phase switches, so the tested phases stay in the mask
       cfg.auto_phase = 0;
@@ -969,9 +1003,13 @@
       leg(4, dac_code(mean + 0.1));
       env.mon.keep_pulses = 0;
       env.mon.keep_starts = 0;
-      note($sformatf("%0d trials in the window, %0d out of it", windows, outside));
+      note($sformatf("%0d trials in the window, %0d out of it, %0d from a low error sample",
+                     windows, outside, error_trials));
       check(windows >= 20 && outside >= 20, $sformatf(
             "%0d trials in the window and %0d out of it, 20 of each wanted", windows, outside));
+      if (err_scale != 0)
+        check(error_trials >= 20, $sformatf(
+              "%0d trials from a low error sample, 20 wanted", error_trials));
     endtask
   endclass
 
