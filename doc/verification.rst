@@ -270,6 +270,7 @@ plant_step              the plant's differential-mode step against the hand figu
 detection               detection within two samples and false truncations (see below)
 peak_fallback           the pre-check cuts every saturating cycle at 4 MHz, 12 V in and 0.55 V out
 precheck_crossing       placement of pre-check requests from forced off-time samples at DT_LH 8 and 4, with Vout in the window and 100 mV below the reference
+precheck_crossing_err   the same with ERR_SCALE 0x40, so a cycle whose error sample shows Vout more than PG_WIN low takes its rise and fall from that Vout
 precheck_stale          a full-scale sample still cuts a phase's first pulse after an activation, and one older than 60 clocks cuts nothing
 precheck_commit         300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
 precheck_position       where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
