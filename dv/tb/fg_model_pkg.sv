@@ -6,6 +6,7 @@ package fg_model_pkg;
 
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LANE_LAT = 3;
+  localparam int VERR_CEILING = 255;
 
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
@@ -2106,7 +2107,8 @@ package fg_model_pkg;
     // Error rule in clock c: on when the ERR_SCALE of clock c - 6 is set and an
     // error valid came by clock c - 7. With the newest such sample more than
     // PG_WIN low, Vout in Vin codes is taken from it, and -1 stands for the
-    // reference.
+    // reference. A sample at the code ceiling gives no bound on Vout, so it is
+    // taken as zero, which can only cut early.
     function bit err_rule_on(longint c);
       return active_at(c - 6).err_scale != 0 && err_rule_at.size() > 0 && err_rule_at[0] <= c - 7;
     endfunction
@@ -2120,6 +2122,7 @@ package fg_model_pkg;
       while (err_rule_at[i] > c - 7) i--;
       e = err_rule_e[i];
       if (e <= err_rule_win[i]) return -1;
+      if (e == VERR_CEILING) return 0;
       s   = active_at(c - 6);
       idx = vref_hist.size() - 7;
       v   = 16 * longint'((idx >= 0) ? vref_hist[idx] : 0) - e * s.err_scale;

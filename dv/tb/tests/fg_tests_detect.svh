@@ -773,7 +773,8 @@
   // and with DT_LH 4 before it. The commanded on-time of each cycle is taken
   // from the PWM part of the model. With +ERR_SCALE the error rule is on, so
   // every cycle counts the fall, and a cycle whose error sample by start - 7
-  // lies more than PG_WIN low takes its rise and fall from that sample's Vout.
+  // lies more than PG_WIN low takes its rise and fall from that sample's Vout,
+  // zero for a sample at the code ceiling.
   class fg_test_precheck_crossing extends fg_test_base;
     int ton = 5;
     int diode = 140;
@@ -840,7 +841,7 @@
           if (env.verr_codes[i] <= cfg.pg_win) return 1;
           low  = 1;
           vout = 16 * longint'(vif.vref_code) - longint'(env.verr_codes[i]) * err_scale;
-          if (vout < 0) vout = 0;
+          if (vout < 0 || env.verr_codes[i] == 255) vout = 0;
           vout = (vout * cfg.vref_scale) / 16384;
           vin  = clamp_int(round_real(env.plant.vin / VIN_LSB), 0, 4095);
           rise = ((vin > vout ? vin - vout : 0) * cfg.inv_l[0] + 1023) / 1024;
