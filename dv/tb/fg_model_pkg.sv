@@ -6,6 +6,7 @@ package fg_model_pkg;
 
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam int LANE_LAT = 3;
+  localparam int VERR_CEILING = 255;
 
   // Integer helpers
   function automatic longint floor_div(longint a, longint b);
@@ -97,6 +98,7 @@ package fg_model_pkg;
     int knee_margin = 0;
     int base_bound = 'h100;
     int slope_margin = 'h18;
+    int fit = 0;
     int diode = 0;
     int err_scale = 0;
     int vref_scale = 'h400;
@@ -175,6 +177,7 @@ package fg_model_pkg;
       c.knee_margin = knee_margin;
       c.base_bound = base_bound;
       c.slope_margin = slope_margin;
+      c.fit = fit;
       c.diode = diode;
       c.err_scale = err_scale;
       c.vref_scale = vref_scale;
@@ -316,7 +319,7 @@ package fg_model_pkg;
         ADDR_OCP: return 32'h000F_3FFF;
         ADDR_HICCUP: return 32'h000F_FFFF;
         ADDR_PGOOD: return 32'hFFFF;
-        ADDR_SAT_MARGIN: return 32'h00FF;
+        ADDR_SAT_MARGIN: return 32'h0FFF;
         ADDR_DISCHARGE: return 32'h3FFF;
         ADDR_PRECHECK: return 32'h00FF_0FFF;
         default: return 0;
@@ -482,7 +485,9 @@ package fg_model_pkg;
       w = get(ADDR_PGOOD);
       s.pg_win = w[7:0];
       s.pg_deb = w[15:8];
-      s.slope_margin = get(ADDR_SAT_MARGIN) & 'hFF;
+      w = get(ADDR_SAT_MARGIN);
+      s.slope_margin = w[7:0];
+      s.fit = w[11:8];
       w = get(ADDR_PRECHECK);
       s.diode = w[11:0];
       s.err_scale = w[23:16];
@@ -565,6 +570,7 @@ package fg_model_pkg;
     int base_shift;
     int base_bound;
     int slope_margin;
+    int fit_len;
 
     // Pre-check context in 1/256 LSB: rise R, off-time fall F, dead-time fall
     // D, whether Vout was in its window at the start, the phase's previous
@@ -573,6 +579,8 @@ package fg_model_pkg;
     longint off_slope;
     longint diode_term;
     bit in_window;
+    bit err_rule;
+    bit err_low;
     longint prev_start = -1;
     bit after_activation;
 
@@ -760,6 +768,9 @@ package fg_model_pkg;
     longint verr_seen_at[2];
     longint verr_seen_e[2];
     int verr_seen_win[2];
+    longint err_rule_at[$];
+    longint err_rule_e[$];
+    int err_rule_win[$];
     longint last_start[8];
     longint last_fall[8];
     bit hs_before[8];
@@ -943,6 +954,9 @@ package fg_model_pkg;
     fg_cycle done_cycles[$];
     fg_cycle finished[$];
     fg_trunc_rec truncs[$];
+    int prechecks;
+    int prechecks_err_low;
+    int prechecks_fall;
 
     function new(int num_phases, int sample_width, int window);
       this.num_phases = num_phases;
@@ -1064,6 +1078,9 @@ package fg_model_pkg;
         verr_seen_e[i] = 0;
         verr_seen_win[i] = 0;
       end
+      err_rule_at.delete();
+      err_rule_e.delete();
+      err_rule_win.delete();
       foreach (newest_loss[p]) begin
         newest_loss[p] = 0;
         newest_clocks[p] = 0;
@@ -1672,7 +1689,7 @@ package fg_model_pkg;
       ratio_ok = 0;
       curv_ok  = 0;
       if (n >= 3) begin
-        m = (n + 1 < window) ? n + 1 : window;
+        m = (n + 1 < c.fit_len) ? n + 1 : c.fit_len;
         sum_s = slope_sum(win_x[p], m);
         sum_q = curv_sum(win_x[p], m);
         ratio_ok = 256 * sum_s >=
@@ -2033,6 +2050,7 @@ package fg_model_pkg;
       c.base_shift = act.base_shift;
       c.base_bound = act.base_bound;
       c.slope_margin = act.slope_margin;
+      c.fit_len = (act.fit >= 4 && act.fit < window) ? act.fit : window;
       c.useful = useful_strobes(p, c);
       c.slope_mode = c.useful >= 3 + c.persist;
       c.rise_slope = rise_slope(p, now) + 4 * corr[p];
@@ -2040,6 +2058,8 @@ package fg_model_pkg;
       c.off_slope = off_slope(p, now);
       c.diode_term = diode_term(p, now);
       c.in_window = in_window();
+      c.err_rule = err_rule_on(now);
+      c.err_low = err_vout(now) >= 0;
       c.prev_start = last_start[p];
       c.after_activation = activated[p];
       last_start[p] = now;
@@ -2084,12 +2104,39 @@ package fg_model_pkg;
       return (vr * s.vref_scale) >>> 10;
     endfunction
 
+    // Error rule in clock c: on when the ERR_SCALE of clock c - 6 is set and an
+    // error valid came by clock c - 7. With the newest such sample more than
+    // PG_WIN low, Vout in Vin codes is taken from it, and -1 stands for the
+    // reference. A sample at the code ceiling gives no bound on Vout, so it is
+    // taken as zero, which can only cut early.
+    function bit err_rule_on(longint c);
+      return active_at(c - 6).err_scale != 0 && err_rule_at.size() > 0 && err_rule_at[0] <= c - 7;
+    endfunction
+
+    function longint err_vout(longint c);
+      fg_model_set s;
+      longint e, v;
+      int i, idx;
+      if (!err_rule_on(c)) return -1;
+      i = err_rule_at.size() - 1;
+      while (err_rule_at[i] > c - 7) i--;
+      e = err_rule_e[i];
+      if (e <= err_rule_win[i]) return -1;
+      if (e == VERR_CEILING) return 0;
+      s   = active_at(c - 6);
+      idx = vref_hist.size() - 7;
+      v   = 16 * longint'((idx >= 0) ? vref_hist[idx] : 0) - e * s.err_scale;
+      if (v < 0) v = 0;
+      return (v * s.vref_scale) >>> 14;
+    endfunction
+
     function longint rise_slope(int p, longint c);
       fg_model_set s;
-      longint vin, diff, product;
+      longint vin, vout, diff, product;
       s    = active_at(c - EXP_SLOPE_LAT);
       vin  = newest_vin(c - EXP_SLOPE_LAT, 0);
-      diff = vin - ref_codes(s);
+      vout = err_vout(c);
+      diff = vin - ((vout >= 0) ? vout : ref_codes(s));
       if (diff < 0) diff = 0;
       product = (diff * s.inv_l[p] + 1023) >>> 10;
       return (product > 131071) ? 131071 : product;
@@ -2097,9 +2144,10 @@ package fg_model_pkg;
 
     function longint off_slope(int p, longint c);
       fg_model_set s;
-      longint f;
-      s = active_at(c - EXP_SLOPE_LAT);
-      f = (ref_codes(s) * s.inv_l[p]) >>> 10;
+      longint vout, f;
+      s    = active_at(c - EXP_SLOPE_LAT);
+      vout = err_vout(c);
+      f    = (((vout >= 0) ? vout : ref_codes(s)) * s.inv_l[p]) >>> 10;
       return (f > 131071) ? 131071 : f;
     endfunction
 
@@ -2118,6 +2166,14 @@ package fg_model_pkg;
       verr_seen_at[0] = now;
       verr_seen_e[0] = sext(s.verr_code, 9);
       verr_seen_win[0] = act.pg_win;
+      err_rule_at.push_back(now);
+      err_rule_e.push_back(sext(s.verr_code, 9));
+      err_rule_win.push_back(act.pg_win);
+      if (err_rule_at.size() > 16) begin
+        void'(err_rule_at.pop_front());
+        void'(err_rule_e.pop_front());
+        void'(err_rule_win.pop_front());
+      end
     endfunction
 
     // Newest clock in which each hs_on fell
@@ -2139,14 +2195,15 @@ package fg_model_pkg;
 
     // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
     // its lane. The sample must be an off-time sample of the previous cycle,
-    // at most 60 clocks old and taken after the last pulse. In the window and
-    // with no activation since the previous start it is moved down to the
-    // rise by the off-time fall, and the pulse keeps the clocks whose
-    // predicted current stays below the limit.
+    // at most 60 clocks old and taken after the last pulse. In the window or
+    // under the error rule, and with no activation since the previous start,
+    // it is moved down to the rise by the off-time fall, and the pulse keeps
+    // the clocks whose predicted current stays below the limit.
     function void precheck_step();
       for (int p = 0; p < num_phases; p++) begin
         fg_cycle c;
         longint x, k, gap, run, clock;
+        bit fall;
         if (precheck_at[p] != now) continue;
         precheck_at[p] = -1;
         c = precheck_cycle[p];
@@ -2160,13 +2217,13 @@ package fg_model_pkg;
         if (last_fall[p] >= 0 && lane_at[p] - 3 - c.adc_lat < last_fall[p]) continue;
 
         // Gap at the rise in 1/256 LSB, with the sample half an LSB high, and
-        // the fall counted only in a settled cycle in the window; then the
-        // largest run with R j < G
-        x   = lane_x[p];
-        k   = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
-        gap = 256 * (longint'(c.knee_limit) - x) - 128;
-        if (c.in_window && c.prev_start >= 0 && !c.after_activation)
-          gap += c.off_slope * k + c.diode_term;
+        // the fall counted only in a settled cycle in the window or under the
+        // error rule; then the largest run with R j < G
+        x    = lane_x[p];
+        k    = (c.start + 2 - lane_at[p]) + 1 + c.dt_lh + c.adc_lat;
+        gap  = 256 * (longint'(c.knee_limit) - x) - 128;
+        fall = (c.in_window || c.err_rule) && c.prev_start >= 0 && !c.after_activation;
+        if (fall) gap += c.off_slope * k + c.diode_term;
         if (gap <= 0) run = 0;
         else if (c.rise_slope <= 0) continue;
         else run = (gap - 1) / c.rise_slope;
@@ -2176,7 +2233,7 @@ package fg_model_pkg;
         if (clock > c.rise + c.ton - 2) continue;
 
         note($sformatf(
-             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, limit %0d, run %0d",
+             "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, error rule %0d, limit %0d, run %0d",
              p,
              clock,
              x,
@@ -2186,9 +2243,13 @@ package fg_model_pkg;
              c.off_slope,
              c.diode_term,
              c.in_window,
+             c.err_rule,
              c.knee_limit,
              run
              ));
+        prechecks++;
+        if (c.err_low) prechecks_err_low++;
+        if (fall) prechecks_fall++;
         c.trig_kind = "precheck";
         c.trig_x = x;
         c.precheck_clock = clock;
@@ -3534,6 +3595,9 @@ package fg_model_pkg;
           model.counters[0], model.counters[1], model.counters[2], model.counters[3],
           model.counters[4], model.counters[5]);
       $display("  sheds predicted: %0d", model.sheds.size());
+      $display(
+          "  pre-check requests predicted: %0d, %0d counting the fall, %0d from an error sample",
+          model.prechecks, model.prechecks_fall, model.prechecks_err_low);
       $display(
           "  compared every clock: hs_on, ls_on, isense_strobe, vref_code, pgood, pready, pslverr, prdata");
       $display(
