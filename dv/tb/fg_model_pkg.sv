@@ -878,6 +878,13 @@ package fg_model_pkg;
     longint avg_at_q[$];
     int avg_phase_q[$];
     longint avg_y_q[$];
+    bit avg_seed_q[8][$];
+    bit reseed[8];
+    bit frame_reseed[8];
+
+    // Phase management of the previous revision, for runs against it:
+    // offsets loaded at once, no seeded average and no run holds
+    bit old_phase;
     longint frame_avg[8];
     int frame_mask;
     int frame_shed;
@@ -983,6 +990,8 @@ package fg_model_pkg;
       avg_at_q.delete();
       avg_phase_q.delete();
       avg_y_q.delete();
+      foreach (avg_seed_q[p]) avg_seed_q[p].delete();
+      foreach (reseed[p]) reseed[p] = 0;
       for (int p = 0; p < 8; p++) begin
         knee_mark[p] = 0;
         knee_mark_pend[p] = 0;
@@ -1136,17 +1145,41 @@ package fg_model_pkg;
       return act_hist[0];
     endfunction
 
-    function void compute_offsets();
+    // Target offsets of the mask in force, with the active PERIOD
+    function void offset_targets(output int target[8]);
       int rank;
       longint cr;
       rank = 0;
       cr   = count_recip_int(popcount8(mask));
       for (int p = 0; p < 8; p++) begin
-        offset[p] = 0;
+        target[p] = 0;
         if (p < num_phases && mask[p]) begin
-          offset[p] = int'((longint'(rank) * act.period * cr) >>> 16);
+          target[p] = int'((longint'(rank) * act.period * cr) >>> 16);
           rank++;
         end
+      end
+    endfunction
+
+    function void compute_offsets();
+      int target[8];
+      offset_targets(target);
+      offset = target;
+    endfunction
+
+    // Offsets on a wrap edge where the mask may change. While the sequencer
+    // runs and phases only leave, each offset moves by at most
+    // PERIOD / 128 + 1 towards its target, and every other case loads it.
+    function void move_offsets(int mask_before, bit activate);
+      int target[8];
+      int step;
+      bit joins;
+      offset_targets(target);
+      step  = act.period / 128 + 1;
+      joins = (mask & ~mask_before) != 0;
+      for (int p = 0; p < 8; p++) begin
+        if (!mask[p]) offset[p] = 0;
+        else if (activate || !run_clock || joins || old_phase) offset[p] = target[p];
+        else offset[p] += int'(clamp(target[p] - offset[p], -step, step));
       end
     endfunction
 
@@ -1629,16 +1662,20 @@ package fg_model_pkg;
       for (int p = 0; p < num_phases; p++) if (old_mask[p] && !new_mask[p]) acc_broken[p] = 1;
     endfunction
 
-    // The average takes its new value in clock lane + PHASE_AVG_LAT
+    // The average takes its new value in clock lane + PHASE_AVG_LAT. With
+    // the reseed mark set it takes the cycle average itself.
     function void average_step();
       while (avg_at_q.size() > 0 && avg_at_q[0] <= now + 1) begin
         int p;
         longint y;
         longint at;
+        bit seed;
         at = avg_at_q.pop_front();
         p = avg_phase_q.pop_front();
         y = avg_y_q.pop_front();
-        avg[p] = avg[p] + ((y - avg[p]) >>> active_at(at - phase_avg_lat + 5).avg_shift);
+        seed = avg_seed_q[p].size() > 0 ? avg_seed_q[p].pop_front() : 0;
+        if (seed && !old_phase) avg[p] = y;
+        else avg[p] = avg[p] + ((y - avg[p]) >>> active_at(at - phase_avg_lat + 5).avg_shift);
       end
     endfunction
 
@@ -2825,6 +2862,8 @@ package fg_model_pkg;
         void'(yset_at.pop_front());
         p = yset_phase.pop_front();
         cycle_y[p] = yset_val.pop_front();
+        avg_seed_q[p].push_back(reseed[p]);
+        reseed[p] = 0;
         ready[p] = 1;
       end
 
@@ -2958,6 +2997,7 @@ package fg_model_pkg;
         frame_run[p]  = shed_at_report ? (shed_flag[p] ? 255 : 0) : shed_run[p];
         frame_y[p] = cycle_y[p];
         frame_ready[p] = ready[p];
+        frame_reseed[p] = reseed[p];
       end
       frame_mask = mask;
       frame_shed = shed_bits;
@@ -2967,7 +3007,7 @@ package fg_model_pkg;
     function void frame_eval();
       longint sum, m8, m, cr;
       int base, new_mask, shed_set, dwell, added;
-      bit do_add, do_drop;
+      bit do_add, do_drop, fresh;
 
       sum = 0;
       for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
@@ -2998,8 +3038,15 @@ package fg_model_pkg;
       base = (mask_pending ? mask_next : mask) & ~shed_set;
       if (act.auto_phase && frame_running) begin
         dwell = act.dwell == 0 ? 1 : act.dwell;
-        add_run = (m > act.add_th) ? add_run + 1 : 0;
-        drop_run = (m < act.drop_th) ? drop_run + 1 : 0;
+
+        // Runs count only on a mean in which every active phase is fresh
+        fresh = 1;
+        for (int p = 0; p < num_phases; p++)
+          if (frame_mask[p] && (!frame_ready[p] || frame_reseed[p]) && !old_phase) fresh = 0;
+        add_run = (fresh && m > act.add_th) ? add_run + 1 : 0;
+        drop_run = (fresh && m < act.drop_th) ? drop_run + 1 : 0;
+        note($sformatf("frame mean %0d fresh %0d add run %0d drop run %0d nl %0d", m, fresh, add_run,
+                       drop_run, nl_request));
         do_add = add_run >= dwell;
         do_drop = drop_run >= dwell;
         if (do_add) add_run = 0;
@@ -3024,6 +3071,11 @@ package fg_model_pkg;
             end
           end
         end
+        // A load step makes every average stale
+        if (nl_request && !old_phase) begin
+          clear_pm_runs();
+          foreach (reseed[p]) reseed[p] = 1;
+        end
       end else begin
         clear_pm_runs();
         new_mask = act.phase_en & ~frame_shed & ~shed_set;
@@ -3047,7 +3099,11 @@ package fg_model_pkg;
     // they were a few clocks before the wrap.
     function void wrap_edge();
       bit activate;
+      bit may_change;
+      int mask_before;
       activate = commit_busy && (now - copy_clock >= PREP_CLOCKS);
+      may_change = activate || !commit_busy;
+      mask_before = mask;
       if (activate) begin
         note($sformatf(
              "activation: period %0d adc_lat %0d blank %0d", pend.period, pend.adc_lat, pend.blank
@@ -3098,13 +3154,18 @@ package fg_model_pkg;
         shed_next = 0;
         mask_pending = 0;
         set_mask(mask_next & ~shed_bits);
-      end else if (activate) compute_offsets();
+      end
+
+      // Offsets hold, like the mask, while a commit waits. A phase that joins
+      // while the sequencer runs takes a fresh average.
+      if (may_change) move_offsets(mask_before, activate);
+      if (run_clock && !old_phase)
+        for (int p = 0; p < 8; p++) if (mask[p] && !mask_before[p]) reseed[p] = 1;
     endfunction
 
     function void set_mask(int new_mask);
       void_averages(mask, new_mask);
       mask = new_mask;
-      compute_offsets();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -3276,6 +3337,7 @@ package fg_model_pkg;
       model.probe_new_period = $test$plusargs("FG_LOSS_NEW_PERIOD");
       model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
       model.probe_duty_max_bound = $test$plusargs("FG_BOUND_DUTY_MAX");
+      model.old_phase = $test$plusargs("FG_OLD_PHASE");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
       if ($value$plusargs("BAL_DUMP=%s", dump_path)) begin
         model.bal_dump = $fopen(dump_path, "w");
