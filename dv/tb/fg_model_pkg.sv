@@ -109,6 +109,7 @@ package fg_model_pkg;
     int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
+    bit lift_en = 0;
     int err_avg = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
@@ -187,6 +188,7 @@ package fg_model_pkg;
       c.aw_shift = aw_shift;
       c.ff_en = ff_en;
       c.lead_en = lead_en;
+      c.lift_en = lift_en;
       c.err_avg = err_avg;
       c.coef = coef;
       c.add_th = add_th;
@@ -302,7 +304,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'h7FFFF;
+        ADDR_VLOOP_CFG: return 32'h0107_FFFF;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -442,6 +444,7 @@ package fg_model_pkg;
       s.aw_shift = w[18:16];
       s.ff_en = w[3];
       s.lead_en = w[4];
+      s.lift_en = w[24];
       s.err_avg = w[7:5];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
@@ -826,6 +829,17 @@ package fg_model_pkg;
     int seq_before_clock;
     bit nl_request;
     bit loop_ready;
+
+    // Ramp lift: the ramp flag H, the lift in force K and the pending lift
+    // P, and the update of the newest sample that acts on them
+    bit lift_ramp;
+    longint lift_kept;
+    longint lift_pending;
+    bit lift_due;
+    longint lift_sample;
+    bit lift_ramping;
+    longint lift_size;
+    bit lift_decided;
 
     // Loop events counted for the tests
     longint nl_samples;
@@ -2275,6 +2289,7 @@ package fg_model_pkg;
     // coefficients of the previous accepted sample's clock.
     function void verr_step(ref fg_port_snap_t s);
       longint e, u, g, d, v, sf, recip, cr, mag, losses, ub, dh;
+      longint low, high, older[2], lift, ideal, room;
       longint part[2];
       longint e_kept[3];
       longint m;
@@ -2374,6 +2389,10 @@ package fg_model_pkg;
              sf,
              dh
              ));
+        // Every sample that reaches the compensator takes the pending lift
+        lift = lift_pending;
+        lift_pending = 0;
+
         // A sample above the bound holds the whole history and drops what it
         // took; a held first sample leaves the next one as the first
         if (hold) begin
@@ -2385,17 +2404,36 @@ package fg_model_pkg;
         end else begin
           first_after_preload = 0;
           history_held = 0;
-          v = (u > 0 ? u : 0) + ff_sum - sf;
-          if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
+          low  = -(longint'(1) << 32);
+          high = (longint'(1) << 32) - 1;
           e_hist[1] = e_hist[0];
           e_hist[0] = m;
 
-          // Reference feed-forward raises and the shortfall lowers the whole
-          // history, not only the newest value
-          v_hist[2] = clamp(v_hist[1] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
-          v_hist[1] = clamp(v_hist[0] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+          // Reference feed-forward and the ramp lift raise and the shortfall
+          // lowers the whole history, not only the newest value
+          older[0] = clamp(v_hist[0] + ff_sum + lift, low, high);
+          older[1] = clamp(v_hist[1] + ff_sum + lift, low, high);
+          v = (u > 0 ? u : 0) + ff_sum + lift - sf;
+
+          // Size of a lift: the gap from the newest history value up to the
+          // ideal duty of the reference, at most the duty of DT_LH
+          if (act.lift_en) begin
+            ideal = longint'(vref) * ff_step;
+            room = longint'(act.dt_lh) * ((longint'(1) << 32) / act.period);
+            lift_size = ideal - older[0];
+            if (lift_size < 0) lift_size = 0;
+            if (lift_size > room) lift_size = room;
+            if (lift_size > (longint'(1) << 31) - 1) lift_size = (longint'(1) << 31) - 1;
+            if (vref >= act.vref_target) lift_size = -lift_size;
+            lift_due = 1;
+            lift_decided = 0;
+            lift_sample = now;
+            lift_ramping = seq == SEQ_RUN && vref != act.vref_target;
+          end
+          v_hist[2] = older[1] - sf;
+          v_hist[1] = older[0] - sf;
           v_hist[0] = v;
-          foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
+          foreach (v_hist[k]) if (v_hist[k] < low) v_hist[k] = low;
           if (ff_sum != 0) ff_samples++;
           ff_sum = 0;
           if (sf > sf_largest) sf_largest = sf;
@@ -2498,6 +2536,39 @@ package fg_model_pkg;
         end
         ff_step_at_q.push_back(now + 33);
         ff_step_val_q.push_back(value);
+      end
+    endfunction
+
+    // Ramp lift: a sample acts on H in clock t + 6 and on K and P in clock
+    // t + 9, unless a clock from t + 6 to t + 9 clears all three
+    function void lift_step();
+      bit clear;
+      clear = !act.lift_en || !run_clock || seq != SEQ_RUN;
+      if (lift_due && clear && now >= lift_sample + 6) lift_due = 0;
+      if (lift_due && now == lift_sample + 6) begin
+        if (!lift_ramp && lift_ramping) begin
+          lift_ramp = 1;
+          lift_decided = 1;
+        end else if (lift_ramp && !lift_ramping) begin
+          lift_ramp = 0;
+          lift_decided = 1;
+        end else lift_due = 0;
+      end
+      if (lift_due && lift_decided && now == lift_sample + 9) begin
+        lift_due = 0;
+        if (lift_ramp) begin
+          lift_kept = lift_size;
+          lift_pending = lift_size;
+        end else begin
+          lift_pending = -lift_kept;
+          lift_kept = 0;
+        end
+        note($sformatf("ramp lift, kept %0d pending %0d", lift_kept, lift_pending));
+      end
+      if (clear) begin
+        lift_ramp = 0;
+        lift_kept = 0;
+        lift_pending = 0;
       end
     endfunction
 
@@ -3208,6 +3279,7 @@ package fg_model_pkg;
       ff_step_update();
       window_sample(s);
       verr_step(s);
+      lift_step();
       ff_accumulate();
       nl_request_step();
       report_step();
