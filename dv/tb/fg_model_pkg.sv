@@ -755,6 +755,9 @@ package fg_model_pkg;
     longint low_duty[8];
     bit defer_pending[8];
     bit idle_pending[8];
+    bit idle[8];
+    bit idle_before[8];
+    bit first_pulse[8];
     longint cycle_serial;
     int on_strobes[8];
     longint precheck_at[8];
@@ -957,6 +960,12 @@ package fg_model_pkg;
     longint seq_e_d;
     bit en_before;
     bit run_clock;
+    bit neg_seen;
+    longint discharge_ends;
+
+    // Sequencer of the previous revision, for runs against it: no halved
+    // first pulse, and an OVP discharge held to the end of the kill
+    bit old_seq;
     longint fault_at_q[$];
     int fault_kind_q[$];
 
@@ -1026,6 +1035,8 @@ package fg_model_pkg;
         low_duty[p] = 0;
         defer_pending[p] = 0;
         idle_pending[p] = 0;
+        idle[p] = 1;
+        first_pulse[p] = 0;
         on_strobes[p] = 0;
         precheck_at[p] = -1;
         precheck_cycle[p] = null;
@@ -1130,6 +1141,7 @@ package fg_model_pkg;
       seq_to_soft = 0;
       pgood_set = 0;
       pgood_clear = 0;
+      neg_seen = 0;
     endfunction
 
     function void clear_loop();
@@ -1587,6 +1599,7 @@ package fg_model_pkg;
           ocp_count[p] = 0;
         end
       end
+      discharge_sample(it);
 
       if (it.drop) begin
         status |= (1 << ST_SAMPLE_DROP);
@@ -1889,6 +1902,7 @@ package fg_model_pkg;
         end
         if (!discharge && c.ls_off > now + 1) c.ls_off = now + 1;
         if (!discharge && c.ls_rise > now) c.ls_rise = NEVER;
+        if (!discharge) idle[p] = 1;
         c.killed = 1;
       end
     endfunction
@@ -1952,6 +1966,7 @@ package fg_model_pkg;
     endfunction
 
     function void start_step();
+      idle_before = idle;
       for (int p = 0; p < num_phases; p++) begin
         bit match, go;
         match = mask[p] && master == offset[p];
@@ -2001,6 +2016,7 @@ package fg_model_pkg;
     function void go_idle(int p);
       if (cur[p] != null) retire(cur[p]);
       cur[p] = null;
+      idle[p] = 1;
     endfunction
 
     function void retire(fg_cycle c);
@@ -2014,7 +2030,8 @@ package fg_model_pkg;
     // A start in this clock: latch settings, on-time and detector context
     function void start_cycle(int p);
       fg_cycle c, prev;
-      longint x, y, ub;
+      longint x, y, ub, scale;
+      bit first, second;
       int acc;
       prev = cur[p];
       if (prev != null) begin
@@ -2038,13 +2055,24 @@ package fg_model_pkg;
       c.trim = trim[p];
       c.ls_off = NEVER;
 
+      // An idle phase starts from zero current, so in soft start its first
+      // pulse is a little under half and its second an eighth over
+      first = seq == SEQ_SOFT_START && idle_before[p] && !old_seq;
+      second = first_pulse[p] && !idle_before[p];
+      first_pulse[p] = first;
+      scale = act.period;
+      if (first) scale = act.period / 2 - act.period / 32;
+      if (second) scale = act.period + act.period / 8;
+      if (first || second)
+        note($sformatf("phase %0d %s pulse, period %0d", p, first ? "first" : "second", scale));
+
       x = longint'(c.duty) + c.trim;
       if (x <= 0) begin
         c.skipped = 1;
         c.ton = 0;
         c.y = 0;
       end else begin
-        y  = (x * act.period) >>> 12;
+        y  = (x * scale) >>> 12;
         ub = act.max_on;
         if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
           ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
@@ -2066,6 +2094,7 @@ package fg_model_pkg;
           dither[p] = acc % 16;
         end
       end
+      idle[p] = 0;
       c.fall = c.skipped ? c.rise : c.rise + c.ton;
       c.ls_rise = c.fall + c.dt_hl;
 
@@ -2676,11 +2705,40 @@ package fg_model_pkg;
       fault_kind_q.insert(i, kind);
     endfunction
 
+    // Any current sample of an active phase at or below NEG_LIMIT, for the
+    // end of an OVP discharge
+    function void discharge_sample(fg_lane_item it);
+      if (!it.drop && mask[it.phase] && it.x <= act.neg_limit) neg_seen = 1;
+    endfunction
+
+    // An OVP discharge in FAULT_WAIT or LATCHED ends on the edge of a clock
+    // with an error sample at or below the target or a current sample at or
+    // below NEG_LIMIT, and every low side opens in the next clock
+    function void discharge_end(int state_before, bit sampled, longint e);
+      longint floor_e;
+      bit ends;
+      floor_e = -(act.vref_target / 4);
+      if (floor_e < -255) floor_e = -255;
+      ends = (sampled && e >= floor_e) || neg_seen;
+      neg_seen = 0;
+      if (!(state_before == SEQ_FAULT_WAIT || state_before == SEQ_LATCHED) || old_seq) return;
+      if (!(seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED) || kill_kind != KILL_LS_TIME || !ends) return;
+      note($sformatf("OVP discharge ends, error sample %0d (%0d), current at the limit %0d",
+                     sampled, e, ends && !(sampled && e >= floor_e) ? 1 : 0));
+      discharge_ends++;
+      kill_kind = KILL_LS_OFF;
+      kill_step();
+    endfunction
+
     function void seq_step();
       int state_before;
       int taper_next;
       longint distance;
+      bit sampled;
+      longint sample_e;
       state_before = seq;
+      sampled = seq_e_delayed;
+      sample_e = seq_e_d;
 
       // Taper of this clock, used for the interval of the next one
       distance = act.vref_target - vref;
@@ -2689,6 +2747,7 @@ package fg_model_pkg;
           distance <= 64 ? 2 : distance <= 128 ? 1 : 0;
       brake_pending = 0;
       seq_update();
+      discharge_end(state_before, sampled, sample_e);
       taper = taper_next;
       brake_step(state_before);
       if (seq != state_before)
@@ -3405,6 +3464,7 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
+      model.old_seq = $test$plusargs("FG_OLD_SEQ");
       model.nl_keep_shortfall = $test$plusargs("FG_NL_KEEP_SHORTFALL");
       model.probe_new_period = $test$plusargs("FG_LOSS_NEW_PERIOD");
       model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
