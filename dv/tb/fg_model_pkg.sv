@@ -1197,9 +1197,9 @@ package fg_model_pkg;
     endfunction
 
     // Offsets on a wrap edge where the mask may change. While the sequencer
-    // runs and phases only leave, each offset moves by at most
+    // runs, PERIOD stays and phases only leave, each offset moves by at most
     // PERIOD / 128 + 1 towards its target, and every other case loads it.
-    function void move_offsets(int mask_before, bit activate);
+    function void move_offsets(int mask_before, bit reload);
       int target[8];
       int step;
       bit joins;
@@ -1208,7 +1208,7 @@ package fg_model_pkg;
       joins = (mask & ~mask_before) != 0;
       for (int p = 0; p < 8; p++) begin
         if (!mask[p]) offset[p] = 0;
-        else if (activate || !run_clock || joins || old_phase) offset[p] = target[p];
+        else if (reload || !run_clock || joins || old_phase) offset[p] = target[p];
         else offset[p] += int'(clamp(target[p] - offset[p], -step, step));
       end
     endfunction
@@ -1670,7 +1670,9 @@ package fg_model_pkg;
         acc_sum[p] = 0;
         acc_count[p] = 0;
         acc_broken[p] = 0;
+        // A cycle shortened by an offset move still holds N samples
         acc_n[p] = newest_period[p][which] / 4;
+        if (!old_phase) acc_n[p] = (newest_period[p][which] - newest_period[p][which] / 128 - 1) / 4;
         acc_rn[p] = (longint'(1) << 30) / acc_n[p];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
@@ -3235,9 +3237,11 @@ package fg_model_pkg;
       bit activate;
       bit may_change;
       int mask_before;
+      int period_before;
       activate = commit_busy && (now - copy_clock >= PREP_CLOCKS);
       may_change = activate || !commit_busy;
       mask_before = mask;
+      period_before = act.period;
       if (activate) begin
         note($sformatf(
              "activation: period %0d adc_lat %0d blank %0d", pend.period, pend.adc_lat, pend.blank
@@ -3292,7 +3296,7 @@ package fg_model_pkg;
 
       // Offsets hold, like the mask, while a commit waits. A phase that joins
       // while the sequencer runs takes a fresh average.
-      if (may_change) move_offsets(mask_before, activate);
+      if (may_change) move_offsets(mask_before, activate && act.period != period_before);
       if (run_clock && !old_phase)
         for (int p = 0; p < 8; p++) if (mask[p] && !mask_before[p]) reseed[p] = 1;
     endfunction
