@@ -532,6 +532,8 @@ package fg_model_pkg;
     longint fall;
     longint ls_rise;
     longint ls_off;
+    longint hold_from = NEVER;
+    longint hold_check = -1;
     bit truncated;
     bit cancelled;
     bit killed;
@@ -1274,7 +1276,7 @@ package fg_model_pkg;
           fg_cycle c;
           c = cur[p];
           hs_now[p] = !c.skipped && now >= c.rise && now < c.fall;
-          ls_now[p] = now >= c.ls_rise && now < c.ls_off;
+          ls_now[p] = (now >= c.ls_rise || now >= c.hold_from) && now < c.ls_off;
         end
 
         // The slot follows the ADC_LAT of the clock before, and a slot move
@@ -1871,6 +1873,17 @@ package fg_model_pkg;
       end
     endfunction
 
+    // A skipped cycle whose DT_LH time runs into s + 3 with no kill is held
+    // from s + 4
+    function void hold_step();
+      for (int p = 0; p < num_phases; p++) begin
+        fg_cycle c;
+        c = cur[p];
+        if (c == null || c.hold_check != now) continue;
+        if (!c.truncated && !c.killed && !kill_on()) c.hold_from = now + 1;
+      end
+    endfunction
+
     function void log_trunc(fg_cycle c);
       fg_trunc_rec t;
       t = new();
@@ -2103,6 +2116,14 @@ package fg_model_pkg;
       idle[p] = 0;
       c.fall = c.skipped ? c.rise : c.rise + c.ton;
       c.ls_rise = c.fall + c.dt_hl;
+
+      // A skipped cycle that starts from the low-side time keeps the low side
+      // on, from the start when the command is not positive, and otherwise
+      // from s + 4 if the DT_LH time is still running in s + 3
+      if (ls_now[p] && !old_seq) begin
+        if (x <= 0) c.hold_from = now + 1;
+        else if (c.ton == 0) c.hold_check = now + 3;
+      end
 
       // Detector context
       c.expected = expected_slope(p, now);
@@ -2719,7 +2740,7 @@ package fg_model_pkg;
 
     // An OVP discharge in FAULT_WAIT or LATCHED ends on the edge of a clock
     // with an error sample at or below the target or a current sample at or
-    // below NEG_LIMIT, and every low side opens in the next clock
+    // below NEG_LIMIT. The kill is of the cutting kind from the next clock.
     function void discharge_end(int state_before, bit sampled, longint e);
       longint floor_e;
       bit ends;
@@ -2733,7 +2754,6 @@ package fg_model_pkg;
                      sampled, e, ends && !(sampled && e >= floor_e) ? 1 : 0));
       discharge_ends++;
       kill_kind = KILL_LS_OFF;
-      kill_step();
     endfunction
 
     function void seq_step();
@@ -3340,6 +3360,7 @@ package fg_model_pkg;
       end
       apb_effect(s);
       pwm_events();
+      hold_step();
       request_step();
       kill_step();
       loss_step();
