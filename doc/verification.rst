@@ -909,7 +909,7 @@ A start above the target goes through soft start in one clock, so its output onl
 
 The top model can follow a superseded loop rule for a trial. ``+FG_LOSS_NEW_PERIOD`` converts a loss with the period active at the sample, ``+FG_LOSS_SUM`` adds a phase's losses instead of keeping the newest one, ``+FG_NL_KEEP_SHORTFALL`` keeps the loss on samples with the nonlinear path engaged, and ``+FG_BOUND_DUTY_MAX`` holds the history only above DUTY_MAX. Against the design, ``freq_change_commit`` then fails with 7,908 scoreboard mismatches, ``sf_gap`` with 38 and its own check, ``nl_shortfall`` with 372 and ``windup_min_off`` with 2,745 and its own check, so each of these tests tells its rule apart. ``nl_shortfall`` sees 24 engaged samples that find a loss pending.
 
-Two more switches make the top model follow the rules that the phase management and the sequencer had before their last revision. With ``+FG_OLD_PHASE`` the offsets take their targets at once on every edge where the mask may change, no average is reseeded and the add and drop runs are held only while the sequencer is stopped or AUTO_PHASE is clear. With ``+FG_OLD_SEQ`` every pulse uses the latched PERIOD, however the phase started, and an OVP discharge lasts as long as its kill. They let the scoreboard follow a design in which only some units have taken the new rules. The test lists use neither.
+Two more switches make the top model follow the rules that the phase management and the sequencer had before their last revision. With ``+FG_OLD_PHASE`` the offsets take their targets at once on every edge where the mask may change, a cycle average sums floor(PERIOD / 4) samples, no average is reseeded and the add and drop runs are held only while the sequencer is stopped or AUTO_PHASE is clear. With ``+FG_OLD_SEQ`` every pulse uses the latched PERIOD, however the phase started, no skipped cycle holds the low side, and an OVP discharge lasts as long as its kill. They let the scoreboard follow a design in which only some units have taken the new rules. The test lists use neither.
 
 Loop over the input and switching range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

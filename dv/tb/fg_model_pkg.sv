@@ -902,7 +902,8 @@ package fg_model_pkg;
     bit frame_reseed[8];
 
     // Phase management of the previous revision, for runs against it:
-    // offsets loaded at once, no seeded average and no run holds
+    // offsets loaded at once, PERIOD / 4 samples per average, no reseeded
+    // average and no run holds
     bit old_phase;
     longint frame_avg[8];
     int frame_mask;
@@ -965,8 +966,9 @@ package fg_model_pkg;
     bit neg_seen;
     longint discharge_ends;
 
-    // Sequencer of the previous revision, for runs against it: no halved
-    // first pulse, and an OVP discharge held to the end of the kill
+    // Sequencer and PWM of the previous revision, for runs against it: no
+    // shaped first and second pulse, no held cycle, and an OVP discharge
+    // held to the end of the kill
     bit old_seq;
     longint fault_at_q[$];
     int fault_kind_q[$];
