@@ -900,6 +900,8 @@ package fg_model_pkg;
     bit avg_seed_q[8][$];
     bit reseed[8];
     bit frame_reseed[8];
+    bit moving[8];
+    int newest_n[8][2];
 
     // Phase management of the previous revision, for runs against it:
     // offsets loaded at once, PERIOD / 4 samples per average, no reseeded
@@ -1019,6 +1021,7 @@ package fg_model_pkg;
       avg_y_q.delete();
       foreach (avg_seed_q[p]) avg_seed_q[p].delete();
       foreach (reseed[p]) reseed[p] = 0;
+      foreach (moving[p]) moving[p] = 0;
       for (int p = 0; p < 8; p++) begin
         knee_mark[p] = 0;
         knee_mark_pend[p] = 0;
@@ -1211,9 +1214,13 @@ package fg_model_pkg;
       step  = act.period / 128 + 1;
       joins = (mask & ~mask_before) != 0;
       for (int p = 0; p < 8; p++) begin
+        moving[p] = 0;
         if (!mask[p]) offset[p] = 0;
         else if (reload || !run_clock || joins || old_phase) offset[p] = target[p];
-        else offset[p] += int'(clamp(target[p] - offset[p], -step, step));
+        else begin
+          offset[p] += int'(clamp(target[p] - offset[p], -step, step));
+          moving[p] = offset[p] != target[p];
+        end
       end
     endfunction
 
@@ -1674,9 +1681,7 @@ package fg_model_pkg;
         acc_sum[p] = 0;
         acc_count[p] = 0;
         acc_broken[p] = 0;
-        // A cycle shortened by an offset move still holds N samples
-        acc_n[p] = newest_period[p][which] / 4;
-        if (!old_phase) acc_n[p] = (newest_period[p][which] - newest_period[p][which] / 128 - 1) / 4;
+        acc_n[p] = newest_n[p][which];
         acc_rn[p] = (longint'(1) << 30) / acc_n[p];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
@@ -2176,8 +2181,13 @@ package fg_model_pkg;
       cyc_id[p] = c.cyc;
       newest_id[p][1] = newest_id[p][0];
       newest_period[p][1] = newest_period[p][0];
+      newest_n[p][1] = newest_n[p][0];
       newest_id[p][0] = c.cyc;
       newest_period[p][0] = c.period;
+
+      // A cycle shortened by an offset move still holds N samples
+      newest_n[p][0] = c.period / 4;
+      if (moving[p]) newest_n[p][0] = (c.period - c.period / 128 - 1) / 4;
       if (newest_count[p] < 2) newest_count[p]++;
       if (keep_cycles) done_cycles.push_back(c);
     endfunction
