@@ -845,6 +845,7 @@ package fg_model_pkg;
     bit lift_ramping;
     longint lift_size;
     bit lift_decided;
+    longint lift_taken_at;
 
     // Loop events counted for the tests
     longint nl_samples;
@@ -1121,6 +1122,7 @@ package fg_model_pkg;
       lift_kept = 0;
       lift_pending = 0;
       lift_due = 0;
+      lift_taken_at = -1;
       yset_at.delete();
       yset_phase.delete();
       yset_val.delete();
@@ -2457,9 +2459,9 @@ package fg_model_pkg;
              sf,
              dh
              ));
-        // Every sample that reaches the compensator takes the pending lift
+        // Every sample that reaches the compensator takes the pending lift,
+        // and one that does not hold the history clears it in t + 6
         lift = lift_pending;
-        lift_pending = 0;
 
         // A sample above the bound holds the whole history and drops what it
         // took; a held first sample leaves the next one as the first
@@ -2479,6 +2481,7 @@ package fg_model_pkg;
 
           // Reference feed-forward and the ramp lift raise and the shortfall
           // lowers the whole history, not only the newest value
+          lift_taken_at = now + 6;
           older[0] = clamp(v_hist[0] + ff_sum + lift, low, high);
           older[1] = clamp(v_hist[1] + ff_sum + lift, low, high);
           v = (u > 0 ? u : 0) + ff_sum + lift - sf;
@@ -2612,6 +2615,7 @@ package fg_model_pkg;
     function void lift_step();
       bit clear;
       clear = !act.lift_en || !run_clock || seq != SEQ_RUN;
+      if (lift_taken_at == now) lift_pending = 0;
       if (lift_due && clear && now >= lift_sample + 6) lift_due = 0;
       if (lift_due && now == lift_sample + 6) begin
         if (!lift_ramp && lift_ramping) begin
