@@ -111,6 +111,7 @@ package fg_model_pkg;
     int aw_shift = 3;
     bit ff_en = 0;
     bit lead_en = 0;
+    bit lift_en = 0;
     int err_avg = 0;
     longint coef[2][6];
     int add_th = 'h1FFF;
@@ -190,6 +191,7 @@ package fg_model_pkg;
       c.aw_shift = aw_shift;
       c.ff_en = ff_en;
       c.lead_en = lead_en;
+      c.lift_en = lift_en;
       c.err_avg = err_avg;
       c.coef = coef;
       c.add_th = add_th;
@@ -305,7 +307,7 @@ package fg_model_pkg;
         ADDR_KNEE_MARGIN: return 32'h3FFF;
         ADDR_BASE_BOUND: return 32'hFFFF;
         ADDR_VREF_SCALE: return 32'h0FFF;
-        ADDR_VLOOP_CFG: return 32'h7FFFF;
+        ADDR_VLOOP_CFG: return 32'h0107_FFFF;
         ADDR_NL_GAIN: return 32'hFFFF;
         ADDR_DUTY_MAX: return 32'hFFFF;
         ADDR_ADD_TH: return 32'h3FFF;
@@ -445,6 +447,7 @@ package fg_model_pkg;
       s.aw_shift = w[18:16];
       s.ff_en = w[3];
       s.lead_en = w[4];
+      s.lift_en = w[24];
       s.err_avg = w[7:5];
       s.nl_gain = get(ADDR_NL_GAIN) & 'hFFFF;
       s.duty_max = get(ADDR_DUTY_MAX) & 'hFFFF;
@@ -534,6 +537,8 @@ package fg_model_pkg;
     longint fall;
     longint ls_rise;
     longint ls_off;
+    longint hold_from = NEVER;
+    longint hold_check = -1;
     bit truncated;
     bit cancelled;
     bit killed;
@@ -760,6 +765,9 @@ package fg_model_pkg;
     longint low_duty[8];
     bit defer_pending[8];
     bit idle_pending[8];
+    bit idle[8];
+    bit idle_before[8];
+    bit first_pulse[8];
     longint cycle_serial;
     int on_strobes[8];
     longint precheck_at[8];
@@ -838,6 +846,18 @@ package fg_model_pkg;
     bit nl_request;
     bit loop_ready;
 
+    // Ramp lift: the ramp flag H, the lift in force K and the pending lift
+    // P, and the update of the newest sample that acts on them
+    bit lift_ramp;
+    longint lift_kept;
+    longint lift_pending;
+    bit lift_due;
+    longint lift_sample;
+    bit lift_ramping;
+    longint lift_size;
+    bit lift_decided;
+    longint lift_taken_at;
+
     // Loop events counted for the tests
     longint nl_samples;
     longint nl_discards;
@@ -889,6 +909,16 @@ package fg_model_pkg;
     longint avg_at_q[$];
     int avg_phase_q[$];
     longint avg_y_q[$];
+    bit avg_seed_q[8][$];
+    bit reseed[8];
+    bit frame_reseed[8];
+    bit moving[8];
+    int newest_n[8][2];
+
+    // Phase management of the previous revision, for runs against it:
+    // offsets loaded at once, PERIOD / 4 samples per average, no reseeded
+    // average and no run holds
+    bit old_phase;
     longint frame_avg[8];
     int frame_mask;
     int frame_shed;
@@ -947,6 +977,13 @@ package fg_model_pkg;
     longint seq_e_d;
     bit en_before;
     bit run_clock;
+    bit neg_seen;
+    longint discharge_ends;
+
+    // Sequencer and PWM of the previous revision, for runs against it: no
+    // shaped first and second pulse, no held cycle, and an OVP discharge
+    // held to the end of the kill
+    bit old_seq;
     longint fault_at_q[$];
     int fault_kind_q[$];
 
@@ -997,6 +1034,9 @@ package fg_model_pkg;
       avg_at_q.delete();
       avg_phase_q.delete();
       avg_y_q.delete();
+      foreach (avg_seed_q[p]) avg_seed_q[p].delete();
+      foreach (reseed[p]) reseed[p] = 0;
+      foreach (moving[p]) moving[p] = 0;
       for (int p = 0; p < 8; p++) begin
         knee_mark[p] = 0;
         knee_mark_pend[p] = 0;
@@ -1017,6 +1057,8 @@ package fg_model_pkg;
         low_duty[p] = 0;
         defer_pending[p] = 0;
         idle_pending[p] = 0;
+        idle[p] = 1;
+        first_pulse[p] = 0;
         on_strobes[p] = 0;
         precheck_at[p] = -1;
         precheck_cycle[p] = null;
@@ -1093,6 +1135,11 @@ package fg_model_pkg;
       ff_step_val_q.delete();
       seq_before_clock = SEQ_OFF;
       nl_request = 0;
+      lift_ramp = 0;
+      lift_kept = 0;
+      lift_pending = 0;
+      lift_due = 0;
+      lift_taken_at = -1;
       yset_at.delete();
       yset_phase.delete();
       yset_val.delete();
@@ -1124,6 +1171,7 @@ package fg_model_pkg;
       seq_to_soft = 0;
       pgood_set = 0;
       pgood_clear = 0;
+      neg_seen = 0;
     endfunction
 
     function void clear_loop();
@@ -1153,16 +1201,44 @@ package fg_model_pkg;
       return act_hist[0];
     endfunction
 
-    function void compute_offsets();
+    // Target offsets of the mask in force, with the active PERIOD
+    function void offset_targets(output int target[8]);
       int rank;
       longint cr;
       rank = 0;
       cr   = count_recip_int(popcount8(mask));
       for (int p = 0; p < 8; p++) begin
-        offset[p] = 0;
+        target[p] = 0;
         if (p < num_phases && mask[p]) begin
-          offset[p] = int'((longint'(rank) * act.period * cr) >>> 16);
+          target[p] = int'((longint'(rank) * act.period * cr) >>> 16);
           rank++;
+        end
+      end
+    endfunction
+
+    function void compute_offsets();
+      int target[8];
+      offset_targets(target);
+      offset = target;
+    endfunction
+
+    // Offsets on a wrap edge where the mask may change. While the sequencer
+    // runs, PERIOD stays and phases only leave, each offset moves by at most
+    // PERIOD / 128 + 1 towards its target, and every other case loads it.
+    function void move_offsets(int mask_before, bit reload);
+      int target[8];
+      int step;
+      bit joins;
+      offset_targets(target);
+      step  = act.period / 128 + 1;
+      joins = (mask & ~mask_before) != 0;
+      for (int p = 0; p < 8; p++) begin
+        moving[p] = 0;
+        if (!mask[p]) offset[p] = 0;
+        else if (reload || !run_clock || joins || old_phase) offset[p] = target[p];
+        else begin
+          offset[p] += int'(clamp(target[p] - offset[p], -step, step));
+          moving[p] = offset[p] != target[p];
         end
       end
     endfunction
@@ -1228,7 +1304,7 @@ package fg_model_pkg;
           fg_cycle c;
           c = cur[p];
           hs_now[p] = !c.skipped && now >= c.rise && now < c.fall;
-          ls_now[p] = now >= c.ls_rise && now < c.ls_off;
+          ls_now[p] = (now >= c.ls_rise || now >= c.hold_from) && now < c.ls_off;
         end
 
         // The slot follows the ADC_LAT of the clock before, and a slot move
@@ -1557,6 +1633,7 @@ package fg_model_pkg;
           ocp_count[p] = 0;
         end
       end
+      discharge_sample(it);
 
       if (it.drop) begin
         status |= (1 << ST_SAMPLE_DROP);
@@ -1623,7 +1700,7 @@ package fg_model_pkg;
         acc_sum[p] = 0;
         acc_count[p] = 0;
         acc_broken[p] = 0;
-        acc_n[p] = newest_period[p][which] / 4;
+        acc_n[p] = newest_n[p][which];
         acc_rn[p] = (longint'(1) << 30) / acc_n[p];
       end
       if (acc_broken[p] || acc_count[p] >= acc_n[p]) return;
@@ -1646,16 +1723,20 @@ package fg_model_pkg;
       for (int p = 0; p < num_phases; p++) if (old_mask[p] && !new_mask[p]) acc_broken[p] = 1;
     endfunction
 
-    // The average takes its new value in clock lane + PHASE_AVG_LAT
+    // The average takes its new value in clock lane + PHASE_AVG_LAT. With
+    // the reseed mark set it takes the cycle average itself.
     function void average_step();
       while (avg_at_q.size() > 0 && avg_at_q[0] <= now + 1) begin
         int p;
         longint y;
         longint at;
+        bit seed;
         at = avg_at_q.pop_front();
         p = avg_phase_q.pop_front();
         y = avg_y_q.pop_front();
-        avg[p] = avg[p] + ((y - avg[p]) >>> active_at(at - phase_avg_lat + 5).avg_shift);
+        seed = avg_seed_q[p].size() > 0 ? avg_seed_q[p].pop_front() : 0;
+        if (seed && !old_phase) avg[p] = y;
+        else avg[p] = avg[p] + ((y - avg[p]) >>> active_at(at - phase_avg_lat + 5).avg_shift);
       end
     endfunction
 
@@ -1818,6 +1899,17 @@ package fg_model_pkg;
       end
     endfunction
 
+    // A skipped cycle whose DT_LH time runs into s + 3 with no kill is held
+    // from s + 4
+    function void hold_step();
+      for (int p = 0; p < num_phases; p++) begin
+        fg_cycle c;
+        c = cur[p];
+        if (c == null || c.hold_check != now) continue;
+        if (!c.truncated && !c.killed && !kill_on()) c.hold_from = now + 1;
+      end
+    endfunction
+
     function void log_trunc(fg_cycle c);
       fg_trunc_rec t;
       t = new();
@@ -1855,6 +1947,7 @@ package fg_model_pkg;
         end
         if (!discharge && c.ls_off > now + 1) c.ls_off = now + 1;
         if (!discharge && c.ls_rise > now) c.ls_rise = NEVER;
+        if (!discharge) idle[p] = 1;
         c.killed = 1;
       end
     endfunction
@@ -1918,6 +2011,7 @@ package fg_model_pkg;
     endfunction
 
     function void start_step();
+      idle_before = idle;
       for (int p = 0; p < num_phases; p++) begin
         bit match, go;
         match = mask[p] && master == offset[p];
@@ -1967,6 +2061,7 @@ package fg_model_pkg;
     function void go_idle(int p);
       if (cur[p] != null) retire(cur[p]);
       cur[p] = null;
+      idle[p] = 1;
     endfunction
 
     function void retire(fg_cycle c);
@@ -1980,7 +2075,8 @@ package fg_model_pkg;
     // A start in this clock: latch settings, on-time and detector context
     function void start_cycle(int p);
       fg_cycle c, prev;
-      longint x, y, ub;
+      longint x, y, ub, scale;
+      bit first, second;
       int acc;
       prev = cur[p];
       if (prev != null) begin
@@ -2004,13 +2100,24 @@ package fg_model_pkg;
       c.trim = trim[p];
       c.ls_off = NEVER;
 
+      // An idle phase starts from zero current, so in soft start its first
+      // pulse is a little under half and its second an eighth over
+      first = seq == SEQ_SOFT_START && idle_before[p] && !old_seq;
+      second = first_pulse[p] && !idle_before[p];
+      first_pulse[p] = first;
+      scale = act.period;
+      if (first) scale = act.period / 2 - act.period / 32;
+      if (second) scale = act.period + act.period / 8;
+      if (first || second)
+        note($sformatf("phase %0d %s pulse, period %0d", p, first ? "first" : "second", scale));
+
       x = longint'(c.duty) + c.trim;
       if (x <= 0) begin
         c.skipped = 1;
         c.ton = 0;
         c.y = 0;
       end else begin
-        y  = (x * act.period) >>> 12;
+        y  = (x * scale) >>> 12;
         ub = act.max_on;
         if (act.period - act.dt_lh - act.dt_hl - act.min_off < ub)
           ub = act.period - act.dt_lh - act.dt_hl - act.min_off;
@@ -2032,8 +2139,17 @@ package fg_model_pkg;
           dither[p] = acc % 16;
         end
       end
+      idle[p] = 0;
       c.fall = c.skipped ? c.rise : c.rise + c.ton;
       c.ls_rise = c.fall + c.dt_hl;
+
+      // A skipped cycle that starts from the low-side time keeps the low side
+      // on, from the start when the command is not positive, and otherwise
+      // from s + 4 if the DT_LH time is still running in s + 3
+      if (ls_now[p] && !old_seq) begin
+        if (x <= 0) c.hold_from = now + 1;
+        else if (c.ton == 0) c.hold_check = now + 3;
+      end
 
       // Detector context
       c.expected = expected_slope(p, now);
@@ -2087,8 +2203,13 @@ package fg_model_pkg;
       cyc_id[p] = c.cyc;
       newest_id[p][1] = newest_id[p][0];
       newest_period[p][1] = newest_period[p][0];
+      newest_n[p][1] = newest_n[p][0];
       newest_id[p][0] = c.cyc;
       newest_period[p][0] = c.period;
+
+      // A cycle shortened by an offset move still holds N samples
+      newest_n[p][0] = c.period / 4;
+      if (moving[p]) newest_n[p][0] = (c.period - c.period / 128 - 1) / 4;
       if (newest_count[p] < 2) newest_count[p]++;
       if (keep_cycles) done_cycles.push_back(c);
     endfunction
@@ -2299,6 +2420,7 @@ package fg_model_pkg;
     // coefficients of the previous accepted sample's clock.
     function void verr_step(ref fg_port_snap_t s);
       longint e, u, g, d, v, sf, recip, cr, mag, losses, ub, dh;
+      longint low, high, older[2], lift, ideal, room;
       longint part[2];
       longint e_kept[3];
       longint m;
@@ -2398,6 +2520,10 @@ package fg_model_pkg;
              sf,
              dh
              ));
+        // Every sample that reaches the compensator takes the pending lift,
+        // and one that does not hold the history clears it in t + 6
+        lift = lift_pending;
+
         // A sample above the bound holds the whole history and drops what it
         // took; a held first sample leaves the next one as the first
         if (hold) begin
@@ -2409,17 +2535,37 @@ package fg_model_pkg;
         end else begin
           first_after_preload = 0;
           history_held = 0;
-          v = (u > 0 ? u : 0) + ff_sum - sf;
-          if (v < -(longint'(1) << 32)) v = -(longint'(1) << 32);
+          low  = -(longint'(1) << 32);
+          high = (longint'(1) << 32) - 1;
           e_hist[1] = e_hist[0];
           e_hist[0] = m;
 
-          // Reference feed-forward raises and the shortfall lowers the whole
-          // history, not only the newest value
-          v_hist[2] = clamp(v_hist[1] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
-          v_hist[1] = clamp(v_hist[0] + ff_sum, -(longint'(1) << 32), (longint'(1) << 32) - 1) - sf;
+          // Reference feed-forward and the ramp lift raise and the shortfall
+          // lowers the whole history, not only the newest value
+          lift_taken_at = now + 6;
+          older[0] = clamp(v_hist[0] + ff_sum + lift, low, high);
+          older[1] = clamp(v_hist[1] + ff_sum + lift, low, high);
+          v = (u > 0 ? u : 0) + ff_sum + lift - sf;
+
+          // Size of a lift: the gap from the newest history value up to the
+          // ideal duty of the reference, at most the duty of DT_LH
+          if (act.lift_en) begin
+            ideal = longint'(vref) * ff_step;
+            room = longint'(act.dt_lh) * ((longint'(1) << 32) / act.period);
+            lift_size = ideal - older[0];
+            if (lift_size < 0) lift_size = 0;
+            if (lift_size > room) lift_size = room;
+            if (lift_size > (longint'(1) << 31) - 1) lift_size = (longint'(1) << 31) - 1;
+            if (vref >= act.vref_target) lift_size = -lift_size;
+            lift_due = 1;
+            lift_decided = 0;
+            lift_sample = now;
+            lift_ramping = seq == SEQ_RUN && vref != act.vref_target;
+          end
+          v_hist[2] = older[1] - sf;
+          v_hist[1] = older[0] - sf;
           v_hist[0] = v;
-          foreach (v_hist[k]) if (v_hist[k] < -(longint'(1) << 32)) v_hist[k] = -(longint'(1) << 32);
+          foreach (v_hist[k]) if (v_hist[k] < low) v_hist[k] = low;
           if (ff_sum != 0) ff_samples++;
           ff_sum = 0;
           if (sf > sf_largest) sf_largest = sf;
@@ -2522,6 +2668,40 @@ package fg_model_pkg;
         end
         ff_step_at_q.push_back(now + 33);
         ff_step_val_q.push_back(value);
+      end
+    endfunction
+
+    // Ramp lift: a sample acts on H in clock t + 6 and on K and P in clock
+    // t + 9, unless a clock from t + 6 to t + 9 clears all three
+    function void lift_step();
+      bit clear;
+      clear = !act.lift_en || !run_clock || seq != SEQ_RUN;
+      if (lift_taken_at == now) lift_pending = 0;
+      if (lift_due && clear && now >= lift_sample + 6) lift_due = 0;
+      if (lift_due && now == lift_sample + 6) begin
+        if (!lift_ramp && lift_ramping) begin
+          lift_ramp = 1;
+          lift_decided = 1;
+        end else if (lift_ramp && !lift_ramping) begin
+          lift_ramp = 0;
+          lift_decided = 1;
+        end else lift_due = 0;
+      end
+      if (lift_due && lift_decided && now == lift_sample + 9) begin
+        lift_due = 0;
+        if (lift_ramp) begin
+          lift_kept = lift_size;
+          lift_pending = lift_size;
+        end else begin
+          lift_pending = -lift_kept;
+          lift_kept = 0;
+        end
+        note($sformatf("ramp lift, kept %0d pending %0d", lift_kept, lift_pending));
+      end
+      if (clear) begin
+        lift_ramp = 0;
+        lift_kept = 0;
+        lift_pending = 0;
       end
     endfunction
 
@@ -2629,11 +2809,39 @@ package fg_model_pkg;
       fault_kind_q.insert(i, kind);
     endfunction
 
+    // Any current sample of an active phase at or below NEG_LIMIT, for the
+    // end of an OVP discharge
+    function void discharge_sample(fg_lane_item it);
+      if (!it.drop && mask[it.phase] && it.x <= act.neg_limit) neg_seen = 1;
+    endfunction
+
+    // An OVP discharge in FAULT_WAIT or LATCHED ends on the edge of a clock
+    // with an error sample at or below the target or a current sample at or
+    // below NEG_LIMIT. The kill is of the cutting kind from the next clock.
+    function void discharge_end(int state_before, bit sampled, longint e);
+      longint floor_e;
+      bit ends;
+      floor_e = -(act.vref_target / 4);
+      if (floor_e < -255) floor_e = -255;
+      ends = (sampled && e >= floor_e) || neg_seen;
+      neg_seen = 0;
+      if (!(state_before == SEQ_FAULT_WAIT || state_before == SEQ_LATCHED) || old_seq) return;
+      if (!(seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED) || kill_kind != KILL_LS_TIME || !ends) return;
+      note($sformatf("OVP discharge ends, error sample %0d (%0d), current at the limit %0d",
+                     sampled, e, ends && !(sampled && e >= floor_e) ? 1 : 0));
+      discharge_ends++;
+      kill_kind = KILL_LS_OFF;
+    endfunction
+
     function void seq_step();
       int state_before;
       int taper_next;
       longint distance;
+      bit sampled;
+      longint sample_e;
       state_before = seq;
+      sampled = seq_e_delayed;
+      sample_e = seq_e_d;
 
       // Taper of this clock, used for the interval of the next one
       distance = act.vref_target - vref;
@@ -2642,6 +2850,7 @@ package fg_model_pkg;
           distance <= 64 ? 2 : distance <= 128 ? 1 : 0;
       brake_pending = 0;
       seq_update();
+      discharge_end(state_before, sampled, sample_e);
       taper = taper_next;
       brake_step(state_before);
       if (seq != state_before)
@@ -2886,6 +3095,8 @@ package fg_model_pkg;
         void'(yset_at.pop_front());
         p = yset_phase.pop_front();
         cycle_y[p] = yset_val.pop_front();
+        avg_seed_q[p].push_back(reseed[p]);
+        reseed[p] = 0;
         ready[p] = 1;
       end
 
@@ -3019,6 +3230,7 @@ package fg_model_pkg;
         frame_run[p]  = shed_at_report ? (shed_flag[p] ? 255 : 0) : shed_run[p];
         frame_y[p] = cycle_y[p];
         frame_ready[p] = ready[p];
+        frame_reseed[p] = reseed[p];
       end
       frame_mask = mask;
       frame_shed = shed_bits;
@@ -3028,7 +3240,7 @@ package fg_model_pkg;
     function void frame_eval();
       longint sum, m8, m, cr;
       int base, new_mask, shed_set, dwell, added;
-      bit do_add, do_drop;
+      bit do_add, do_drop, fresh;
 
       sum = 0;
       for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
@@ -3059,8 +3271,15 @@ package fg_model_pkg;
       base = (mask_pending ? mask_next : mask) & ~shed_set;
       if (act.auto_phase && frame_running) begin
         dwell = act.dwell == 0 ? 1 : act.dwell;
-        add_run = (m > act.add_th) ? add_run + 1 : 0;
-        drop_run = (m < act.drop_th) ? drop_run + 1 : 0;
+
+        // Runs count only on a mean in which every active phase is fresh
+        fresh = 1;
+        for (int p = 0; p < num_phases; p++)
+          if (frame_mask[p] && (!frame_ready[p] || frame_reseed[p]) && !old_phase) fresh = 0;
+        add_run = (fresh && m > act.add_th) ? add_run + 1 : 0;
+        drop_run = (fresh && m < act.drop_th) ? drop_run + 1 : 0;
+        note($sformatf("frame mean %0d fresh %0d add run %0d drop run %0d nl %0d", m, fresh, add_run,
+                       drop_run, nl_request));
         do_add = add_run >= dwell;
         do_drop = drop_run >= dwell;
         if (do_add) add_run = 0;
@@ -3085,6 +3304,11 @@ package fg_model_pkg;
             end
           end
         end
+        // A load step makes every average stale
+        if (nl_request && !old_phase) begin
+          clear_pm_runs();
+          foreach (reseed[p]) reseed[p] = 1;
+        end
       end else begin
         clear_pm_runs();
         new_mask = act.phase_en & ~frame_shed & ~shed_set;
@@ -3108,7 +3332,13 @@ package fg_model_pkg;
     // they were a few clocks before the wrap.
     function void wrap_edge();
       bit activate;
+      bit may_change;
+      int mask_before;
+      int period_before;
       activate = commit_busy && (now - copy_clock >= PREP_CLOCKS);
+      may_change = activate || !commit_busy;
+      mask_before = mask;
+      period_before = act.period;
       if (activate) begin
         note($sformatf(
              "activation: period %0d adc_lat %0d blank %0d", pend.period, pend.adc_lat, pend.blank
@@ -3159,13 +3389,18 @@ package fg_model_pkg;
         shed_next = 0;
         mask_pending = 0;
         set_mask(mask_next & ~shed_bits);
-      end else if (activate) compute_offsets();
+      end
+
+      // Offsets hold, like the mask, while a commit waits. A phase that joins
+      // while the sequencer runs takes a fresh average.
+      if (may_change) move_offsets(mask_before, activate && act.period != period_before);
+      if (run_clock && !old_phase)
+        for (int p = 0; p < 8; p++) if (mask[p] && !mask_before[p]) reseed[p] = 1;
     endfunction
 
     function void set_mask(int new_mask);
       void_averages(mask, new_mask);
       mask = new_mask;
-      compute_offsets();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -3202,12 +3437,14 @@ package fg_model_pkg;
       end
       apb_effect(s);
       pwm_events();
+      hold_step();
       request_step();
       kill_step();
       loss_step();
       ff_step_update();
       window_sample(s);
       verr_step(s);
+      lift_step();
       ff_accumulate();
       nl_request_step();
       report_step();
@@ -3333,10 +3570,12 @@ package fg_model_pkg;
       if ($value$plusargs("FG_PRELOAD_LAT=%d", value)) model.preload_lat = value;
       verbose = $test$plusargs("FG_SB_VERBOSE");
       model.trace = $test$plusargs("FG_SB_TRACE");
+      model.old_seq = $test$plusargs("FG_OLD_SEQ");
       model.nl_keep_shortfall = $test$plusargs("FG_NL_KEEP_SHORTFALL");
       model.probe_new_period = $test$plusargs("FG_LOSS_NEW_PERIOD");
       model.probe_sum_losses = $test$plusargs("FG_LOSS_SUM");
       model.probe_duty_max_bound = $test$plusargs("FG_BOUND_DUTY_MAX");
+      model.old_phase = $test$plusargs("FG_OLD_PHASE");
       if (!$value$plusargs("FG_SB_TRACE_PHASE=%d", trace_phase)) trace_phase = -1;
       if ($value$plusargs("BAL_DUMP=%s", dump_path)) begin
         model.bal_dump = $fopen(dump_path, "w");
