@@ -593,15 +593,15 @@ The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, so when R_p (below) is clear in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. This also holds for the first average of every phase after the sequencer starts. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
 - balance (BAL_EN): the trims are updated from the newest cycle averages, as given under Current balance below;
-- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
+- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
-A phase is marked for shedding by the report that completes SHED_COUNT consecutive truncated pulses while the sequencer runs, with the SHED_COUNT active in the report clock (zero disables it), and the frame at W takes the phases marked by clock W. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An actual add cancels a drop in the same frame, and so does a nonlinear-path request even when it finds no phase to add, because it marks a load step. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask and its offsets take effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+A phase is marked for shedding by the report that completes SHED_COUNT consecutive truncated pulses while the sequencer runs, with the SHED_COUNT active in the report clock (zero disables it), and the frame at W takes the phases marked by clock W. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An actual add cancels a drop in the same frame, and so does a nonlinear-path request even when it finds no phase to add, because it marks a load step. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
 Current balance
 ~~~~~~~~~~~~~~~
@@ -630,7 +630,26 @@ In every clock in which BAL_EN is clear in the active set, the sequencer is in n
 
 While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set and logged on that edge, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
 
-The interleave offset of an active phase with rank k (the number of active phases of lower index) is ``floor(k * PERIOD * CR / 65536)``, with the PERIOD that is active after the wrap edge where the mask takes effect. Inactive phases have offset zero.
+Interleave offsets
+~~~~~~~~~~~~~~~~~~
+
+The target offset of an active phase with rank k (the number of active phases of lower index) is ``G = floor(k * PERIOD * CR / 65536)``, with CR the reciprocal of the number of phases in the mask and the PERIOD that is active after the wrap edge. Inactive phases have offset zero. With six phases at PERIOD 450 the targets are 0, 75, 150, 225, 300 and 375.
+
+Offsets change only on wrap edges, and only on those where the mask may change (no commit in flight, or the activating edge). On such an edge each phase p takes its new offset O_p as follows, with G_p the target for the mask in force after the edge and ``STEP = floor(PERIOD / 64)`` with the PERIOD active after the edge:
+
+=========================================================  ===============================================
+case at the wrap edge                                      new O_p
+=========================================================  ===============================================
+phase out of the mask after the edge                       0
+phase joins the mask on this edge                          G_p
+edge activates a commit                                    G_p
+sequencer in neither soft start nor run in wrap clock W    G_p
+otherwise (phase in the mask before and after the edge)    ``O_p + clamp(G_p - O_p, -STEP, STEP)``
+=========================================================  ===============================================
+
+The rows are tried in the order of the table. An offset therefore moves towards its target by at most STEP per frame and never overshoots it, and a phase that stays active never has its interleave reloaded in one go while the sequencer runs. On an edge where a commit is in flight and does not activate, every offset holds, like the mask. Between two of its starts that are not deferred, a phase that stays active across a wrap edge without an activation sees a period between ``PERIOD - STEP`` and ``PERIOD + STEP``. For example, a drop from six phases to five at PERIOD 1500 (STEP 23) moves the targets of ranks 1 to 4 from 250, 500, 750 and 1000 to 299, 599, 899 and 1199, and the phase of rank 4 reaches its target in nine frames, with eight periods of 1523 clocks and one of 1515. A move is not a state of its own. A second mask change, a shed or an add during a move only changes the targets, and each offset goes on from where it stands. A saturation fault keeps the mask and its targets, and once the sequencer has stopped the next wrap edge loads the targets. After reset the mask holds every built phase and each offset its target at PERIOD 450.
+
+Without the move, the drop above would lengthen four periods by 50 to 200 clocks at once, and the longer low-side times would take about 5.5 A out of the inductors within one frame.
 
 Sequencing and protection
 -------------------------
