@@ -635,21 +635,23 @@ Interleave offsets
 
 The target offset of an active phase with rank k (the number of active phases of lower index) is ``G = floor(k * PERIOD * CR / 65536)``, with CR the reciprocal of the number of phases in the mask and the PERIOD that is active after the wrap edge. Inactive phases have offset zero. With six phases at PERIOD 450 the targets are 0, 75, 150, 225, 300 and 375.
 
-Offsets change only on wrap edges, and only on those where the mask may change (no commit in flight, or the activating edge). On such an edge each phase p takes its new offset O_p as follows, with G_p the target for the mask in force after the edge and ``STEP = floor(PERIOD / 64)`` with the PERIOD active after the edge:
+Offsets change only on wrap edges, and only on those where the mask may change (no commit in flight, or the activating edge). On such an edge each phase p takes its new offset O_p as follows, with G_p the target for the mask in force after the edge and ``STEP = floor(PERIOD / 128) + 1`` with the PERIOD active after the edge. The rows are tried in order.
 
-=========================================================  ===============================================
-case at the wrap edge                                      new O_p
-=========================================================  ===============================================
-phase out of the mask after the edge                       0
-phase joins the mask on this edge                          G_p
-edge activates a commit                                    G_p
-sequencer in neither soft start nor run in wrap clock W    G_p
-otherwise (phase in the mask before and after the edge)    ``O_p + clamp(G_p - O_p, -STEP, STEP)``
-=========================================================  ===============================================
+=============================================================  ==========================================
+case at the wrap edge                                          new O_p
+=============================================================  ==========================================
+phase out of the mask after the edge                           0
+edge activates a commit                                        G_p
+sequencer in neither soft start nor run in wrap clock W        G_p
+some phase joins the mask on this edge                         G_p
+otherwise (phase in the mask before and after the edge)        ``O_p + clamp(G_p - O_p, -STEP, STEP)``
+=============================================================  ==========================================
 
-The rows are tried in the order of the table. An offset therefore moves towards its target by at most STEP per frame and never overshoots it, and a phase that stays active never has its interleave reloaded in one go while the sequencer runs. On an edge where a commit is in flight and does not activate, every offset holds, like the mask. Between two of its starts that are not deferred, a phase that stays active across a wrap edge without an activation sees a period between ``PERIOD - STEP`` and ``PERIOD + STEP``. For example, a drop from six phases to five at PERIOD 1500 (STEP 23) moves the targets of ranks 1 to 4 from 250, 500, 750 and 1000 to 299, 599, 899 and 1199, and the phase of rank 4 reaches its target in nine frames, with eight periods of 1523 clocks and one of 1515. A move is not a state of its own. A second mask change, a shed or an add during a move only changes the targets, and each offset goes on from where it stands. A saturation fault keeps the mask and its targets, and once the sequencer has stopped the next wrap edge loads the targets. After reset the mask holds every built phase and each offset its target at PERIOD 450.
+An offset therefore moves towards its target by at most STEP per frame and never overshoots it, and a phase that stays active while phases only leave the mask never has its interleave reloaded in one go. Between two of its starts that are not deferred, such a phase sees a period between ``PERIOD - STEP`` and ``PERIOD + STEP``. For example, a drop from six phases to five at PERIOD 1500 (STEP 12) moves the targets of ranks 1 to 4 from 250, 500, 750 and 1000 to 299, 599, 899 and 1199, and the phase of rank 4 reaches its target in 17 frames, with 16 periods of 1512 clocks and one of 1507. A move is not a state of its own. A second drop, a shed or a change of PHASE_EN that only removes phases changes the targets, and each offset goes on from where it stands. A saturation fault keeps the mask and its targets, and once the sequencer has stopped, the next wrap edge loads the targets.
 
-Without the move, the drop above would lengthen four periods by 50 to 200 clocks at once, and the longer low-side times would take about 5.5 A out of the inductors within one frame.
+An edge where a phase joins loads every target at once. Adds come from a load step or a rising mean, and there the shorter periods of the phases that move earlier bring current when it is wanted. Moving the others slowly after an add from three phases to six would leave two phases on one slot for several frames, and at PERIOD 1500 it lengthened the recovery of the 3 A to 21 A step to about 21,000 clocks.
+
+After reset the mask holds every built phase and each offset its target at PERIOD 450. Without the move, the drop above would lengthen four periods by 49 to 199 clocks in one frame, and the longer low-side times would take about 5.5 A out of the inductors at once.
 
 Sequencing and protection
 -------------------------
