@@ -4,9 +4,10 @@
 // the means and the resolved phase set (adds, drops and sheds together), and then
 // one phase per clock through a proportional-integral balance step whose gains are
 // scaled by Vin and the period. The resolved set waits in a plan register, and a
-// small offset pipeline keeps the interleave offsets of the plan ready, so the mask
-// and its offsets load together on a wrap edge, or on the activating edge while a
-// commit is in flight.
+// small offset pipeline keeps the interleave offsets of the plan ready. The mask
+// loads on a wrap edge, or on the activating edge while a commit is in flight. When
+// phases only leave, the others move towards their new offsets by at most
+// PERIOD/128 + 1 clocks a frame, so no period jumps by a large part of a slot.
 module fg_phase
   import fg_pkg::*;
 #(
@@ -58,6 +59,8 @@ module fg_phase
   localparam int OFS_PROD_W = SPAN_W + COUNT_RECIP_W;
   localparam int EVAL_STAGES = 8;
   localparam int PERIOD_RESET = 450;
+  localparam int MOVE_SHIFT = 7;
+  localparam int MOVE_W = PERIOD_W + 2;
 
   typedef logic [NUM_PHASES-1:0] mask_t;
   localparam mask_t BUILT = '1;
@@ -148,6 +151,7 @@ module fg_phase
     localparam int SLOTS = (NUM_PHASES - BASE < LANE_PHASES) ? NUM_PHASES - BASE : LANE_PHASES;
 
     logic        [SLOTS-1:0] lane_mask;
+    logic        [SLOTS-1:0] lane_seed;
     logic        [SLOTS-1:0] lane_start;
     logic        [CYC_W-1:0] lane_cyc          [SLOTS];
     logic signed [AVG_W-1:0] lane_average      [SLOTS];
@@ -156,6 +160,7 @@ module fg_phase
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       assign lane_mask[k]         = mask_q[BASE+k];
+      assign lane_seed[k]         = !ready[BASE+k];
       assign lane_start[k]        = pwm.start[BASE+k];
       assign lane_cyc[k]          = pwm.cyc[BASE+k];
       assign average[BASE+k]      = lane_average[k];
@@ -179,6 +184,7 @@ module fg_phase
         .sample_current(lane.current[l]),
         .sample_cyc    (lane.tag[l].cyc),
         .in_mask       (lane_mask),
+        .seed          (lane_seed),
         .start         (lane_start),
         .cyc           (lane_cyc),
         .average       (lane_average),
@@ -230,6 +236,7 @@ module fg_phase
   mask_t                         snap_shed;
   mask_t                         snap_blocked;
   logic                          snap_add_all;
+  logic                          snap_stale;
   logic signed [     MEAN_W-1:0] mean;
   logic                          mean_above;
   logic                          mean_below;
@@ -263,11 +270,13 @@ module fg_phase
       snap_shed    <= '0;
       snap_blocked <= '0;
       snap_add_all <= 1'b0;
+      snap_stale   <= 1'b0;
     end else if (pwm.wrap) begin
       snap_run     <= seq.run;
       snap_shed    <= shed_take;
       snap_blocked <= shed_q | plan_shed;
       snap_add_all <= seq.run && (add_all_pending || loop.add_all);
+      snap_stale   <= (mask_q & ~ready) != '0;
     end
   end
 
@@ -608,7 +617,8 @@ module fg_phase
     end else if (eval_stage[5]) begin
       add_fire  <= 1'b0;
       drop_fire <= 1'b0;
-      if (!snap_run || !cfg.active.auto_phase) begin
+      // A phase without a fresh average would pull the mean towards its old load
+      if (!snap_run || !cfg.active.auto_phase || snap_add_all || snap_stale) begin
         add_dwell  <= '0;
         drop_dwell <= '0;
       end else begin
@@ -676,6 +686,12 @@ module fg_phase
   logic [COUNT_RECIP_W-1:0] offset_recip;
   logic [SPAN_W-1:0] span[NUM_PHASES];
   logic [PERIOD_W-1:0] offset_next[NUM_PHASES];
+  logic [PERIOD_W-1:0] move_step;
+  logic signed [MOVE_W-1:0] move_low[NUM_PHASES];
+  logic signed [MOVE_W-1:0] move_high[NUM_PHASES];
+  logic [PERIOD_W-1:0] offset_moved[NUM_PHASES];
+  logic jump;
+  mask_t moving;
 
   assign plan_write = eval_stage[7] && snap_run && (resolved_q != '0);
   assign idle_mask  = enabled & ~(shed_q | plan_shed);
@@ -717,6 +733,29 @@ module fg_phase
     end
   end
 
+  // Move window around the offsets in force, which change only on wrap edges
+  always_ff @(posedge clk) begin
+    move_step <= (cfg.active.period >> MOVE_SHIFT) + 1'b1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      move_low[p]  <= MOVE_W'(offset_q[p]) - MOVE_W'(move_step);
+      move_high[p] <= MOVE_W'(offset_q[p]) + MOVE_W'(move_step);
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if ($signed(MOVE_W'(offset_next[p])) > move_high[p])
+        offset_moved[p] = PERIOD_W'(move_high[p]);
+      else if ($signed(MOVE_W'(offset_next[p])) < move_low[p])
+        offset_moved[p] = PERIOD_W'(move_low[p]);
+      else offset_moved[p] = offset_next[p];
+    end
+  end
+
+  // Joining phases, activations and a stopped sequencer take their targets at once
+  assign jump   = !seq.run || cfg.activate || (offset_mask[2] & ~mask_q) != '0;
+  assign moving = jump ? '0 : (mask_q & offset_mask[2]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mask_q       <= BUILT;
@@ -728,9 +767,11 @@ module fg_phase
       shed_q       <= (shed_q & ~cfg.shed_clear) | (apply ? offset_shed[2] : '0);
       shed_event_q <= apply ? offset_shed[2] : '0;
       if (apply) begin
-        mask_q   <= offset_mask[2];
-        count_q  <= offset_count[2];
-        offset_q <= offset_next;
+        mask_q  <= offset_mask[2];
+        count_q <= offset_count[2];
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          offset_q[p] <= moving[p] ? offset_moved[p] : offset_next[p];
+        end
       end
     end
   end

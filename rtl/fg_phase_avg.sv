@@ -4,7 +4,8 @@
 // counts as a repeat of the phase's previous sample, and a phase out of the mask keeps
 // no sum. A shared multiply pipeline scales a finished sum to a cycle average in 1/256
 // units, which is kept as the phase's newest average, and the phase's running average
-// then moves towards it by 2^-AVG_SHIFT.
+// then moves towards it by 2^-AVG_SHIFT. The first average after a slot's ready
+// bit was cleared is taken whole, so a phase that rejoins drops its stale value.
 module fg_phase_avg
   import fg_pkg::*;
 #(
@@ -26,6 +27,7 @@ module fg_phase_avg
     input logic        [ CYC_W-1:0] sample_cyc,
 
     input logic [SLOTS-1:0] in_mask,
+    input logic [SLOTS-1:0] seed,
     input logic [SLOTS-1:0] start,
     input logic [CYC_W-1:0] cyc[SLOTS],
 
@@ -183,6 +185,7 @@ module fg_phase_avg
   logic signed [  AVG_W-1:0] cycle_average;
 
   logic                      diff_valid;
+  logic                      diff_seed;
   logic        [ SLOT_W-1:0] diff_slot;
   logic signed [ DIFF_W-1:0] diff_value;
 
@@ -257,11 +260,16 @@ module fg_phase_avg
   end
 
   // Running average update
+  logic [LANE_PHASES-1:0] seed_slot;
+
+  assign seed_slot = LANE_PHASES'(seed);
+
   always_ff @(posedge clk) begin
     diff_slot  <= cycle_slot;
+    diff_seed  <= seed_slot[cycle_slot];
     diff_value <= DIFF_W'(cycle_average) - DIFF_W'(lane_average[cycle_slot]);
     step_slot  <= diff_slot;
-    step_value <= diff_value >>> avg_shift;
+    step_value <= diff_seed ? diff_value : diff_value >>> avg_shift;
   end
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_average
