@@ -300,6 +300,7 @@ module tb_phase_env
   // Newest cycle averages, ready bits and the balance state
   longint newest_seen   [NUM_PHASES];
   bit     ready_seen    [NUM_PHASES];
+  bit     seed_next     [NUM_PHASES];
   int     vin_held;
   longint m_integ       [NUM_PHASES];
   longint bal_error     [NUM_PHASES];
@@ -329,7 +330,7 @@ module tb_phase_env
 
   // Frame snapshot and pending results
   bit snap_valid;
-  bit snap_run, snap_add_all;
+  bit snap_run, snap_add_all, snap_stale;
   mask_t snap_mask, snap_take, snap_blocked;
   longint snap_avg         [NUM_PHASES];
   int     pend_when;
@@ -365,6 +366,7 @@ module tb_phase_env
       m_integ[p] = 0;
       newest_seen[p] = 0;
       ready_seen[p] = 1'b0;
+      seed_next[p] = 1'b0;
       bal_step[p] = 1'b0;
       shed_run[p] = 0;
       for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
@@ -433,7 +435,7 @@ module tb_phase_env
 
     add_fire  = 1'b0;
     drop_fire = 1'b0;
-    if (!snap_run || !c.auto_phase) begin
+    if (!snap_run || !c.auto_phase || snap_add_all || snap_stale) begin
       add_dwell  = 0;
       drop_dwell = 0;
     end else begin
@@ -675,8 +677,12 @@ module tb_phase_env
     // Average update with the AVG_SHIFT of its own clock
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + SHIFT_CLOCK) begin
-        avg_next[p] = avg_next[p] +
-            floor_div(finish_mean[p] - avg_next[p], 64'sd1 << cfg.active.avg_shift);
+        // The first average since the ready bit cleared replaces the stale one
+        if (seed_next[p]) avg_next[p] = finish_mean[p];
+        else
+          avg_next[p] = avg_next[p] + floor_div(
+              finish_mean[p] - avg_next[p], 64'sd1 << cfg.active.avg_shift
+          );
       end
     end
 
@@ -706,12 +712,14 @@ module tb_phase_env
       snap_mask    = m_mask;
       snap_blocked = m_shed | m_plan_shed;
       snap_add_all = run && (add_all_pending || loop.add_all);
+      snap_stale   = 1'b0;
       snap_take    = '0;
       snap_vin     = vin_held;
       for (int p = 0; p < NUM_PHASES; p++) begin
         snap_avg[p] = avg_seen[p];
         snap_newest[p] = newest_seen[p];
         snap_ready[p] = ready_seen[p];
+        if (m_mask[p] && !ready_seen[p]) snap_stale = 1'b1;
         if (run && cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count))
           snap_take[p] = 1'b1;
       end
@@ -732,6 +740,7 @@ module tb_phase_env
 
     balance_clock(run);
     for (int p = 0; p < NUM_PHASES; p++) begin
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) seed_next[p] = !ready_seen[p];
       if (!run || !m_mask[p]) ready_seen[p] = 1'b0;
       else if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) ready_seen[p] = 1'b1;
       if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4)
@@ -745,20 +754,27 @@ module tb_phase_env
     m_shed  = m_shed & ~clear;
     m_event = '0;
     if (apply) begin
-      int rank;
+      int rank, step, target;
+      bit jump;
       rank = 0;
+      step = int'(cfg.active.period) / 128 + 1;
+      jump = !run || cfg.activate || (m_plan & ~m_mask) != '0;
       for (int p = 0; p < NUM_PHASES; p++)
       if (m_mask[p] && !m_plan[p]) leave_clock[p] = model_clock;
-      m_mask  = m_plan;
       m_count = popcount(m_plan);
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (m_plan[p]) begin
-          m_offset[p] = int'((longint'(rank) * period * longint'(count_recip(4'(m_count)))) >>> 16);
+          target = int'((longint'(rank) * period * longint'(count_recip(4'(m_count)))) >>> 16);
+          if (jump || !m_mask[p]) m_offset[p] = target;
+          else if (target > m_offset[p] + step) m_offset[p] = m_offset[p] + step;
+          else if (target < m_offset[p] - step) m_offset[p] = m_offset[p] - step;
+          else m_offset[p] = target;
           rank++;
         end else begin
           m_offset[p] = 0;
         end
       end
+      m_mask      = m_plan;
       m_shed      = m_shed | m_plan_shed;
       m_event     = m_plan_shed;
       m_plan_shed = '0;
