@@ -131,6 +131,7 @@ module fg_phase
   logic signed [   AVG_W-1:0] newest            [NUM_PHASES];
   mask_t                      newest_valid;
   mask_t                      ready;
+  mask_t                      reseed;
 
   // Sample-count reciprocal of the active period, looked up from the pending
   // period while a commit prepares
@@ -160,7 +161,7 @@ module fg_phase
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       assign lane_mask[k]         = mask_q[BASE+k];
-      assign lane_seed[k]         = !ready[BASE+k];
+      assign lane_seed[k]         = !ready[BASE+k] || reseed[BASE+k];
       assign lane_start[k]        = pwm.start[BASE+k];
       assign lane_cyc[k]          = pwm.cyc[BASE+k];
       assign average[BASE+k]      = lane_average[k];
@@ -226,6 +227,15 @@ module fg_phase
     else if (loop.add_all) add_all_pending <= 1'b1;
   end
 
+  // After a load step every average restarts from its next cycle
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n) reseed[p] <= 1'b0;
+      else if (pwm.wrap && seq.run && (add_all_pending || loop.add_all)) reseed[p] <= 1'b1;
+      else if (newest_valid[p]) reseed[p] <= 1'b0;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Frame evaluation
   // -------------------------------------------------------------------------
@@ -276,7 +286,7 @@ module fg_phase
       snap_shed    <= shed_take;
       snap_blocked <= shed_q | plan_shed;
       snap_add_all <= seq.run && (add_all_pending || loop.add_all);
-      snap_stale   <= (mask_q & ~ready) != '0;
+      snap_stale   <= (mask_q & (~ready | reseed)) != '0;
     end
   end
 
