@@ -301,6 +301,7 @@ module tb_phase_env
   longint newest_seen   [NUM_PHASES];
   bit     ready_seen    [NUM_PHASES];
   bit     seed_next     [NUM_PHASES];
+  bit     reseed        [NUM_PHASES];
   int     vin_held;
   longint m_integ       [NUM_PHASES];
   longint bal_error     [NUM_PHASES];
@@ -367,6 +368,7 @@ module tb_phase_env
       newest_seen[p] = 0;
       ready_seen[p] = 1'b0;
       seed_next[p] = 1'b0;
+      reseed[p] = 1'b0;
       bal_step[p] = 1'b0;
       shed_run[p] = 0;
       for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
@@ -719,7 +721,7 @@ module tb_phase_env
         snap_avg[p] = avg_seen[p];
         snap_newest[p] = newest_seen[p];
         snap_ready[p] = ready_seen[p];
-        if (m_mask[p] && !ready_seen[p]) snap_stale = 1'b1;
+        if (m_mask[p] && (!ready_seen[p] || reseed[p])) snap_stale = 1'b1;
         if (run && cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count))
           snap_take[p] = 1'b1;
       end
@@ -740,7 +742,11 @@ module tb_phase_env
 
     balance_clock(run);
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) seed_next[p] = !ready_seen[p];
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) begin
+        seed_next[p] = !ready_seen[p] || reseed[p];
+        reseed[p] = 1'b0;
+      end
+      if (wrap && snap_add_all) reseed[p] = 1'b1;
       if (!run || !m_mask[p]) ready_seen[p] = 1'b0;
       else if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) ready_seen[p] = 1'b1;
       if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4)
@@ -1263,6 +1269,114 @@ module tb_phase_env
     end
   endtask
 
+  // Drops at PERIOD 1500 with the offsets watched on every wrap edge: a phase
+  // that stays moves by at most PERIOD/128 + 1, a join loads every target, and
+  // once the moves end the set is evenly spread again
+  task automatic t_offset_move();
+    cfg_t  c;
+    int    step;
+    int    moved_edges;
+    int    join_edges;
+    mask_t mask_before;
+    int    offset_before[NUM_PHASES];
+    budget = 900000;
+    if (NUM_PHASES < 3) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd2;
+    c.min_phases = 4'd2;
+    c.add_th = 14'd600;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd1;
+    do_commit(c);
+    step = 1500 / 128 + 1;
+    moved_edges = 0;
+    join_edges = 0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
+    set_run(1'b1);
+    for (int frame = 0; frame < 160; frame++) begin
+      if (frame == 110) add_all_req = 1'b1;
+      @(posedge clk iff pwm.wrap);
+      mask_before = phases.mask;
+      for (int p = 0; p < NUM_PHASES; p++) offset_before[p] = int'(phases.offset[p]);
+      @(negedge clk);
+      if ((phases.mask & ~mask_before) != '0) begin
+        join_edges++;
+        expect_offsets_even("after a join");
+        continue;
+      end
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int change;
+        if (!mask_before[p] || !phases.mask[p]) continue;
+        change = int'(phases.offset[p]) - offset_before[p];
+        if (change != 0) moved_edges++;
+        expect_true(change <= step && change >= -step, $sformatf(
+                    "phase %0d offset %0d to %0d on one edge", p, offset_before[p], phases.offset[p]
+                    ));
+      end
+      if (frame == 105) expect_offsets_even("after the drops");
+    end
+    $display("offset_move: %0d phase moves, %0d join edges", moved_edges, join_edges);
+    expect_true(moved_edges > 20, $sformatf("only %0d phase moves", moved_edges));
+    expect_true(join_edges == 1, $sformatf("%0d join edges", join_edges));
+  endtask
+
+  task automatic expect_offsets_even(input string when);
+    int n, rank;
+    n = popcount(phases.mask);
+    rank = 0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int target;
+      target = phases.mask[p] ? (rank * 1500 * int'(count_recip(4'(n)))) / 65536 : 0;
+      if (phases.mask[p]) rank++;
+      expect_true(int'(phases.offset[p]) == target, $sformatf(
+                  "%s: phase %0d offset %0d, even spread %0d", when, p, phases.offset[p], target));
+    end
+  endtask
+
+  // After a load step every phase takes its next cycle average whole, and the
+  // runs wait for it, so a stale low average cannot drop a phase
+  task automatic t_rejoin();
+    cfg_t c;
+    int   drops_after;
+    budget = 300000;
+    if (NUM_PHASES < 3) return;
+    c = cfg.active;
+    c.period = 11'd150;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd3;
+    c.min_phases = 4'd2;
+    c.add_th = 14'h1FFF;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd4;
+    do_commit(c);
+    noise = 0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 20;
+    set_run(1'b1);
+    frames(6 * NUM_PHASES + 10);
+    expect_true(m_count == 2, $sformatf("light load left %0d phases", m_count));
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 230;
+    frames(2);
+    add_all_req = 1'b1;
+    frames(4);
+    expect_true(phases.mask == BUILT, $sformatf("mask %b after the fast add", phases.mask));
+    for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(int'($signed(stat.avg[p])) >= 228 && int'($signed(stat.avg[p])) <= 232, $sformatf(
+                  "phase %0d average %0d after the load step, its cycles average 230",
+                  p,
+                  $signed(
+                      stat.avg[p]
+                  )
+                  ));
+    drops_after = 0;
+    for (int frame = 0; frame < 12; frame++) begin
+      mid_frame();
+      if (phases.mask != BUILT) drops_after++;
+    end
+    expect_true(drops_after == 0, $sformatf("a phase dropped at a mean above DROP_TH"));
+  endtask
+
   task automatic t_shed();
     cfg_t c;
     budget = 150000;
@@ -1702,6 +1816,8 @@ module tb_phase_env
       "shed_clear":       t_shed_clear();
       "commit":           t_commit();
       "offsets":          t_offsets();
+      "offset_move":      t_offset_move();
+      "rejoin":           t_rejoin();
       "reset":            t_reset();
       "random":           t_random();
       "rand_init":        t_rand_init();
