@@ -10,6 +10,8 @@ module fg_phase_checker
     input logic                         rst_n,
     input logic                         wrap,
     input logic                         run,
+    input logic                         activate,
+    input logic        [  PERIOD_W-1:0] period,
     input logic        [NUM_PHASES-1:0] mask,
     input logic        [NUM_PHASES-1:0] shed,
     input logic        [NUM_PHASES-1:0] shed_clear,
@@ -45,13 +47,26 @@ module fg_phase_checker
 
   // Explicit history for the offsets, because $past of an unpacked port
   // element reads zero in Verilator 5.052.
-  logic wrap_before;
-  logic rst_before;
+  logic                  wrap_before;
+  logic                  rst_before;
+  logic                  run_before;
+  logic                  activate_before;
+  logic [  PERIOD_W-1:0] step_before;
+  logic [NUM_PHASES-1:0] mask_before;
+  logic                  moving_edge;
 
   always_ff @(posedge clk) begin
-    wrap_before <= wrap;
-    rst_before  <= rst_n;
+    wrap_before     <= wrap;
+    rst_before      <= rst_n;
+    run_before      <= run;
+    activate_before <= activate;
+    step_before     <= (period >> 7) + 1'b1;
+    mask_before     <= mask;
   end
+
+  // A wrap edge on which phases may only leave the mask
+  assign moving_edge = rst_before && wrap_before && run_before && !activate_before &&
+      (mask & ~mask_before) == '0;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     logic [PERIOD_W-1:0] phase_offset;
@@ -64,6 +79,14 @@ module fg_phase_checker
     a_offset_on_wrap :
     assert property (rst_before && (phase_offset != offset_before) |-> wrap_before)
     else $error("offset of phase %0d changed off a wrap edge", p);
+
+    a_offset_step :
+    assert property (moving_edge && mask_before[p] && mask[p] |->
+        (phase_offset <= offset_before + step_before) && (offset_before <= phase_offset + step_before))
+    else
+      $error(
+          "offset of phase %0d moved from %0d to %0d on one edge", p, offset_before, phase_offset
+      );
 
     a_shed_set :
     assert property ($past(rst_n) && $rose(shed[p]) |-> $past(wrap))
@@ -136,6 +159,8 @@ bind fg_phase fg_phase_checker #(
     .rst_n(rst_n),
     .wrap(pwm.wrap),
     .run(seq.run),
+    .activate(cfg.activate),
+    .period(cfg.active.period),
     .mask(mask_q),
     .shed(shed_q),
     .shed_clear(cfg.shed_clear),
