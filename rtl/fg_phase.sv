@@ -161,7 +161,7 @@ module fg_phase
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       assign lane_mask[k]         = mask_q[BASE+k];
-      assign lane_seed[k]         = !ready[BASE+k] || reseed[BASE+k];
+      assign lane_seed[k]         = reseed[BASE+k];
       assign lane_start[k]        = pwm.start[BASE+k];
       assign lane_cyc[k]          = pwm.cyc[BASE+k];
       assign average[BASE+k]      = lane_average[k];
@@ -227,14 +227,6 @@ module fg_phase
     else if (loop.add_all) add_all_pending <= 1'b1;
   end
 
-  // After a load step every average restarts from its next cycle
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < NUM_PHASES; p++) begin
-      if (!rst_n) reseed[p] <= 1'b0;
-      else if (pwm.wrap && seq.run && (add_all_pending || loop.add_all)) reseed[p] <= 1'b1;
-      else if (newest_valid[p]) reseed[p] <= 1'b0;
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Frame evaluation
@@ -783,6 +775,17 @@ module fg_phase
           offset_q[p] <= moving[p] ? offset_moved[p] : offset_next[p];
         end
       end
+    end
+  end
+
+  // A joining phase and, after a load step, every phase restart their averages
+  // from their next cycle
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n) reseed[p] <= 1'b0;
+      else if (pwm.wrap && seq.run && (add_all_pending || loop.add_all)) reseed[p] <= 1'b1;
+      else if (apply && seq.run && offset_mask[2][p] && !mask_q[p]) reseed[p] <= 1'b1;
+      else if (newest_valid[p]) reseed[p] <= 1'b0;
     end
   end
 
