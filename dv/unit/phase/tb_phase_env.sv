@@ -743,7 +743,7 @@ module tb_phase_env
     balance_clock(run);
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) begin
-        seed_next[p] = !ready_seen[p] || reseed[p];
+        seed_next[p] = reseed[p];
         reseed[p] = 1'b0;
       end
       if (wrap && snap_add_all) reseed[p] = 1'b1;
@@ -769,6 +769,7 @@ module tb_phase_env
       if (m_mask[p] && !m_plan[p]) leave_clock[p] = model_clock;
       m_count = popcount(m_plan);
       for (int p = 0; p < NUM_PHASES; p++) begin
+        if (run && m_plan[p] && !m_mask[p]) reseed[p] = 1'b1;
         if (m_plan[p]) begin
           target = int'((longint'(rank) * period * longint'(count_recip(4'(m_count)))) >>> 16);
           if (jump || !m_mask[p]) m_offset[p] = target;
