@@ -457,15 +457,20 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - Not fixed. The taper at an interval of 48 did not help in soft start (0.7946 V up to RUN against 0.7490 V without it), so applying it to run ramps would not fix this case, and a slower DVFS ramp conflicts with the tracking bound. A light-load DVFS test at PERIOD 112 is to be added to measure it.
      - None yet; listed as an open case.
    * - DR-79
-     - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step misses it. Each phase that AUTO_PHASE drops after the step moves the interleave offsets of the others later, their longer low-side times take about 5.5 A out of the inductors, and Vout dips by about 20 mV from about 36,000 clocks on. The 5 V step up at PERIOD 1500 also missed its 12,000 clocks once (17,032 under Verilator on one seed).
+     - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step missed it. Each phase that AUTO_PHASE drops after the step moved the interleave offsets of the others later in one frame, their longer low-side times took about 5.5 A out of the inductors, and Vout dipped by about 20 mV from about 36,000 clocks on.
      - medium
-     - Not fixed. The bound stays, because both steps must recover, and each miss is listed with its figure. The cause lies in phase management, which would have to keep the remaining phases' starts across a mask change, for example by moving the offsets over several frames. With MIN_PHASES at half the phases the 5 V step up at PERIOD 1500 recovers in 8,439 clocks (9,450 under Verilator), and the 12 V step up misses on one seed of three (14,188 clocks in the simulator, 10,441 under Verilator), where the rail sits 5 to 6 mV low on the integral gain of the set after the phases join.
-     - Top-level tests ``step_5v_300k``, ``step_7v_300k`` and ``step_12v_300k`` on three seeds, listed as known issues.
+     - Partly fixed. When phases only leave the mask, a phase that stays moves towards its new offset by at most floor(PERIOD / 128) + 1 clocks per frame (12 at PERIOD 1500), so its period stays within that many clocks of PERIOD and the current leaves over about 17 frames. An edge where a phase joins still loads every offset, because there the shorter periods help the step up, and slow moves after an add from three phases to six lengthened the 300 kHz step-up recovery to about 21,000 clocks. The dip at a drop fell from about 21 mV to about 10 mV (12 V, seed 1), which still leaves some runs just outside 10 mV, mostly from the gap of two slots that the dropped phase leaves until the others arrive and from the phase currents, which drift apart by up to 2 A while their periods differ. Two other rules were tried and were no better: keeping the dropped phase switching until the others stood at their targets (47,797 and 56,195 clocks at steps of PERIOD / 32 and / 64, because the kept phase left with 2.8 to 3.4 A), and holding the balance trims during a move. The bound stays, and the misses are listed with their figures. The step down now recovers within 25,000 clocks in three of ten runs (12 V seeds 2 and 3 in the simulator, 3,682 and 6,025 clocks, and seed 1 under Verilator, 3,701), and the others take 48,472 to 58,963 clocks. The 300 kHz step up recovers in 8,591 to 11,205 clocks except 12 V seed 2 under Verilator (12,950).
+     - Phase unit tests ``offset_move`` and ``offset_move_eight`` (every edge against the step bound, the even spread after the moves, a join), the checker's ``a_offset_step``, and top-level tests ``step_5v_300k``, ``step_7v_300k`` and ``step_12v_300k`` on three seeds in both simulators.
    * - DR-80
      - The two input ranges leave cases out. Neither set was measured at the 8.5 V boundary. No hysteresis is given for the switch, so a drifting Vin would make software toggle COEF_SEL with a commit each time. ADC_LAT was given as following PERIOD, although it is the converter's latency. The claim that the reset values are safe does not hold for a large load release with the brake off.
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
+   * - DR-81
+     - At PERIOD 450 below 12 V one of six phases was dropped eight frames after the step from 3 A to 21 A, so the mask read 0x1f at 21 A. The mean still held the three joining phases' averages from their last time in the mask (0.3, 0.15 and 0.05 A at 7.2 V in), and the drop run had kept counting through the frames of the nonlinear-path requests.
+     - medium
+     - A phase that joins while the sequencer runs, and every phase after a nonlinear-path request, takes its next cycle average whole. Both runs restart in a frame that takes a request and are held at zero while an active phase waits for that average.
+     - Phase unit tests ``rejoin`` and ``rejoin_five`` (every average within 2 codes of the new load after the step, no drop in 12 frames), top-level tests ``step_5v_1m``, ``step_7v_1m`` and ``step_8v5_1m`` (every phase active at 21 A).
 
 Decision bound at 8-bit samples
 -------------------------------
