@@ -593,7 +593,7 @@ The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor(PERIOD / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first ``N = floor((PERIOD - STEP) / 4)`` samples on the lane whose tag carries that cycle's id, blanked and off-time samples included, with the phase's latched PERIOD and ``STEP = floor(PERIOD / 128) + 1`` of that same PERIOD. STEP is the largest move of an interleave offset in one frame (see Interleave offsets below), and a phase whose offset moves earlier has cycles of PERIOD - STEP clocks, which hold only floor((PERIOD - STEP) / 4) samples with their id. A count of floor(PERIOD / 4) would let no average complete while an offset moves. At PERIOD 1500 N is 372 and RN is 2886402, and at PERIOD 450 N is 111. When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
@@ -635,19 +635,19 @@ Interleave offsets
 
 The target offset of an active phase with rank k (the number of active phases of lower index) is ``G = floor(k * PERIOD * CR / 65536)``, with CR the reciprocal of the number of phases in the mask and the PERIOD that is active after the wrap edge. Inactive phases have offset zero. With six phases at PERIOD 450 the targets are 0, 75, 150, 225, 300 and 375.
 
-Offsets change only on wrap edges, and only on those where the mask may change (no commit in flight, or the activating edge). On such an edge each phase p takes its new offset O_p as follows, with G_p the target for the mask in force after the edge and ``STEP = floor(PERIOD / 128) + 1`` with the PERIOD active after the edge. The rows are tried in order.
+Offsets change only on wrap edges, and only on those where the mask may change (no commit in flight, or the activating edge). On such an edge each phase p takes its new offset O_p as follows, with G_p the target for the mask in force after the edge and ``STEP = floor(PERIOD / 128) + 1`` with the PERIOD active after the edge. The rows are tried in order. A commit changes PERIOD when the PERIOD it activates differs from the one active in the wrap clock W. An activating edge that keeps PERIOD is treated like any other wrap edge.
 
 =============================================================  ==========================================
 case at the wrap edge                                          new O_p
 =============================================================  ==========================================
 phase out of the mask after the edge                           0
-edge activates a commit                                        G_p
+edge activates a commit that changes PERIOD                    G_p
 sequencer in neither soft start nor run in wrap clock W        G_p
 some phase joins the mask on this edge                         G_p
 otherwise (phase in the mask before and after the edge)        ``O_p + clamp(G_p - O_p, -STEP, STEP)``
 =============================================================  ==========================================
 
-An offset therefore moves towards its target by at most STEP per frame and never overshoots it, and a phase that stays active while phases only leave the mask never has its interleave reloaded in one go. Between two of its starts that are not deferred, such a phase sees a period between ``PERIOD - STEP`` and ``PERIOD + STEP``. For example, a drop from six phases to five at PERIOD 1500 (STEP 12) moves the targets of ranks 1 to 4 from 250, 500, 750 and 1000 to 299, 599, 899 and 1199, and the phase of rank 4 reaches its target in 17 frames, with 16 periods of 1512 clocks and one of 1507. A move is not a state of its own. A second drop, a shed or a change of PHASE_EN that only removes phases changes the targets, and each offset goes on from where it stands. A saturation fault keeps the mask and its targets, and once the sequencer has stopped, the next wrap edge loads the targets.
+An offset therefore moves towards its target by at most STEP per frame and never overshoots it, and a phase that stays active while phases only leave the mask never has its interleave reloaded in one go. Between two of its starts that are not deferred, such a phase sees a period between ``PERIOD - STEP`` and ``PERIOD + STEP``. For example, a drop from six phases to five at PERIOD 1500 (STEP 12) moves the targets of ranks 1 to 4 from 250, 500, 750 and 1000 to 299, 599, 899 and 1199, and the phase of rank 4 reaches its target in 17 frames, with 16 periods of 1512 clocks and one of 1507. A move is not a state of its own. A second drop, a shed or a change of PHASE_EN that only removes phases changes the targets, and each offset goes on from where it stands. This also holds on an activating edge, so a commit that keeps PERIOD (every DVFS step, for example) neither ends a move nor reloads an offset, and a drop or shed that waited for the activation moves as well. While the sequencer runs, a new PHASE_EN is active after its activating edge and reaches the mask through the frame evaluated in that wrap clock, one wrap edge later (or with the next activation if another commit is in flight then). A commit that changes PERIOD loads every target, because the old offsets no longer fit the new period. A saturation fault keeps the mask and its targets, and once the sequencer has stopped, the next wrap edge loads the targets.
 
 An edge where a phase joins loads every target at once. Adds come from a load step or a rising mean, and there the shorter periods of the phases that move earlier bring current when it is wanted. Moving the others slowly after an add from three phases to six would leave two phases on one slot for several frames, and at PERIOD 1500 it lengthened the recovery of the 3 A to 21 A step to about 21,000 clocks.
 
