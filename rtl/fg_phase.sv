@@ -7,7 +7,8 @@
 // small offset pipeline keeps the interleave offsets of the plan ready. The mask
 // loads on a wrap edge, or on the activating edge while a commit is in flight. When
 // phases only leave, the others move towards their new offsets by at most
-// PERIOD/128 + 1 clocks a frame, so no period jumps by a large part of a slot.
+// PERIOD/128 + 1 clocks a frame, so no period jumps by a large part of a slot, and
+// a cycle average sums only the samples that a cycle shortened by such a move holds.
 module fg_phase
   import fg_pkg::*;
 #(
@@ -61,6 +62,7 @@ module fg_phase
   localparam int PERIOD_RESET = 450;
   localparam int MOVE_SHIFT = 7;
   localparam int MOVE_W = PERIOD_W + 2;
+  localparam int COUNT_MIN = (PERIOD_MIN - (PERIOD_MIN >> MOVE_SHIFT) - 1) / 4;
 
   typedef logic [NUM_PHASES-1:0] mask_t;
   localparam mask_t BUILT = '1;
@@ -110,41 +112,68 @@ module fg_phase
     return PERIOD_W'((p * PERIOD_RESET * int'(count_recip(4'(NUM_PHASES)))) >>> 16);
   endfunction
 
+  // Samples of one cycle average, N = (PERIOD - STEP) / 4
+  function automatic logic [SAMPLES_W-1:0] cycle_samples(input logic [PERIOD_W-1:0] period);
+    return SAMPLES_W'((period - ((period >> MOVE_SHIFT) + 1'b1)) >> 2);
+  endfunction
+
+  // floor(2^30 / N) for every N that a legal PERIOD gives
+  typedef logic [RECIP_W-1:0] cycle_recip_table_t[2**SAMPLES_W];
+
+  function automatic cycle_recip_table_t cycle_recip_table();
+    cycle_recip_table_t table_value;
+    for (int n = 0; n < 2 ** SAMPLES_W; n++) begin
+      if (n < COUNT_MIN) table_value[n] = '0;
+      else table_value[n] = RECIP_W'((64'd1 << 30) / n);
+    end
+    return table_value;
+  endfunction
+
+  localparam cycle_recip_table_t CYCLE_RECIP = cycle_recip_table();
+
   // Output registers
-  mask_t                      mask_q;
-  mask_t                      shed_q;
-  logic        [         3:0] count_q;
-  logic        [PERIOD_W-1:0] offset_q          [NUM_PHASES];
-  logic signed [  TRIM_W-1:0] trim_q            [NUM_PHASES];
-  logic                       sat_fault_q;
-  mask_t                      shed_event_q;
+  mask_t                       mask_q;
+  mask_t                       shed_q;
+  logic        [          3:0] count_q;
+  logic        [ PERIOD_W-1:0] offset_q          [NUM_PHASES];
+  logic signed [   TRIM_W-1:0] trim_q            [NUM_PHASES];
+  logic                        sat_fault_q;
+  mask_t                       shed_event_q;
 
   // Plan: resolved set and sheds waiting for a wrap edge
-  mask_t                      plan_mask;
-  mask_t                      plan_shed;
+  mask_t                       plan_mask;
+  mask_t                       plan_shed;
 
   // -------------------------------------------------------------------------
   // Cycle averages
   // -------------------------------------------------------------------------
 
-  logic signed [   AVG_W-1:0] average           [NUM_PHASES];
-  logic signed [   AVG_W-1:0] newest            [NUM_PHASES];
-  mask_t                      newest_valid;
-  mask_t                      ready;
-  mask_t                      reseed;
+  logic signed [    AVG_W-1:0] average           [NUM_PHASES];
+  logic signed [    AVG_W-1:0] newest            [NUM_PHASES];
+  mask_t                       newest_valid;
+  mask_t                       ready;
+  mask_t                       reseed;
 
-  // Sample-count reciprocal of the active period, looked up from the pending
-  // period while a commit prepares
-  logic        [ RECIP_W-1:0] sample_recip_next;
-  logic        [ RECIP_W-1:0] sample_recip;
+  // Sample count and its reciprocal for the active period, worked out from the
+  // pending period while a commit prepares
+  logic        [SAMPLES_W-1:0] sample_count_next;
+  logic        [  RECIP_W-1:0] sample_recip_next;
+  logic        [SAMPLES_W-1:0] sample_count;
+  logic        [  RECIP_W-1:0] sample_recip;
 
   always_ff @(posedge clk) begin
-    sample_recip_next <= SAMPLE_RECIP[cfg.next_period[PERIOD_W-1:2]];
+    sample_count_next <= cycle_samples(cfg.next_period);
+    sample_recip_next <= CYCLE_RECIP[sample_count_next];
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) sample_recip <= SAMPLE_RECIP[PERIOD_RESET/4];
-    else if (cfg.activate) sample_recip <= sample_recip_next;
+    if (!rst_n) begin
+      sample_count <= cycle_samples(PERIOD_W'(PERIOD_RESET));
+      sample_recip <= CYCLE_RECIP[cycle_samples(PERIOD_W'(PERIOD_RESET))];
+    end else if (cfg.activate) begin
+      sample_count <= sample_count_next;
+      sample_recip <= sample_recip_next;
+    end
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -176,7 +205,7 @@ module fg_phase
     ) u_avg (
         .clk           (clk),
         .rst_n         (rst_n),
-        .period        (cfg.active.period),
+        .sample_count  (sample_count),
         .sample_recip  (sample_recip),
         .avg_shift     (cfg.active.avg_shift),
         .sample_valid  (lane.valid[l]),

@@ -603,6 +603,11 @@ module tb_phase_env
     if (errors <= 10) $display("[%0t] %s: %s", $time, test_name, text);
   endfunction
 
+  // N = floor((PERIOD - STEP) / 4) with STEP = floor(PERIOD / 128) + 1
+  function automatic int cycle_samples(input int period);
+    return (period - (period / 128 + 1)) / 4;
+  endfunction
+
   task automatic model_step();
     bit wrap, run, apply;
     mask_t clear, idle;
@@ -619,8 +624,8 @@ module tb_phase_env
         for (int k = 0; k < 16; k++) start_known[p][k] = (k == start_last[p]);
         start_last[p] = id;
         start_known[p][id] = 1'b1;
-        start_target[p][id] = int'(cfg.active.period) / 4;
-        start_recip[p][id] = (64'sd1 << 30) / longint'(int'(cfg.active.period) / 4);
+        start_target[p][id] = cycle_samples(int'(cfg.active.period));
+        start_recip[p][id] = (64'sd1 << 30) / longint'(start_target[p][id]);
         starts_seen[p]++;
       end
     end
@@ -916,7 +921,7 @@ module tb_phase_env
   // Equal phases whose ripple sits at different points at the wrap clock
   task automatic t_ripple();
     cfg_t c;
-    int base, bias, trim_bound, naive_spread, avg_spread, worst_trim;
+    int base, bias, unsampled, trim_bound, naive_spread, avg_spread, worst_trim;
     longint naive[NUM_PHASES];
     budget = 120000;
     base   = CUR_HI / 3;
@@ -938,10 +943,11 @@ module tb_phase_env
     set_run(1'b1);
     frames(60);
 
-    // Over one cycle, N samples leave at most three clocks of the period
-    // unsampled, which biases a phase by up to 3 * ripple / (4N) and its
-    // trim by twice that through the plant.
-    bias = (3 * ripple + 4 * (450 / 4) - 1) / (4 * (450 / 4)) + 1;
+    // A cycle leaves up to (PERIOD - 4N + 3) / 4 of its samples out of the
+    // sum, each within the ripple, which biases a phase by up to that many
+    // ripples over N and its trim by twice that through the plant.
+    unsampled = (450 - 4 * cycle_samples(450) + 3) / 4;
+    bias = (unsampled * ripple + cycle_samples(450) - 1) / cycle_samples(450) + 1;
     trim_bound = 2 * bias + 2;
     worst_trim = 0;
     for (int frame = 0; frame < 40; frame++) begin
