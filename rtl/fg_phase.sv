@@ -721,6 +721,7 @@ module fg_phase
   logic signed [MOVE_W-1:0] move_low[NUM_PHASES];
   logic signed [MOVE_W-1:0] move_high[NUM_PHASES];
   logic [PERIOD_W-1:0] offset_moved[NUM_PHASES];
+  logic period_change;
   logic jump;
   mask_t moving;
 
@@ -783,8 +784,12 @@ module fg_phase
     end
   end
 
-  // Joining phases, activations and a stopped sequencer take their targets at once
-  assign jump   = !seq.run || cfg.activate || (offset_mask[2] & ~mask_q) != '0;
+  // Joining phases, a new period and a stopped sequencer take their targets at once
+  always_ff @(posedge clk) begin
+    period_change <= cfg.next_period != cfg.active.period;
+  end
+
+  assign jump   = !seq.run || (cfg.activate && period_change) || (offset_mask[2] & ~mask_q) != '0;
   assign moving = jump ? '0 : (mask_q & offset_mask[2]);
 
   always_ff @(posedge clk) begin

@@ -51,6 +51,7 @@ module fg_phase_checker
   logic                  rst_before;
   logic                  run_before;
   logic                  activate_before;
+  logic [  PERIOD_W-1:0] period_before;
   logic [  PERIOD_W-1:0] step_before;
   logic [NUM_PHASES-1:0] mask_before;
   logic                  moving_edge;
@@ -60,13 +61,15 @@ module fg_phase_checker
     rst_before      <= rst_n;
     run_before      <= run;
     activate_before <= activate;
+    period_before   <= period;
     step_before     <= (period >> 7) + 1'b1;
     mask_before     <= mask;
   end
 
-  // A wrap edge on which phases may only leave the mask
-  assign moving_edge = rst_before && wrap_before && run_before && !activate_before &&
-      (mask & ~mask_before) == '0;
+  // A wrap edge on which phases may only leave the mask, activations that keep
+  // the period included
+  assign moving_edge = rst_before && wrap_before && run_before &&
+      !(activate_before && period != period_before) && (mask & ~mask_before) == '0;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_phase
     logic [PERIOD_W-1:0] phase_offset;

@@ -768,8 +768,8 @@ module tb_phase_env
       int rank, step, target;
       bit jump;
       rank = 0;
-      step = int'(cfg.active.period) / 128 + 1;
-      jump = !run || cfg.activate || (m_plan & ~m_mask) != '0;
+      step = period / 128 + 1;
+      jump = !run || (cfg.activate && period != int'(cfg.active.period)) || (m_plan & ~m_mask) != '0;
       for (int p = 0; p < NUM_PHASES; p++)
       if (m_mask[p] && !m_plan[p]) leave_clock[p] = model_clock;
       m_count = popcount(m_plan);
