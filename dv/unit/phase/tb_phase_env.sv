@@ -1329,17 +1329,189 @@ module tb_phase_env
     expect_true(join_edges == 1, $sformatf("%0d join edges", join_edges));
   endtask
 
-  task automatic expect_offsets_even(input string when);
-    int n, rank;
+  function automatic bit offsets_even();
+    int n, rank, period;
     n = popcount(phases.mask);
     rank = 0;
+    period = int'(cfg.active.period);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!phases.mask[p]) continue;
+      if (int'(phases.offset[p]) != (rank * period * int'(count_recip(4'(n)))) / 65536) return 1'b0;
+      rank++;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic expect_offsets_even(input string when);
+    int n, rank, period;
+    n = popcount(phases.mask);
+    rank = 0;
+    period = int'(cfg.active.period);
     for (int p = 0; p < NUM_PHASES; p++) begin
       int target;
-      target = phases.mask[p] ? (rank * 1500 * int'(count_recip(4'(n)))) / 65536 : 0;
+      target = phases.mask[p] ? (rank * period * int'(count_recip(4'(n)))) / 65536 : 0;
       if (phases.mask[p]) rank++;
       expect_true(int'(phases.offset[p]) == target, $sformatf(
                   "%s: phase %0d offset %0d, even spread %0d", when, p, phases.offset[p], target));
     end
+  endtask
+
+  // Offsets on every wrap edge while watching is on. A staying phase may move
+  // by at most PERIOD/128 + 1 unless a phase joins or the edge brings a new
+  // PERIOD, and activating edges are counted apart.
+  bit watch_on = 1'b0;
+  int watch_moves = 0;
+  int watch_commit_moves = 0;
+  int watch_commit_drops = 0;
+
+  task automatic watch_offsets();
+    mask_t mask_before;
+    int    offset_before[NUM_PHASES];
+    bit    activating;
+    bit    period_kept;
+    int    step;
+    forever begin
+      @(posedge clk iff pwm.wrap);
+      activating  = cfg.activate;
+      period_kept = !activating || cfg.next_period == cfg.active.period;
+      mask_before = phases.mask;
+      for (int p = 0; p < NUM_PHASES; p++) offset_before[p] = int'(phases.offset[p]);
+      @(negedge clk);
+      if (!watch_on || !period_kept || (phases.mask & ~mask_before) != '0) continue;
+      if (activating && phases.mask != mask_before) watch_commit_drops++;
+      step = int'(cfg.active.period) / 128 + 1;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int change;
+        if (!mask_before[p] || !phases.mask[p]) continue;
+        change = int'(phases.offset[p]) - offset_before[p];
+        if (change != 0) begin
+          watch_moves++;
+          if (activating) watch_commit_moves++;
+        end
+        expect_true(change <= step && change >= -step, $sformatf(
+                    "phase %0d offset %0d to %0d on one edge%s",
+                    p,
+                    offset_before[p],
+                    phases.offset[p],
+                    activating ? " that activates a commit" : ""
+                    ));
+      end
+    end
+  endtask
+
+  // Commits that keep PERIOD 1500 while offsets move: the first two frames
+  // after a drop, then one every other frame while the drops that wait for
+  // them land with the activation. A commit to PERIOD 1000 then loads every
+  // target at once.
+  task automatic t_offset_commit();
+    cfg_t c;
+    int   wait_frames;
+    budget = 600000;
+    if (NUM_PHASES < 3) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd1;
+    c.min_phases = 4'(NUM_PHASES - 1);
+    c.add_th = 14'h1FFF;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd1;
+    do_commit(c);
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
+    fork
+      watch_offsets();
+    join_none
+    watch_on = 1'b1;
+    set_run(1'b1);
+
+    // One drop, and a reference change two frames into the move
+    wait_frames = 0;
+    while (phases.mask == BUILT && wait_frames < 20) begin
+      @(posedge clk iff pwm.wrap);
+      @(negedge clk);
+      wait_frames++;
+    end
+    expect_true(phases.mask != BUILT, "no phase was dropped");
+    @(posedge clk iff pwm.wrap);
+    c.vref_target = c.vref_target + 1'b1;
+    do_commit(c);
+    expect_true(watch_commit_moves > 0, "no offset moved on the activating edge");
+    expect_true(!offsets_even(), "the move ended on the activating edge");
+
+    // Drops landing on activating edges, down to two phases
+    c.min_phases = 4'd2;
+    for (int round = 0; round < 12; round++) begin
+      c.vref_target = c.vref_target + 1'b1;
+      do_commit(c);
+    end
+    expect_true(watch_commit_drops > 0, "no drop landed on an activating edge");
+
+    // PHASE_EN that removes the lowest active phase, with the same PERIOD
+    c.phase_en = 8'(phases.mask & (phases.mask - 1'b1));
+    do_commit(c);
+    frames(6);
+
+    // A new PERIOD loads every target
+    c.period = 11'd1000;
+    do_commit(c);
+    expect_offsets_even("after the change to PERIOD 1000");
+    watch_on = 1'b0;
+    $display("offset_commit: %0d phase moves, %0d on activating edges, %0d drops on activations",
+             watch_moves, watch_commit_moves, watch_commit_drops);
+  endtask
+
+  // A shed of phase 0 at PERIOD 1500 moves every other phase earlier by up to
+  // PERIOD/128 + 1 a frame. Each of them must still complete a cycle average
+  // every frame, and a reseed taken during the moves must clear.
+  task automatic t_avg_move();
+    cfg_t c;
+    int wait_frames;
+    int averages[NUM_PHASES];
+    budget = 400000;
+    if (NUM_PHASES < 2) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.shed_count = 8'd4;
+    c.avg_shift = 3'd2;
+    do_commit(c);
+    noise = 0;
+    ripple = 0;
+    drop_permille = 0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 120 + 8 * p;
+    reports_on   = 1'b1;
+    report_every = 60;
+    set_run(1'b1);
+    frames(4);
+    trunc_mode[0] = 1;
+    wait_frames   = 0;
+    while (!phases.shed[0] && wait_frames < 6) begin
+      @(posedge clk iff pwm.wrap);
+      @(negedge clk);
+      wait_frames++;
+    end
+    trunc_mode[0] = 0;
+    expect_true(phases.shed[0], "phase 0 was not shed");
+
+    // Fourteen frames of moves, with a load-step request after three
+    for (int p = 0; p < NUM_PHASES; p++) averages[p] = 0;
+    for (int k = 0; k < 14 * 1500; k++) begin
+      if (k == 3 * 1500) add_all_req = 1'b1;
+      @(negedge clk);
+      for (int p = 0; p < NUM_PHASES; p++) if (dut.newest_valid[p]) averages[p]++;
+    end
+    expect_true(phases.offset[1] != '0, $sformatf(
+                "phase 1 reached its target at %0d too early for the test", phases.offset[1]));
+    for (int p = 1; p < NUM_PHASES; p++) begin
+      int value;
+      value = int'($signed(stat.avg[p]));
+      expect_true(averages[p] >= 12, $sformatf(
+                  "phase %0d completed %0d cycle averages in 14 frames of moves", p, averages[p]));
+      expect_true(!dut.reseed[p], $sformatf("phase %0d reseed mark still set", p));
+      expect_true(value >= level[p] - 1 && value <= level[p], $sformatf(
+                  "phase %0d average %0d, its current %0d", p, value, level[p]));
+    end
+    $display("avg_move: phase 1 completed %0d cycle averages while moving to offset %0d",
+             averages[1], phases.offset[1]);
   endtask
 
   // After a load step every phase takes its next cycle average whole, and the
@@ -1824,6 +1996,8 @@ module tb_phase_env
       "commit":           t_commit();
       "offsets":          t_offsets();
       "offset_move":      t_offset_move();
+      "offset_commit":    t_offset_commit();
+      "avg_move":         t_avg_move();
       "rejoin":           t_rejoin();
       "reset":            t_reset();
       "random":           t_random();
