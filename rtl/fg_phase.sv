@@ -8,7 +8,8 @@
 // loads on a wrap edge, or on the activating edge while a commit is in flight. When
 // phases only leave, the others move towards their new offsets by at most
 // PERIOD/128 + 1 clocks a frame, so no period jumps by a large part of a slot, and
-// a cycle average sums only the samples that a cycle shortened by such a move holds.
+// while a phase moves its cycle averages sum only the samples that a cycle
+// shortened by such a move holds.
 module fg_phase
   import fg_pkg::*;
 #(
@@ -112,7 +113,7 @@ module fg_phase
     return PERIOD_W'((p * PERIOD_RESET * int'(count_recip(4'(NUM_PHASES)))) >>> 16);
   endfunction
 
-  // Samples of one cycle average, N = (PERIOD - STEP) / 4
+  // Samples of one cycle average while the phase moves, N = (PERIOD - STEP) / 4
   function automatic logic [SAMPLES_W-1:0] cycle_samples(input logic [PERIOD_W-1:0] period);
     return SAMPLES_W'((period - ((period >> MOVE_SHIFT) + 1'b1)) >> 2);
   endfunction
@@ -135,8 +136,8 @@ module fg_phase
   mask_t                       mask_q;
   mask_t                       shed_q;
   logic        [          3:0] count_q;
-  logic        [ PERIOD_W-1:0] offset_q          [NUM_PHASES];
-  logic signed [   TRIM_W-1:0] trim_q            [NUM_PHASES];
+  logic        [ PERIOD_W-1:0] offset_q         [NUM_PHASES];
+  logic signed [   TRIM_W-1:0] trim_q           [NUM_PHASES];
   logic                        sat_fault_q;
   mask_t                       shed_event_q;
 
@@ -148,31 +149,42 @@ module fg_phase
   // Cycle averages
   // -------------------------------------------------------------------------
 
-  logic signed [    AVG_W-1:0] average           [NUM_PHASES];
-  logic signed [    AVG_W-1:0] newest            [NUM_PHASES];
+  logic signed [    AVG_W-1:0] average          [NUM_PHASES];
+  logic signed [    AVG_W-1:0] newest           [NUM_PHASES];
   mask_t                       newest_valid;
   mask_t                       ready;
   mask_t                       reseed;
 
-  // Sample count and its reciprocal for the active period, worked out from the
-  // pending period while a commit prepares
-  logic        [SAMPLES_W-1:0] sample_count_next;
-  logic        [  RECIP_W-1:0] sample_recip_next;
-  logic        [SAMPLES_W-1:0] sample_count;
-  logic        [  RECIP_W-1:0] sample_recip;
+  // Sample counts and their reciprocals for the active period, whole and
+  // shortened by a move, worked out from the pending period while a commit prepares
+  logic        [SAMPLES_W-1:0] whole_count_next;
+  logic        [  RECIP_W-1:0] whole_recip_next;
+  logic        [SAMPLES_W-1:0] short_count_next;
+  logic        [  RECIP_W-1:0] short_recip_next;
+  logic        [SAMPLES_W-1:0] whole_count;
+  logic        [  RECIP_W-1:0] whole_recip;
+  logic        [SAMPLES_W-1:0] short_count;
+  logic        [  RECIP_W-1:0] short_recip;
+  mask_t                       move_flag;
 
   always_ff @(posedge clk) begin
-    sample_count_next <= cycle_samples(cfg.next_period);
-    sample_recip_next <= CYCLE_RECIP[sample_count_next];
+    whole_count_next <= cfg.next_period[PERIOD_W-1:2];
+    whole_recip_next <= SAMPLE_RECIP[whole_count_next];
+    short_count_next <= cycle_samples(cfg.next_period);
+    short_recip_next <= CYCLE_RECIP[short_count_next];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample_count <= cycle_samples(PERIOD_W'(PERIOD_RESET));
-      sample_recip <= CYCLE_RECIP[cycle_samples(PERIOD_W'(PERIOD_RESET))];
+      whole_count <= SAMPLES_W'(PERIOD_RESET / 4);
+      whole_recip <= SAMPLE_RECIP[PERIOD_RESET/4];
+      short_count <= cycle_samples(PERIOD_W'(PERIOD_RESET));
+      short_recip <= CYCLE_RECIP[cycle_samples(PERIOD_W'(PERIOD_RESET))];
     end else if (cfg.activate) begin
-      sample_count <= sample_count_next;
-      sample_recip <= sample_recip_next;
+      whole_count <= whole_count_next;
+      whole_recip <= whole_recip_next;
+      short_count <= short_count_next;
+      short_recip <= short_recip_next;
     end
   end
 
@@ -182,6 +194,7 @@ module fg_phase
 
     logic        [SLOTS-1:0] lane_mask;
     logic        [SLOTS-1:0] lane_seed;
+    logic        [SLOTS-1:0] lane_move;
     logic        [SLOTS-1:0] lane_start;
     logic        [CYC_W-1:0] lane_cyc          [SLOTS];
     logic signed [AVG_W-1:0] lane_average      [SLOTS];
@@ -191,6 +204,7 @@ module fg_phase
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       assign lane_mask[k]         = mask_q[BASE+k];
       assign lane_seed[k]         = reseed[BASE+k];
+      assign lane_move[k]         = move_flag[BASE+k];
       assign lane_start[k]        = pwm.start[BASE+k];
       assign lane_cyc[k]          = pwm.cyc[BASE+k];
       assign average[BASE+k]      = lane_average[k];
@@ -205,8 +219,10 @@ module fg_phase
     ) u_avg (
         .clk           (clk),
         .rst_n         (rst_n),
-        .sample_count  (sample_count),
-        .sample_recip  (sample_recip),
+        .whole_count   (whole_count),
+        .whole_recip   (whole_recip),
+        .short_count   (short_count),
+        .short_recip   (short_recip),
         .avg_shift     (cfg.active.avg_shift),
         .sample_valid  (lane.valid[l]),
         .sample_drop   (lane.drop[l]),
@@ -215,6 +231,7 @@ module fg_phase
         .sample_cyc    (lane.tag[l].cyc),
         .in_mask       (lane_mask),
         .seed          (lane_seed),
+        .move          (lane_move),
         .start         (lane_start),
         .cyc           (lane_cyc),
         .average       (lane_average),
@@ -798,6 +815,7 @@ module fg_phase
       count_q      <= 4'(NUM_PHASES);
       shed_q       <= '0;
       shed_event_q <= '0;
+      move_flag    <= '0;
       for (int p = 0; p < NUM_PHASES; p++) offset_q[p] <= reset_offset(p);
     end else begin
       shed_q       <= (shed_q & ~cfg.shed_clear) | (apply ? offset_shed[2] : '0);
@@ -806,7 +824,8 @@ module fg_phase
         mask_q  <= offset_mask[2];
         count_q <= offset_count[2];
         for (int p = 0; p < NUM_PHASES; p++) begin
-          offset_q[p] <= moving[p] ? offset_moved[p] : offset_next[p];
+          offset_q[p]  <= moving[p] ? offset_moved[p] : offset_next[p];
+          move_flag[p] <= moving[p] && (offset_moved[p] != offset_next[p]);
         end
       end
     end

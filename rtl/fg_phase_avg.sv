@@ -1,7 +1,7 @@
 // Whole-cycle current averages of the phases on one lane.
-// Each phase sums the first N samples tagged with one cycle id, N being a little
-// short of PERIOD/4 so that a cycle shortened by an offset move still completes, and
-// uses the N and the reciprocal 2^30/N that it latched at the start of that cycle. A drop marker
+// Each phase sums the first N samples tagged with one cycle id, using the N and the
+// reciprocal 2^30/N that it latched at the start of that cycle. N is PERIOD/4, or a
+// little less while the phase's offset moves, so that a shortened cycle completes. A drop marker
 // counts as a repeat of the phase's previous sample, and a phase out of the mask keeps
 // no sum. A shared multiply pipeline scales a finished sum to a cycle average in 1/256
 // units, which is kept as the phase's newest average, and the phase's running average
@@ -17,8 +17,10 @@ module fg_phase_avg
     input logic clk,
     input logic rst_n,
 
-    input logic [SAMPLES_W-1:0] sample_count,
-    input logic [  RECIP_W-1:0] sample_recip,
+    input logic [SAMPLES_W-1:0] whole_count,
+    input logic [  RECIP_W-1:0] whole_recip,
+    input logic [SAMPLES_W-1:0] short_count,
+    input logic [  RECIP_W-1:0] short_recip,
     input logic [  SHIFT_W-1:0] avg_shift,
 
     input logic                     sample_valid,
@@ -29,6 +31,7 @@ module fg_phase_avg
 
     input logic [SLOTS-1:0] in_mask,
     input logic [SLOTS-1:0] seed,
+    input logic [SLOTS-1:0] move,
     input logic [SLOTS-1:0] start,
     input logic [CYC_W-1:0] cyc[SLOTS],
 
@@ -107,8 +110,8 @@ module fg_phase_avg
     always_ff @(posedge clk) begin
       if (start[k]) begin
         start_id     <= cyc[k] + 1'b1;
-        start_target <= sample_count;
-        start_recip  <= sample_recip;
+        start_target <= move[k] ? short_count : whole_count;
+        start_recip  <= move[k] ? short_recip : whole_recip;
         prior_id     <= start_id;
         prior_target <= start_target;
         prior_recip  <= start_recip;

@@ -323,6 +323,7 @@ module tb_phase_env
   mask_t m_mask, m_shed, m_plan, m_plan_shed, m_event;
   int m_count;
   int m_offset[NUM_PHASES];
+  bit m_move[NUM_PHASES];
   int m_trim[NUM_PHASES];
   bit m_sat;
   int shed_run[NUM_PHASES];
@@ -363,6 +364,7 @@ module tb_phase_env
       avg_seen[p] = 0;
       avg_next[p] = 0;
       m_offset[p] = reset_offset(p);
+      m_move[p] = 1'b0;
       m_trim[p] = 0;
       m_integ[p] = 0;
       newest_seen[p] = 0;
@@ -603,7 +605,7 @@ module tb_phase_env
     if (errors <= 10) $display("[%0t] %s: %s", $time, test_name, text);
   endfunction
 
-  // N = floor((PERIOD - STEP) / 4) with STEP = floor(PERIOD / 128) + 1
+  // N while a phase moves, floor((PERIOD - STEP) / 4) with STEP = floor(PERIOD / 128) + 1
   function automatic int cycle_samples(input int period);
     return (period - (period / 128 + 1)) / 4;
   endfunction
@@ -624,7 +626,8 @@ module tb_phase_env
         for (int k = 0; k < 16; k++) start_known[p][k] = (k == start_last[p]);
         start_last[p] = id;
         start_known[p][id] = 1'b1;
-        start_target[p][id] = cycle_samples(int'(cfg.active.period));
+        start_target[p][id] = m_move[p] ? cycle_samples(int'(cfg.active.period)) :
+            int'(cfg.active.period) / 4;
         start_recip[p][id] = (64'sd1 << 30) / longint'(start_target[p][id]);
         starts_seen[p]++;
       end
@@ -781,9 +784,11 @@ module tb_phase_env
           else if (target > m_offset[p] + step) m_offset[p] = m_offset[p] + step;
           else if (target < m_offset[p] - step) m_offset[p] = m_offset[p] - step;
           else m_offset[p] = target;
+          m_move[p] = !jump && m_mask[p] && m_offset[p] != target;
           rank++;
         end else begin
           m_offset[p] = 0;
+          m_move[p]   = 1'b0;
         end
       end
       m_mask      = m_plan;
@@ -921,7 +926,7 @@ module tb_phase_env
   // Equal phases whose ripple sits at different points at the wrap clock
   task automatic t_ripple();
     cfg_t c;
-    int base, bias, unsampled, trim_bound, naive_spread, avg_spread, worst_trim;
+    int base, bias, trim_bound, naive_spread, avg_spread, worst_trim;
     longint naive[NUM_PHASES];
     budget = 120000;
     base   = CUR_HI / 3;
@@ -943,11 +948,10 @@ module tb_phase_env
     set_run(1'b1);
     frames(60);
 
-    // A cycle leaves up to (PERIOD - 4N + 3) / 4 of its samples out of the
-    // sum, each within the ripple, which biases a phase by up to that many
-    // ripples over N and its trim by twice that through the plant.
-    unsampled = (450 - 4 * cycle_samples(450) + 3) / 4;
-    bias = (unsampled * ripple + cycle_samples(450) - 1) / cycle_samples(450) + 1;
+    // Over one cycle, N samples leave at most three clocks of the period
+    // unsampled, which biases a phase by up to 3 * ripple / (4N) and its
+    // trim by twice that through the plant.
+    bias = (3 * ripple + 4 * (450 / 4) - 1) / (4 * (450 / 4)) + 1;
     trim_bound = 2 * bias + 2;
     worst_trim = 0;
     for (int frame = 0; frame < 40; frame++) begin
