@@ -738,6 +738,7 @@ module fg_phase
   logic signed [MOVE_W-1:0] move_low[NUM_PHASES];
   logic signed [MOVE_W-1:0] move_high[NUM_PHASES];
   logic [PERIOD_W-1:0] offset_moved[NUM_PHASES];
+  mask_t beyond;
   logic period_change;
   logic jump;
   mask_t moving;
@@ -791,13 +792,18 @@ module fg_phase
     end
   end
 
+  // A target outside the window leaves the phase moving after this edge
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      if ($signed(MOVE_W'(offset_next[p])) > move_high[p])
+      beyond[p] = 1'b1;
+      if ($signed(MOVE_W'(offset_next[p])) > move_high[p]) begin
         offset_moved[p] = PERIOD_W'(move_high[p]);
-      else if ($signed(MOVE_W'(offset_next[p])) < move_low[p])
+      end else if ($signed(MOVE_W'(offset_next[p])) < move_low[p]) begin
         offset_moved[p] = PERIOD_W'(move_low[p]);
-      else offset_moved[p] = offset_next[p];
+      end else begin
+        offset_moved[p] = offset_next[p];
+        beyond[p] = 1'b0;
+      end
     end
   end
 
@@ -825,7 +831,7 @@ module fg_phase
         count_q <= offset_count[2];
         for (int p = 0; p < NUM_PHASES; p++) begin
           offset_q[p]  <= moving[p] ? offset_moved[p] : offset_next[p];
-          move_flag[p] <= moving[p] && (offset_moved[p] != offset_next[p]);
+          move_flag[p] <= moving[p] && beyond[p];
         end
       end
     end
