@@ -471,6 +471,16 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - medium
      - A phase that joins while the sequencer runs, and every phase after a nonlinear-path request, takes its next cycle average whole. Both runs restart in a frame that takes a request and are held at zero while an active phase waits for that average.
      - Phase unit tests ``rejoin`` and ``rejoin_five`` (every average within 2 codes of the new load after the step, no drop in 12 frames), top-level tests ``step_5v_1m``, ``step_7v_1m`` and ``step_8v5_1m`` (every phase active at 21 A).
+   * - DR-82
+     - At PERIOD 1500 with six phases in RUN, phase 5 was dropped and the phase of rank 4 began to move from 1000 to 1199. A commit two frames later that changed only VREF_TARGET loaded every target on its activating edge, so rank 4 went from 1036 to 1199 in one frame (a period of 1663 clocks) and ranks 1 to 3 jumped by 13 to 113 clocks. A drop or shed that waited for a commit landed on the activating edge and jumped in the same way. Every DVFS step is such a commit, so the bound of PERIOD + STEP and the slow release of current were lost wherever software was writing settings.
+     - medium
+     - An activating edge loads the targets only when the commit changes PERIOD. An activation that keeps PERIOD is treated like any other wrap edge, so a move goes on across it, and drops, sheds and PHASE_EN changes that land with it move as well.
+     - Phase unit tests ``offset_commit`` and ``offset_commit_eight`` (every edge against the step bound, activating edges included, a reference change two frames into a move, drops that land on activations, a PHASE_EN change, and a change to PERIOD 1000 that loads the even spread), and the checker's ``a_offset_step``, which now also holds on activations that keep PERIOD.
+   * - DR-83
+     - At PERIOD 1500 a shed of phase 0 out of eight moved every remaining phase earlier by up to 12 clocks a frame. Their cycles of 1488 clocks held 372 samples with their id, while a cycle average needed 375, so no average completed during a move. Phase 1 completed none in 14 frames on its way from 187 to 0. Y_p and A stood still with R_p set, the balance and the add and drop mean worked on stale values, and a reseed mark set during the move stayed set. Every PERIOD of 384 and above was affected.
+     - medium
+     - A cycle that starts while its phase is moving sums ``floor((PERIOD - STEP) / 4)`` samples, and a phase at its target keeps ``floor(PERIOD / 4)``. Only the cycle that is running when a move begins gives no average. Shortening every cycle was tried first, but leaving out the samples near each phase's current minimum raised its average by a share of its own ripple. The worst ``balance_step`` figure went from 3.16 % to 3.58 % on seed 1, and the 12 V step up at PERIOD 1500 on seed 3 took 13,936 clocks against 12,000 (10,445 before).
+     - Phase unit tests ``avg_move``, ``avg_move_eight`` and ``avg_move_two`` (at least 12 cycle averages in 14 frames of moves for every remaining phase, 13 for phase 1, every reseed mark clear, each average within one code of its current). Top-level tests ``balance_step`` and its five variants stay within 3.26 % in the simulator and 3.53 % under Verilator, and ``balance_mask`` and ``shed_hold`` on two seeds keep their figures.
 
 Decision bound at 8-bit samples
 -------------------------------
