@@ -457,10 +457,10 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - Partly fixed. The ramp lift (LIFT_EN, recommended on) moves the history at the first sample of a ramp in run by the gap between the ideal duty of the reference and the history, at most the duty of DT_LH, up for a rising ramp and down for a falling one, and takes the same amount back at the first sample after the ramp. At light load that gap is the body diode's share, and under 12 A it is zero except at PERIOD 1500, where the inductor ripple exceeds each phase's load. ``dvfs_light`` now stays within 21.0 mV (up) and 25.0 mV (down) at 5 V in and 22.8 mV (up) at 12 V in, against 45 mV before. The ramp down at 12 V in still lags by 35.5 mV with ``pgood`` low for 15,551 clocks (Verilator 35.4 mV, 15,682 clocks). The command is zero there, and the dead times of the skipped pulses hold the switch node at Vin for 8 of 112 clocks (0.86 V on average), so the rail cannot fall faster. A PWM that keeps the low side on through a skipped pulse, or a slower ramp at light load, would be needed. ``dvfs_track`` stays within 17.2 mV (13.9 mV before, at 12 V in and PERIOD 1500) and keeps 11.9 mV at PERIOD 112. Two other rules were tried first. Putting the whole history back to its value before the ramp plus FF cured the overshoot after the ramp but also dropped what the integrator had learned about FF under load (24.4 mV in ``dvfs_track`` at 5 V and PERIOD 1500), and an extra integral gain during ramps started to ring before it helped.
      - Top-level tests ``dvfs_light`` and ``dvfs_track`` (``make test`` and ``make coverage``), voltage loop unit test ``ramp_lift``.
    * - DR-79
-     - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step misses it. Each phase that AUTO_PHASE drops after the step moves the interleave offsets of the others later, their longer low-side times take about 5.5 A out of the inductors, and Vout dips by about 20 mV from about 36,000 clocks on. The 5 V step up at PERIOD 1500 also missed its 12,000 clocks once (17,032 under Verilator on one seed).
+     - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step missed it. Each phase that AUTO_PHASE drops after the step moved the interleave offsets of the others later in one frame, their longer low-side times took about 5.5 A out of the inductors, and Vout dipped by about 20 mV from about 36,000 clocks on.
      - medium
-     - Not fixed. The bound stays, because both steps must recover, and each miss is listed with its figure. The cause lies in phase management, which would have to keep the remaining phases' starts across a mask change, for example by moving the offsets over several frames. With MIN_PHASES at half the phases the 5 V step up at PERIOD 1500 recovers in 8,439 clocks (9,450 under Verilator), and the 12 V step up misses on one seed of three (14,188 clocks in the simulator, 10,441 under Verilator), where the rail sits 5 to 6 mV low on the integral gain of the set after the phases join.
-     - Top-level tests ``step_5v_300k``, ``step_7v_300k`` and ``step_12v_300k`` on three seeds, listed as known issues.
+     - Partly fixed. When phases only leave the mask, a phase that stays moves towards its new offset by at most floor(PERIOD / 128) + 1 clocks per frame (12 at PERIOD 1500), so its period stays within that many clocks of PERIOD and the current leaves over about 17 frames. An edge where a phase joins still loads every offset, because there the shorter periods help the step up, and slow moves after an add from three phases to six lengthened the 300 kHz step-up recovery to about 21,000 clocks. The dip at a drop fell from about 21 mV to about 10 mV (12 V, seed 1), which still leaves some runs just outside 10 mV, mostly from the gap of two slots that the dropped phase leaves until the others arrive and from the phase currents, which drift apart by up to 2 A while their periods differ. Two other rules were tried and were no better: keeping the dropped phase switching until the others stood at their targets (47,797 and 56,195 clocks at steps of PERIOD / 32 and / 64, because the kept phase left with 2.8 to 3.4 A), and holding the balance trims during a move. The bound stays, and the misses are listed with their figures. The step down now recovers within 25,000 clocks in three of ten runs (12 V seeds 2 and 3 in the simulator, 3,682 and 6,025 clocks, and seed 1 under Verilator, 3,701), and the others take 48,472 to 58,963 clocks. The 300 kHz step up recovers in 8,591 to 11,205 clocks except 12 V seed 2 under Verilator (12,950).
+     - Phase unit tests ``offset_move`` and ``offset_move_eight`` (every edge against the step bound, the even spread after the moves, a join), the checker's ``a_offset_step``, and top-level tests ``step_5v_300k``, ``step_7v_300k`` and ``step_12v_300k`` on three seeds in both simulators.
    * - DR-80
      - The two input ranges leave cases out. Neither set was measured at the 8.5 V boundary. No hysteresis is given for the switch, so a drifting Vin would make software toggle COEF_SEL with a commit each time. ADC_LAT was given as following PERIOD, although it is the converter's latency. The claim that the reset values are safe does not hold for a large load release with the brake off.
      - low
@@ -486,6 +486,21 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - medium
      - Not fixed. The overshoot was first put down to windup of the compensator while the nonlinear path is engaged, and two rules against it were built. Holding the whole history on every engaged sample, as above DH, gave 45.0 mV and a recovery of 20,941 clocks at PERIOD 1500 and 37.1 mV at PERIOD 450, because the first sample after the hold pairs a new mean with the old error history and the zeros answer that with a kick. Passing the compensator the error stopped at ±NL_THRESH on engaged samples gave 43.4 to 50.3 mV and 9,713 to 16,948 clocks over the three seeds in both simulators, and 22.2 mV (22.6 mV under Verilator) at PERIOD 450. A third rule that held only the duty history and kept the error history moving left the loop without an integrator while engaged and ran into a limit cycle. None was kept. A trace of seed 1 then showed that the compensator had not wound up. When the nonlinear path lets go, u is 3,802 in Q0.16, below the 3,950 or so that holds 21 A, and it stays at or below 3,961 until the overshoot peaks. The charge comes from the engaged pulses themselves. At PERIOD 1500 each of the three active phases takes the command at its own start and keeps it for a whole period, so an engaged command of up to 7,026 gives an on-time of 160 clocks and raises that inductor's current by about 25 A. The three phases then carry 31 to 44 A against the 21.7 A load for about 900 clocks, and the added phases only start after the rise has begun. Lowering NL_GAIN to 120 made it worse (57.8 mV), because the path stays engaged longer. A fix has to take the extra volt-seconds of the engaged pulses back once the path lets go, or size the nonlinear term in on-time clocks rather than duty, and either needs a new rule in the specification and the reference model.
      - Top-level tests ``step_12v_300k``, ``step_12v_300k_s2``, ``step_12v_300k_s3`` and ``nl_step_1m`` (``make test`` and ``make coverage``), listed as known issues.
+   * - DR-81
+     - At PERIOD 450 below 12 V one of six phases was dropped eight frames after the step from 3 A to 21 A, so the mask read 0x1f at 21 A. The mean still held the three joining phases' averages from their last time in the mask (0.3, 0.15 and 0.05 A at 7.2 V in), and the drop run had kept counting through the frames of the nonlinear-path requests.
+     - medium
+     - A phase that joins while the sequencer runs, and every phase after a nonlinear-path request, takes its next cycle average whole. Both runs restart in a frame that takes a request and are held at zero while an active phase waits for that average.
+     - Phase unit tests ``rejoin`` and ``rejoin_five`` (every average within 2 codes of the new load after the step, no drop in 12 frames), top-level tests ``step_5v_1m``, ``step_7v_1m`` and ``step_8v5_1m`` (every phase active at 21 A).
+   * - DR-82
+     - At PERIOD 1500 with six phases in RUN, phase 5 was dropped and the phase of rank 4 began to move from 1000 to 1199. A commit two frames later that changed only VREF_TARGET loaded every target on its activating edge, so rank 4 went from 1036 to 1199 in one frame (a period of 1663 clocks) and ranks 1 to 3 jumped by 13 to 113 clocks. A drop or shed that waited for a commit landed on the activating edge and jumped in the same way. Every DVFS step is such a commit, so the bound of PERIOD + STEP and the slow release of current were lost wherever software was writing settings.
+     - medium
+     - An activating edge loads the targets only when the commit changes PERIOD. An activation that keeps PERIOD is treated like any other wrap edge, so a move goes on across it, and drops, sheds and PHASE_EN changes that land with it move as well.
+     - Phase unit tests ``offset_commit`` and ``offset_commit_eight`` (every edge against the step bound, activating edges included, a reference change two frames into a move, drops that land on activations, a PHASE_EN change, and a change to PERIOD 1000 that loads the even spread), and the checker's ``a_offset_step``, which now also holds on activations that keep PERIOD.
+   * - DR-83
+     - At PERIOD 1500 a shed of phase 0 out of eight moved every remaining phase earlier by up to 12 clocks a frame. Their cycles of 1488 clocks held 372 samples with their id, while a cycle average needed 375, so no average completed during a move. Phase 1 completed none in 14 frames on its way from 187 to 0. Y_p and A stood still with R_p set, the balance and the add and drop mean worked on stale values, and a reseed mark set during the move stayed set. Every PERIOD of 384 and above was affected.
+     - medium
+     - A cycle that starts while its phase is moving sums ``floor((PERIOD - STEP) / 4)`` samples, and a phase at its target keeps ``floor(PERIOD / 4)``. Only the cycle that is running when a move begins gives no average. Shortening every cycle was tried first, but leaving out the samples near each phase's current minimum raised its average by a share of its own ripple. The worst ``balance_step`` figure went from 3.16 % to 3.58 % on seed 1, and the 12 V step up at PERIOD 1500 on seed 3 took 13,936 clocks against 12,000 (10,445 before).
+     - Phase unit tests ``avg_move``, ``avg_move_eight`` and ``avg_move_two`` (at least 12 cycle averages in 14 frames of moves for every remaining phase, 13 for phase 1, every reseed mark clear, each average within one code of its current). Top-level tests ``balance_step`` and its five variants stay within 3.26 % in the simulator and 3.53 % under Verilator, and ``balance_mask`` and ``shed_hold`` on two seeds keep their figures.
 
 Decision bound at 8-bit samples
 -------------------------------

@@ -4,9 +4,12 @@
 // the means and the resolved phase set (adds, drops and sheds together), and then
 // one phase per clock through a proportional-integral balance step whose gains are
 // scaled by Vin and the period. The resolved set waits in a plan register, and a
-// small offset pipeline keeps the interleave offsets of the plan ready, so the mask
-// and its offsets load together on a wrap edge, or on the activating edge while a
-// commit is in flight.
+// small offset pipeline keeps the interleave offsets of the plan ready. The mask
+// loads on a wrap edge, or on the activating edge while a commit is in flight. When
+// phases only leave, the others move towards their new offsets by at most
+// PERIOD/128 + 1 clocks a frame, so no period jumps by a large part of a slot, and
+// while a phase moves its cycle averages sum only the samples that a cycle
+// shortened by such a move holds.
 module fg_phase
   import fg_pkg::*;
 #(
@@ -58,6 +61,9 @@ module fg_phase
   localparam int OFS_PROD_W = SPAN_W + COUNT_RECIP_W;
   localparam int EVAL_STAGES = 8;
   localparam int PERIOD_RESET = 450;
+  localparam int MOVE_SHIFT = 7;
+  localparam int MOVE_W = PERIOD_W + 2;
+  localparam int COUNT_MIN = (PERIOD_MIN - (PERIOD_MIN >> MOVE_SHIFT) - 1) / 4;
 
   typedef logic [NUM_PHASES-1:0] mask_t;
   localparam mask_t BUILT = '1;
@@ -107,40 +113,79 @@ module fg_phase
     return PERIOD_W'((p * PERIOD_RESET * int'(count_recip(4'(NUM_PHASES)))) >>> 16);
   endfunction
 
+  // Samples of one cycle average while the phase moves, N = (PERIOD - STEP) / 4
+  function automatic logic [SAMPLES_W-1:0] cycle_samples(input logic [PERIOD_W-1:0] period);
+    return SAMPLES_W'((period - ((period >> MOVE_SHIFT) + 1'b1)) >> 2);
+  endfunction
+
+  // floor(2^30 / N) for every N that a legal PERIOD gives
+  typedef logic [RECIP_W-1:0] cycle_recip_table_t[2**SAMPLES_W];
+
+  function automatic cycle_recip_table_t cycle_recip_table();
+    cycle_recip_table_t table_value;
+    for (int n = 0; n < 2 ** SAMPLES_W; n++) begin
+      if (n < COUNT_MIN) table_value[n] = '0;
+      else table_value[n] = RECIP_W'((64'd1 << 30) / n);
+    end
+    return table_value;
+  endfunction
+
+  localparam cycle_recip_table_t CYCLE_RECIP = cycle_recip_table();
+
   // Output registers
-  mask_t                      mask_q;
-  mask_t                      shed_q;
-  logic        [         3:0] count_q;
-  logic        [PERIOD_W-1:0] offset_q          [NUM_PHASES];
-  logic signed [  TRIM_W-1:0] trim_q            [NUM_PHASES];
-  logic                       sat_fault_q;
-  mask_t                      shed_event_q;
+  mask_t                       mask_q;
+  mask_t                       shed_q;
+  logic        [          3:0] count_q;
+  logic        [ PERIOD_W-1:0] offset_q         [NUM_PHASES];
+  logic signed [   TRIM_W-1:0] trim_q           [NUM_PHASES];
+  logic                        sat_fault_q;
+  mask_t                       shed_event_q;
 
   // Plan: resolved set and sheds waiting for a wrap edge
-  mask_t                      plan_mask;
-  mask_t                      plan_shed;
+  mask_t                       plan_mask;
+  mask_t                       plan_shed;
 
   // -------------------------------------------------------------------------
   // Cycle averages
   // -------------------------------------------------------------------------
 
-  logic signed [   AVG_W-1:0] average           [NUM_PHASES];
-  logic signed [   AVG_W-1:0] newest            [NUM_PHASES];
-  mask_t                      newest_valid;
-  mask_t                      ready;
+  logic signed [    AVG_W-1:0] average          [NUM_PHASES];
+  logic signed [    AVG_W-1:0] newest           [NUM_PHASES];
+  mask_t                       newest_valid;
+  mask_t                       ready;
+  mask_t                       reseed;
 
-  // Sample-count reciprocal of the active period, looked up from the pending
-  // period while a commit prepares
-  logic        [ RECIP_W-1:0] sample_recip_next;
-  logic        [ RECIP_W-1:0] sample_recip;
+  // Sample counts and their reciprocals for the active period, whole and
+  // shortened by a move, worked out from the pending period while a commit prepares
+  logic        [SAMPLES_W-1:0] whole_count_next;
+  logic        [  RECIP_W-1:0] whole_recip_next;
+  logic        [SAMPLES_W-1:0] short_count_next;
+  logic        [  RECIP_W-1:0] short_recip_next;
+  logic        [SAMPLES_W-1:0] whole_count;
+  logic        [  RECIP_W-1:0] whole_recip;
+  logic        [SAMPLES_W-1:0] short_count;
+  logic        [  RECIP_W-1:0] short_recip;
+  mask_t                       move_flag;
 
   always_ff @(posedge clk) begin
-    sample_recip_next <= SAMPLE_RECIP[cfg.next_period[PERIOD_W-1:2]];
+    whole_count_next <= cfg.next_period[PERIOD_W-1:2];
+    whole_recip_next <= SAMPLE_RECIP[whole_count_next];
+    short_count_next <= cycle_samples(cfg.next_period);
+    short_recip_next <= CYCLE_RECIP[short_count_next];
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) sample_recip <= SAMPLE_RECIP[PERIOD_RESET/4];
-    else if (cfg.activate) sample_recip <= sample_recip_next;
+    if (!rst_n) begin
+      whole_count <= SAMPLES_W'(PERIOD_RESET / 4);
+      whole_recip <= SAMPLE_RECIP[PERIOD_RESET/4];
+      short_count <= cycle_samples(PERIOD_W'(PERIOD_RESET));
+      short_recip <= CYCLE_RECIP[cycle_samples(PERIOD_W'(PERIOD_RESET))];
+    end else if (cfg.activate) begin
+      whole_count <= whole_count_next;
+      whole_recip <= whole_recip_next;
+      short_count <= short_count_next;
+      short_recip <= short_recip_next;
+    end
   end
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
@@ -148,6 +193,8 @@ module fg_phase
     localparam int SLOTS = (NUM_PHASES - BASE < LANE_PHASES) ? NUM_PHASES - BASE : LANE_PHASES;
 
     logic        [SLOTS-1:0] lane_mask;
+    logic        [SLOTS-1:0] lane_seed;
+    logic        [SLOTS-1:0] lane_move;
     logic        [SLOTS-1:0] lane_start;
     logic        [CYC_W-1:0] lane_cyc          [SLOTS];
     logic signed [AVG_W-1:0] lane_average      [SLOTS];
@@ -156,6 +203,8 @@ module fg_phase
 
     for (genvar k = 0; k < SLOTS; k++) begin : g_slot
       assign lane_mask[k]         = mask_q[BASE+k];
+      assign lane_seed[k]         = reseed[BASE+k];
+      assign lane_move[k]         = move_flag[BASE+k];
       assign lane_start[k]        = pwm.start[BASE+k];
       assign lane_cyc[k]          = pwm.cyc[BASE+k];
       assign average[BASE+k]      = lane_average[k];
@@ -170,8 +219,10 @@ module fg_phase
     ) u_avg (
         .clk           (clk),
         .rst_n         (rst_n),
-        .period        (cfg.active.period),
-        .sample_recip  (sample_recip),
+        .whole_count   (whole_count),
+        .whole_recip   (whole_recip),
+        .short_count   (short_count),
+        .short_recip   (short_recip),
         .avg_shift     (cfg.active.avg_shift),
         .sample_valid  (lane.valid[l]),
         .sample_drop   (lane.drop[l]),
@@ -179,6 +230,8 @@ module fg_phase
         .sample_current(lane.current[l]),
         .sample_cyc    (lane.tag[l].cyc),
         .in_mask       (lane_mask),
+        .seed          (lane_seed),
+        .move          (lane_move),
         .start         (lane_start),
         .cyc           (lane_cyc),
         .average       (lane_average),
@@ -220,6 +273,7 @@ module fg_phase
     else if (loop.add_all) add_all_pending <= 1'b1;
   end
 
+
   // -------------------------------------------------------------------------
   // Frame evaluation
   // -------------------------------------------------------------------------
@@ -230,6 +284,7 @@ module fg_phase
   mask_t                         snap_shed;
   mask_t                         snap_blocked;
   logic                          snap_add_all;
+  logic                          snap_stale;
   logic signed [     MEAN_W-1:0] mean;
   logic                          mean_above;
   logic                          mean_below;
@@ -263,11 +318,13 @@ module fg_phase
       snap_shed    <= '0;
       snap_blocked <= '0;
       snap_add_all <= 1'b0;
+      snap_stale   <= 1'b0;
     end else if (pwm.wrap) begin
       snap_run     <= seq.run;
       snap_shed    <= shed_take;
       snap_blocked <= shed_q | plan_shed;
       snap_add_all <= seq.run && (add_all_pending || loop.add_all);
+      snap_stale   <= (mask_q & (~ready | reseed)) != '0;
     end
   end
 
@@ -608,7 +665,8 @@ module fg_phase
     end else if (eval_stage[5]) begin
       add_fire  <= 1'b0;
       drop_fire <= 1'b0;
-      if (!snap_run || !cfg.active.auto_phase) begin
+      // A phase without a fresh average would pull the mean towards its old load
+      if (!snap_run || !cfg.active.auto_phase || snap_add_all || snap_stale) begin
         add_dwell  <= '0;
         drop_dwell <= '0;
       end else begin
@@ -676,6 +734,14 @@ module fg_phase
   logic [COUNT_RECIP_W-1:0] offset_recip;
   logic [SPAN_W-1:0] span[NUM_PHASES];
   logic [PERIOD_W-1:0] offset_next[NUM_PHASES];
+  logic [PERIOD_W-1:0] move_step;
+  logic signed [MOVE_W-1:0] move_low[NUM_PHASES];
+  logic signed [MOVE_W-1:0] move_high[NUM_PHASES];
+  logic [PERIOD_W-1:0] offset_moved[NUM_PHASES];
+  mask_t beyond;
+  logic period_change;
+  logic jump;
+  mask_t moving;
 
   assign plan_write = eval_stage[7] && snap_run && (resolved_q != '0);
   assign idle_mask  = enabled & ~(shed_q | plan_shed);
@@ -717,21 +783,68 @@ module fg_phase
     end
   end
 
+  // Move window around the offsets in force, which change only on wrap edges
+  always_ff @(posedge clk) begin
+    move_step <= (cfg.active.period >> MOVE_SHIFT) + 1'b1;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      move_low[p]  <= MOVE_W'(offset_q[p]) - MOVE_W'(move_step);
+      move_high[p] <= MOVE_W'(offset_q[p]) + MOVE_W'(move_step);
+    end
+  end
+
+  // A target outside the window leaves the phase moving after this edge
+  always_comb begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      beyond[p] = 1'b1;
+      if ($signed(MOVE_W'(offset_next[p])) > move_high[p]) begin
+        offset_moved[p] = PERIOD_W'(move_high[p]);
+      end else if ($signed(MOVE_W'(offset_next[p])) < move_low[p]) begin
+        offset_moved[p] = PERIOD_W'(move_low[p]);
+      end else begin
+        offset_moved[p] = offset_next[p];
+        beyond[p] = 1'b0;
+      end
+    end
+  end
+
+  // Joining phases, a new period and a stopped sequencer take their targets at once
+  always_ff @(posedge clk) begin
+    period_change <= cfg.next_period != cfg.active.period;
+  end
+
+  assign jump   = !seq.run || (cfg.activate && period_change) || (offset_mask[2] & ~mask_q) != '0;
+  assign moving = jump ? '0 : (mask_q & offset_mask[2]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mask_q       <= BUILT;
       count_q      <= 4'(NUM_PHASES);
       shed_q       <= '0;
       shed_event_q <= '0;
+      move_flag    <= '0;
       for (int p = 0; p < NUM_PHASES; p++) offset_q[p] <= reset_offset(p);
     end else begin
       shed_q       <= (shed_q & ~cfg.shed_clear) | (apply ? offset_shed[2] : '0);
       shed_event_q <= apply ? offset_shed[2] : '0;
       if (apply) begin
-        mask_q   <= offset_mask[2];
-        count_q  <= offset_count[2];
-        offset_q <= offset_next;
+        mask_q  <= offset_mask[2];
+        count_q <= offset_count[2];
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          offset_q[p]  <= moving[p] ? offset_moved[p] : offset_next[p];
+          move_flag[p] <= moving[p] && beyond[p];
+        end
       end
+    end
+  end
+
+  // A joining phase and, after a load step, every phase restart their averages
+  // from their next cycle
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!rst_n) reseed[p] <= 1'b0;
+      else if (pwm.wrap && seq.run && (add_all_pending || loop.add_all)) reseed[p] <= 1'b1;
+      else if (apply && seq.run && offset_mask[2][p] && !mask_q[p]) reseed[p] <= 1'b1;
+      else if (newest_valid[p]) reseed[p] <= 1'b0;
     end
   end
 

@@ -1,10 +1,12 @@
 // Whole-cycle current averages of the phases on one lane.
-// Each phase sums the first N = PERIOD/4 samples tagged with one cycle id, using the
-// N and the reciprocal 2^30/N that it latched at the start of that cycle. A drop marker
+// Each phase sums the first N samples tagged with one cycle id, using the N and the
+// reciprocal 2^30/N that it latched at the start of that cycle. N is PERIOD/4, or a
+// little less while the phase's offset moves, so that a shortened cycle completes. A drop marker
 // counts as a repeat of the phase's previous sample, and a phase out of the mask keeps
 // no sum. A shared multiply pipeline scales a finished sum to a cycle average in 1/256
 // units, which is kept as the phase's newest average, and the phase's running average
-// then moves towards it by 2^-AVG_SHIFT.
+// then moves towards it by 2^-AVG_SHIFT. The first average after a slot's ready
+// bit was cleared is taken whole, so a phase that rejoins drops its stale value.
 module fg_phase_avg
   import fg_pkg::*;
 #(
@@ -15,9 +17,11 @@ module fg_phase_avg
     input logic clk,
     input logic rst_n,
 
-    input logic [PERIOD_W-1:0] period,
-    input logic [ RECIP_W-1:0] sample_recip,
-    input logic [ SHIFT_W-1:0] avg_shift,
+    input logic [SAMPLES_W-1:0] whole_count,
+    input logic [  RECIP_W-1:0] whole_recip,
+    input logic [SAMPLES_W-1:0] short_count,
+    input logic [  RECIP_W-1:0] short_recip,
+    input logic [  SHIFT_W-1:0] avg_shift,
 
     input logic                     sample_valid,
     input logic                     sample_drop,
@@ -26,6 +30,8 @@ module fg_phase_avg
     input logic        [ CYC_W-1:0] sample_cyc,
 
     input logic [SLOTS-1:0] in_mask,
+    input logic [SLOTS-1:0] seed,
+    input logic [SLOTS-1:0] move,
     input logic [SLOTS-1:0] start,
     input logic [CYC_W-1:0] cyc[SLOTS],
 
@@ -104,8 +110,8 @@ module fg_phase_avg
     always_ff @(posedge clk) begin
       if (start[k]) begin
         start_id     <= cyc[k] + 1'b1;
-        start_target <= SAMPLES_W'(period >> 2);
-        start_recip  <= sample_recip;
+        start_target <= move[k] ? short_count : whole_count;
+        start_recip  <= move[k] ? short_recip : whole_recip;
         prior_id     <= start_id;
         prior_target <= start_target;
         prior_recip  <= start_recip;
@@ -183,6 +189,7 @@ module fg_phase_avg
   logic signed [  AVG_W-1:0] cycle_average;
 
   logic                      diff_valid;
+  logic                      diff_seed;
   logic        [ SLOT_W-1:0] diff_slot;
   logic signed [ DIFF_W-1:0] diff_value;
 
@@ -257,11 +264,16 @@ module fg_phase_avg
   end
 
   // Running average update
+  logic [LANE_PHASES-1:0] seed_slot;
+
+  assign seed_slot = LANE_PHASES'(seed);
+
   always_ff @(posedge clk) begin
     diff_slot  <= cycle_slot;
+    diff_seed  <= seed_slot[cycle_slot];
     diff_value <= DIFF_W'(cycle_average) - DIFF_W'(lane_average[cycle_slot]);
     step_slot  <= diff_slot;
-    step_value <= diff_value >>> avg_shift;
+    step_value <= diff_seed ? diff_value : diff_value >>> avg_shift;
   end
 
   for (genvar k = 0; k < SLOTS; k++) begin : g_average

@@ -300,6 +300,8 @@ module tb_phase_env
   // Newest cycle averages, ready bits and the balance state
   longint newest_seen   [NUM_PHASES];
   bit     ready_seen    [NUM_PHASES];
+  bit     seed_next     [NUM_PHASES];
+  bit     reseed        [NUM_PHASES];
   int     vin_held;
   longint m_integ       [NUM_PHASES];
   longint bal_error     [NUM_PHASES];
@@ -321,6 +323,7 @@ module tb_phase_env
   mask_t m_mask, m_shed, m_plan, m_plan_shed, m_event;
   int m_count;
   int m_offset[NUM_PHASES];
+  bit m_move[NUM_PHASES];
   int m_trim[NUM_PHASES];
   bit m_sat;
   int shed_run[NUM_PHASES];
@@ -329,7 +332,7 @@ module tb_phase_env
 
   // Frame snapshot and pending results
   bit snap_valid;
-  bit snap_run, snap_add_all;
+  bit snap_run, snap_add_all, snap_stale;
   mask_t snap_mask, snap_take, snap_blocked;
   longint snap_avg         [NUM_PHASES];
   int     pend_when;
@@ -361,10 +364,13 @@ module tb_phase_env
       avg_seen[p] = 0;
       avg_next[p] = 0;
       m_offset[p] = reset_offset(p);
+      m_move[p] = 1'b0;
       m_trim[p] = 0;
       m_integ[p] = 0;
       newest_seen[p] = 0;
       ready_seen[p] = 1'b0;
+      seed_next[p] = 1'b0;
+      reseed[p] = 1'b0;
       bal_step[p] = 1'b0;
       shed_run[p] = 0;
       for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
@@ -433,7 +439,7 @@ module tb_phase_env
 
     add_fire  = 1'b0;
     drop_fire = 1'b0;
-    if (!snap_run || !c.auto_phase) begin
+    if (!snap_run || !c.auto_phase || snap_add_all || snap_stale) begin
       add_dwell  = 0;
       drop_dwell = 0;
     end else begin
@@ -599,6 +605,11 @@ module tb_phase_env
     if (errors <= 10) $display("[%0t] %s: %s", $time, test_name, text);
   endfunction
 
+  // N while a phase moves, floor((PERIOD - STEP) / 4) with STEP = floor(PERIOD / 128) + 1
+  function automatic int cycle_samples(input int period);
+    return (period - (period / 128 + 1)) / 4;
+  endfunction
+
   task automatic model_step();
     bit wrap, run, apply;
     mask_t clear, idle;
@@ -615,8 +626,9 @@ module tb_phase_env
         for (int k = 0; k < 16; k++) start_known[p][k] = (k == start_last[p]);
         start_last[p] = id;
         start_known[p][id] = 1'b1;
-        start_target[p][id] = int'(cfg.active.period) / 4;
-        start_recip[p][id] = (64'sd1 << 30) / longint'(int'(cfg.active.period) / 4);
+        start_target[p][id] = m_move[p] ? cycle_samples(int'(cfg.active.period)) :
+            int'(cfg.active.period) / 4;
+        start_recip[p][id] = (64'sd1 << 30) / longint'(start_target[p][id]);
         starts_seen[p]++;
       end
     end
@@ -675,8 +687,12 @@ module tb_phase_env
     // Average update with the AVG_SHIFT of its own clock
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + SHIFT_CLOCK) begin
-        avg_next[p] = avg_next[p] +
-            floor_div(finish_mean[p] - avg_next[p], 64'sd1 << cfg.active.avg_shift);
+        // The first average since the ready bit cleared replaces the stale one
+        if (seed_next[p]) avg_next[p] = finish_mean[p];
+        else
+          avg_next[p] = avg_next[p] + floor_div(
+              finish_mean[p] - avg_next[p], 64'sd1 << cfg.active.avg_shift
+          );
       end
     end
 
@@ -706,12 +722,14 @@ module tb_phase_env
       snap_mask    = m_mask;
       snap_blocked = m_shed | m_plan_shed;
       snap_add_all = run && (add_all_pending || loop.add_all);
+      snap_stale   = 1'b0;
       snap_take    = '0;
       snap_vin     = vin_held;
       for (int p = 0; p < NUM_PHASES; p++) begin
         snap_avg[p] = avg_seen[p];
         snap_newest[p] = newest_seen[p];
         snap_ready[p] = ready_seen[p];
+        if (m_mask[p] && (!ready_seen[p] || reseed[p])) snap_stale = 1'b1;
         if (run && cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count))
           snap_take[p] = 1'b1;
       end
@@ -732,6 +750,11 @@ module tb_phase_env
 
     balance_clock(run);
     for (int p = 0; p < NUM_PHASES; p++) begin
+      if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) begin
+        seed_next[p] = reseed[p];
+        reseed[p] = 1'b0;
+      end
+      if (wrap && snap_add_all) reseed[p] = 1'b1;
       if (!run || !m_mask[p]) ready_seen[p] = 1'b0;
       else if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4) ready_seen[p] = 1'b1;
       if (finish_clock[p] >= 0 && model_clock == finish_clock[p] + 4)
@@ -745,20 +768,30 @@ module tb_phase_env
     m_shed  = m_shed & ~clear;
     m_event = '0;
     if (apply) begin
-      int rank;
+      int rank, step, target;
+      bit jump;
       rank = 0;
+      step = period / 128 + 1;
+      jump = !run || (cfg.activate && period != int'(cfg.active.period)) || (m_plan & ~m_mask) != '0;
       for (int p = 0; p < NUM_PHASES; p++)
       if (m_mask[p] && !m_plan[p]) leave_clock[p] = model_clock;
-      m_mask  = m_plan;
       m_count = popcount(m_plan);
       for (int p = 0; p < NUM_PHASES; p++) begin
+        if (run && m_plan[p] && !m_mask[p]) reseed[p] = 1'b1;
         if (m_plan[p]) begin
-          m_offset[p] = int'((longint'(rank) * period * longint'(count_recip(4'(m_count)))) >>> 16);
+          target = int'((longint'(rank) * period * longint'(count_recip(4'(m_count)))) >>> 16);
+          if (jump || !m_mask[p]) m_offset[p] = target;
+          else if (target > m_offset[p] + step) m_offset[p] = m_offset[p] + step;
+          else if (target < m_offset[p] - step) m_offset[p] = m_offset[p] - step;
+          else m_offset[p] = target;
+          m_move[p] = !jump && m_mask[p] && m_offset[p] != target;
           rank++;
         end else begin
           m_offset[p] = 0;
+          m_move[p]   = 1'b0;
         end
       end
+      m_mask      = m_plan;
       m_shed      = m_shed | m_plan_shed;
       m_event     = m_plan_shed;
       m_plan_shed = '0;
@@ -1247,6 +1280,286 @@ module tb_phase_env
     end
   endtask
 
+  // Drops at PERIOD 1500 with the offsets watched on every wrap edge: a phase
+  // that stays moves by at most PERIOD/128 + 1, a join loads every target, and
+  // once the moves end the set is evenly spread again
+  task automatic t_offset_move();
+    cfg_t  c;
+    int    step;
+    int    moved_edges;
+    int    join_edges;
+    mask_t mask_before;
+    int    offset_before[NUM_PHASES];
+    budget = 900000;
+    if (NUM_PHASES < 3) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd2;
+    c.min_phases = 4'd2;
+    c.add_th = 14'd600;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd1;
+    do_commit(c);
+    step = 1500 / 128 + 1;
+    moved_edges = 0;
+    join_edges = 0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
+    set_run(1'b1);
+    for (int frame = 0; frame < 160; frame++) begin
+      if (frame == 110) add_all_req = 1'b1;
+      @(posedge clk iff pwm.wrap);
+      mask_before = phases.mask;
+      for (int p = 0; p < NUM_PHASES; p++) offset_before[p] = int'(phases.offset[p]);
+      @(negedge clk);
+      if ((phases.mask & ~mask_before) != '0) begin
+        join_edges++;
+        expect_offsets_even("after a join");
+        continue;
+      end
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int change;
+        if (!mask_before[p] || !phases.mask[p]) continue;
+        change = int'(phases.offset[p]) - offset_before[p];
+        if (change != 0) moved_edges++;
+        expect_true(change <= step && change >= -step, $sformatf(
+                    "phase %0d offset %0d to %0d on one edge", p, offset_before[p], phases.offset[p]
+                    ));
+      end
+      if (frame == 105) expect_offsets_even("after the drops");
+    end
+    $display("offset_move: %0d phase moves, %0d join edges", moved_edges, join_edges);
+    expect_true(moved_edges > 20, $sformatf("only %0d phase moves", moved_edges));
+    expect_true(join_edges == 1, $sformatf("%0d join edges", join_edges));
+  endtask
+
+  function automatic bit offsets_even();
+    int n, rank, period;
+    n = popcount(phases.mask);
+    rank = 0;
+    period = int'(cfg.active.period);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!phases.mask[p]) continue;
+      if (int'(phases.offset[p]) != (rank * period * int'(count_recip(4'(n)))) / 65536) return 1'b0;
+      rank++;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic expect_offsets_even(input string when);
+    int n, rank, period;
+    n = popcount(phases.mask);
+    rank = 0;
+    period = int'(cfg.active.period);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int target;
+      target = phases.mask[p] ? (rank * period * int'(count_recip(4'(n)))) / 65536 : 0;
+      if (phases.mask[p]) rank++;
+      expect_true(int'(phases.offset[p]) == target, $sformatf(
+                  "%s: phase %0d offset %0d, even spread %0d", when, p, phases.offset[p], target));
+    end
+  endtask
+
+  // Offsets on every wrap edge while watching is on. A staying phase may move
+  // by at most PERIOD/128 + 1 unless a phase joins or the edge brings a new
+  // PERIOD, and activating edges are counted apart.
+  bit watch_on = 1'b0;
+  int watch_moves = 0;
+  int watch_commit_moves = 0;
+  int watch_commit_drops = 0;
+
+  task automatic watch_offsets();
+    mask_t mask_before;
+    int    offset_before[NUM_PHASES];
+    bit    activating;
+    bit    period_kept;
+    int    step;
+    forever begin
+      @(posedge clk iff pwm.wrap);
+      activating  = cfg.activate;
+      period_kept = !activating || cfg.next_period == cfg.active.period;
+      mask_before = phases.mask;
+      for (int p = 0; p < NUM_PHASES; p++) offset_before[p] = int'(phases.offset[p]);
+      @(negedge clk);
+      if (!watch_on || !period_kept || (phases.mask & ~mask_before) != '0) continue;
+      if (activating && phases.mask != mask_before) watch_commit_drops++;
+      step = int'(cfg.active.period) / 128 + 1;
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        int change;
+        if (!mask_before[p] || !phases.mask[p]) continue;
+        change = int'(phases.offset[p]) - offset_before[p];
+        if (change != 0) begin
+          watch_moves++;
+          if (activating) watch_commit_moves++;
+        end
+        expect_true(change <= step && change >= -step, $sformatf(
+                    "phase %0d offset %0d to %0d on one edge%s",
+                    p,
+                    offset_before[p],
+                    phases.offset[p],
+                    activating ? " that activates a commit" : ""
+                    ));
+      end
+    end
+  endtask
+
+  // Commits that keep PERIOD 1500 while offsets move: the first two frames
+  // after a drop, then one every other frame while the drops that wait for
+  // them land with the activation. A commit to PERIOD 1000 then loads every
+  // target at once.
+  task automatic t_offset_commit();
+    cfg_t c;
+    int   wait_frames;
+    budget = 600000;
+    if (NUM_PHASES < 3) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd1;
+    c.min_phases = 4'(NUM_PHASES - 1);
+    c.add_th = 14'h1FFF;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd1;
+    do_commit(c);
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 100;
+    fork
+      watch_offsets();
+    join_none
+    watch_on = 1'b1;
+    set_run(1'b1);
+
+    // One drop, and a reference change two frames into the move
+    wait_frames = 0;
+    while (phases.mask == BUILT && wait_frames < 20) begin
+      @(posedge clk iff pwm.wrap);
+      @(negedge clk);
+      wait_frames++;
+    end
+    expect_true(phases.mask != BUILT, "no phase was dropped");
+    @(posedge clk iff pwm.wrap);
+    c.vref_target = c.vref_target + 1'b1;
+    do_commit(c);
+    expect_true(watch_commit_moves > 0, "no offset moved on the activating edge");
+    expect_true(!offsets_even(), "the move ended on the activating edge");
+
+    // Drops landing on activating edges, down to two phases
+    c.min_phases = 4'd2;
+    for (int round = 0; round < 12; round++) begin
+      c.vref_target = c.vref_target + 1'b1;
+      do_commit(c);
+    end
+    expect_true(watch_commit_drops > 0, "no drop landed on an activating edge");
+
+    // PHASE_EN that removes the lowest active phase, with the same PERIOD
+    c.phase_en = 8'(phases.mask & (phases.mask - 1'b1));
+    do_commit(c);
+    frames(6);
+
+    // A new PERIOD loads every target
+    c.period = 11'd1000;
+    do_commit(c);
+    expect_offsets_even("after the change to PERIOD 1000");
+    watch_on = 1'b0;
+    $display("offset_commit: %0d phase moves, %0d on activating edges, %0d drops on activations",
+             watch_moves, watch_commit_moves, watch_commit_drops);
+  endtask
+
+  // A shed of phase 0 at PERIOD 1500 moves every other phase earlier by up to
+  // PERIOD/128 + 1 a frame. Each of them must still complete a cycle average
+  // every frame, and a reseed taken during the moves must clear.
+  task automatic t_avg_move();
+    cfg_t c;
+    int wait_frames;
+    int averages[NUM_PHASES];
+    budget = 400000;
+    if (NUM_PHASES < 2) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.shed_count = 8'd4;
+    c.avg_shift = 3'd2;
+    do_commit(c);
+    noise = 0;
+    ripple = 0;
+    drop_permille = 0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 120 + 8 * p;
+    reports_on   = 1'b1;
+    report_every = 60;
+    set_run(1'b1);
+    frames(4);
+    trunc_mode[0] = 1;
+    wait_frames   = 0;
+    while (!phases.shed[0] && wait_frames < 6) begin
+      @(posedge clk iff pwm.wrap);
+      @(negedge clk);
+      wait_frames++;
+    end
+    trunc_mode[0] = 0;
+    expect_true(phases.shed[0], "phase 0 was not shed");
+
+    // Fourteen frames of moves, with a load-step request after three
+    for (int p = 0; p < NUM_PHASES; p++) averages[p] = 0;
+    for (int k = 0; k < 14 * 1500; k++) begin
+      if (k == 3 * 1500) add_all_req = 1'b1;
+      @(negedge clk);
+      for (int p = 0; p < NUM_PHASES; p++) if (dut.newest_valid[p]) averages[p]++;
+    end
+    expect_true(phases.offset[1] != '0, $sformatf(
+                "phase 1 reached its target at %0d too early for the test", phases.offset[1]));
+    for (int p = 1; p < NUM_PHASES; p++) begin
+      int value;
+      value = int'($signed(stat.avg[p]));
+      expect_true(averages[p] >= 12, $sformatf(
+                  "phase %0d completed %0d cycle averages in 14 frames of moves", p, averages[p]));
+      expect_true(!dut.reseed[p], $sformatf("phase %0d reseed mark still set", p));
+      expect_true(value >= level[p] - 1 && value <= level[p], $sformatf(
+                  "phase %0d average %0d, its current %0d", p, value, level[p]));
+    end
+    $display("avg_move: phase 1 completed %0d cycle averages while moving to offset %0d",
+             averages[1], phases.offset[1]);
+  endtask
+
+  // After a load step every phase takes its next cycle average whole, and the
+  // runs wait for it, so a stale low average cannot drop a phase
+  task automatic t_rejoin();
+    cfg_t c;
+    int   drops_after;
+    budget = 300000;
+    if (NUM_PHASES < 3) return;
+    c = cfg.active;
+    c.period = 11'd150;
+    c.auto_phase = 1'b1;
+    c.dwell = 8'd3;
+    c.min_phases = 4'd2;
+    c.add_th = 14'h1FFF;
+    c.drop_th = 14'd200;
+    c.avg_shift = 3'd4;
+    do_commit(c);
+    noise = 0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 20;
+    set_run(1'b1);
+    frames(6 * NUM_PHASES + 10);
+    expect_true(m_count == 2, $sformatf("light load left %0d phases", m_count));
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 230;
+    frames(2);
+    add_all_req = 1'b1;
+    frames(4);
+    expect_true(phases.mask == BUILT, $sformatf("mask %b after the fast add", phases.mask));
+    for (int p = 0; p < NUM_PHASES; p++)
+      expect_true(int'($signed(stat.avg[p])) >= 228 && int'($signed(stat.avg[p])) <= 232, $sformatf(
+                  "phase %0d average %0d after the load step, its cycles average 230",
+                  p,
+                  $signed(
+                      stat.avg[p]
+                  )
+                  ));
+    drops_after = 0;
+    for (int frame = 0; frame < 12; frame++) begin
+      mid_frame();
+      if (phases.mask != BUILT) drops_after++;
+    end
+    expect_true(drops_after == 0, $sformatf("a phase dropped at a mean above DROP_TH"));
+  endtask
+
   task automatic t_shed();
     cfg_t c;
     budget = 150000;
@@ -1686,6 +1999,10 @@ module tb_phase_env
       "shed_clear":       t_shed_clear();
       "commit":           t_commit();
       "offsets":          t_offsets();
+      "offset_move":      t_offset_move();
+      "offset_commit":    t_offset_commit();
+      "avg_move":         t_avg_move();
+      "rejoin":           t_rejoin();
       "reset":            t_reset();
       "random":           t_random();
       "rand_init":        t_rand_init();
