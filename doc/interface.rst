@@ -165,7 +165,7 @@ offset   name          fields                                                   
 0x094    HICCUP        [15:0] HICCUP_TIME, units of 256 clocks; [19:16] RETRY_MAX  1024, 3
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
 0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4)                   0x18
-0x0B8    DISCHARGE     [13:0] NEG_LIMIT, current                                   0
+0x0B8    DISCHARGE     [13:0] NEG_LIMIT, signed current                            0
 0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes;                 0, 0
                        [23:16] ERR_SCALE, reference codes per error LSB (Q4.4)
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
@@ -447,6 +447,11 @@ The on-time is computed from the duty command D and the phase's trim T in clock 
 2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
 3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
 4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
+5. A first pulse gives ``min(TON, max(MIN_ON, floor(TON / 2)))`` instead of the TON of steps 2 to 4, so a skipped pulse stays skipped. Both accumulators move as in steps 3 and 4, and the report, the truncation and every other user of the on-time see the shortened TON. A start in clock s gives a first pulse when the sequencer is in SOFT_START in clock s and the phase is idle in clock s.
+
+A phase is idle from reset, and from the clock after the edge on which it parks (see Inactive phases) or on which a kill ends its cycle with both enables low (see Kill), up to and including the clock of its next start. A phase in any part of a cycle, its low-side time included, is not idle.
+
+The first pulse is halved because an idle phase starts from zero inductor current. A full first pulse leaves its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 half the 15 A ripple of each phase is left over, and from a 0.72 V precharge the loop's answer to that rise took the rail about 30 mV low. The half pulse ends half a ripple up, and the first off-time brings the current down to the valley of the steady waveform.
 
 Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
@@ -462,7 +467,7 @@ A request in clock c whose cycle id equals the phase's current one forces ``hs_o
 Kill
 ~~~~
 
-A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP and the release brake, an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
+A kill from the sequencer forces every ``hs_on`` low from the next clock. It has two kinds. With the cutting kind (UVP, OCP, the saturation fault, and an OVP fault whose discharge has ended) ``ls_on`` goes low with it, so every phase is idle from the clock after the kill reaches it. With the discharging kind (an OVP fault until its discharge ends, and the release brake) an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
 
 Reports
 ~~~~~~~
@@ -550,7 +555,7 @@ On the reference board of the load-step section under a 12 A load, with FF_EN se
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
-The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
+The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload, and the first pulse of every idle phase in soft start is halved (see Cycle). In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
@@ -684,9 +689,25 @@ Protections act in soft start and run:
 - OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``, acting at the end of the clock in which the last sample is on the lane;
 - saturation fault: requested by phase management.
 
-A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
+A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED, except that an OVP discharge ends as given below. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
 
 ``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+
+OVP discharge
+~~~~~~~~~~~~~
+
+An OVP fault that acts in clock f asserts the discharging kill from clock f + 1, so the active phases hold their low sides on and discharge the output. Held for long, the low sides and the output capacitor form a tank that rings the output below 0 V (to -0.515 V after an OVP at 0.75 V and 6 A on the reference board). The discharge therefore ends, and the kill turns to the cutting kind, on the edge that ends the first clock d >= f + 1 in which the state is FAULT_WAIT or LATCHED and either of these holds:
+
+- an accepted error sample whose valid came in clock d - 1 has ``e >= max(-255, -floor(VREF_TARGET / 4))``;
+- a current sample of a phase in the active mask of clock d is on its lane in clock d, is not a drop marker, and has ``x <= NEG_LIMIT``, both as signed numbers.
+
+The settings are those active in clock d. Every sample counts, blanked, on-time and off-time alike, and a single sample is enough, because an early end only leaves the output higher. From clock d + 1 every phase has both enables low, and the cutting kind holds until the state leaves FAULT_WAIT or LATCHED. A discharge that has not ended by then stops with the kill, and the phases park as given under Inactive phases.
+
+The reference is zero in FAULT_WAIT and LATCHED, so an error sample there reads ``-Vout`` in error LSB, four reference codes each. The first condition says that the output is at or below VREF_TARGET. The lowest code, -256, only says that the output is at 0.511 V or above, so it never ends a discharge, and for a target of 1024 codes or more the error sample ends it only once the output is below about 0.51 V. The current condition normally acts first.
+
+NEG_LIMIT is the current at which every low side lets go. With its reset value 0 the discharge ends at the first sample at or below zero, so the low sides only take the inductor currents down to zero and the output cannot ring below 0 V, while the load takes the rest of an overvoltage down. The recommended -400 (-10 A per phase at 25 mA per code) lets the low sides bring an overvoltage back towards the target. For example, six phases that start at the OVP level of 0.878 V from no current reach -10 A each near 0.79 V, and the body diodes take the reversed currents back to zero within a few tens of clocks, lowering the output by about 15 mV more at 5 V in. A phase reaches about -20 A only when the output has rung down to 0 V, so the limit acts well before.
+
+The release brake is not ended by these conditions. It keeps the discharging kind until its own release (see Release brake), and outside FAULT_WAIT and LATCHED no sample ends a discharge. A fault while the brake is engaged takes the kill over with its own kind, and an OVP fault then discharges and ends as above.
 
 Release brake
 ~~~~~~~~~~~~~
@@ -776,6 +797,7 @@ HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
+NEG_LIMIT       -400 (-10 A)                            -400
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
