@@ -447,11 +447,11 @@ The on-time is computed from the duty command D and the phase's trim T in clock 
 2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
 3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
 4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
-5. A first pulse gives ``min(TON, max(MIN_ON, floor(TON / 2)))`` instead of the TON of steps 2 to 4, so a skipped pulse stays skipped. Both accumulators move as in steps 3 and 4, and the report, the truncation and every other user of the on-time see the shortened TON. A start in clock s gives a first pulse when the sequencer is in SOFT_START in clock s and the phase is idle in clock s.
+5. A first pulse gives ``min(TON, max(MIN_ON, floor(TON / 2) - floor(TON / 16)))`` instead of the TON of steps 2 to 4, and a second pulse gives ``min(UB, TON + floor(TON / 8))``, so a skipped pulse stays skipped in both. Both accumulators move as in steps 3 and 4, and the report, the truncation and every other user of the on-time see the changed TON. A start in clock s gives a first pulse when the sequencer is in SOFT_START in clock s and the phase is idle in clock s. The next start of the same phase gives a second pulse when the phase has not been idle since the first pulse, whatever the sequencer state.
 
 A phase is idle from reset, and from the clock after the edge on which it parks (see Inactive phases) or on which a kill ends its cycle with both enables low (see Kill), up to and including the clock of its next start. A phase in any part of a cycle, its low-side time included, is not idle.
 
-The first pulse is halved because an idle phase starts from zero inductor current. A full first pulse leaves its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 half the 15 A ripple of each phase is left over, and from a 0.72 V precharge the loop's answer to that rise took the rail about 30 mV low. The half pulse ends half a ripple up, and the first off-time brings the current down to the valley of the steady waveform.
+An idle phase starts from zero inductor current, so a full first pulse would leave its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 it is half of the 15 A ripple of each phase. A half pulse ends at the peak of the steady waveform and leaves no offset, but the output still takes the charge of each phase's first half ripple while the phases after it have not started. The first pulse is therefore a sixteenth of TON shorter than half, which gives the current a small negative offset for one period, and the second pulse, an eighth longer, takes the offset away again. In a lossless model of the reference board at fixed duty (six phases, 0.72 V, 12 V in, PERIOD 1500) a full first pulse rings the output by 290 mV, a half pulse by 50 mV, and this pair rises by 28 mV and falls 5 mV below the start.
 
 Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
@@ -555,7 +555,7 @@ On the reference board of the load-step section under a 12 A load, with FF_EN se
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
-The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload, and the first pulse of every idle phase in soft start is halved (see Cycle). In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
+The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload, and the first two pulses of every phase that starts from idle in soft start are shaped to start its current without a surplus (see Cycle). In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
