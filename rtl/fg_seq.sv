@@ -238,6 +238,44 @@ module fg_seq
   end
 
   // -------------------------------------------------------------------------
+  // End of the OVP discharge
+  // -------------------------------------------------------------------------
+
+  // The reference is zero while stopped, so a sample reads -Vout in steps of four reference
+  // codes. The lowest code only says the output is above the converter's range, so the level
+  // stops one above it.
+  localparam int ERR_TOP = 2 ** (VERR_W - 1) - 1;
+  localparam int QUARTER_W = VREF_W - 2;
+
+  logic        [ QUARTER_W-1:0] target_quarter;
+  logic signed [ ERR_CMP_W-1:0] back_level;
+  logic                         back_at_target;
+  logic signed [     CMP_W-1:0] neg_limit;
+  logic        [NUM_PHASES-1:0] neg_hit;
+  logic                         discharge_end;
+
+  assign target_quarter = cfg.active.vref_target[VREF_W-1:2];
+  always_comb begin
+    if (target_quarter > QUARTER_W'(ERR_TOP)) begin
+      back_level = -$signed(ERR_CMP_W'(ERR_TOP));
+    end else begin
+      back_level = -$signed(ERR_CMP_W'(target_quarter));
+    end
+  end
+  assign back_at_target = loop.err_valid && err >= back_level;
+
+  assign neg_limit = CMP_W'($signed(cfg.active.neg_limit));
+
+  for (genvar p = 0; p < NUM_PHASES; p++) begin : g_neg
+    localparam int L = p / LANE_PHASES;
+
+    assign neg_hit[p] = lane.valid[L] && (lane.phase[L] == PHASE_IDX_W'(p))
+                     && phases.mask[p] && CMP_W'(lane_current[L]) <= neg_limit;
+  end
+
+  assign discharge_end = back_at_target || (|neg_hit);
+
+  // -------------------------------------------------------------------------
   // State machine
   // -------------------------------------------------------------------------
 
@@ -320,6 +358,8 @@ module fg_seq
       kill_q <= brake_d ? KILL_LS_TIME : KILL_NONE;
     end else if (!stopped) begin
       kill_q <= fault_now[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
+    end else if (kill_q == KILL_LS_TIME && discharge_end) begin
+      kill_q <= KILL_LS_OFF;
     end
   end
 

@@ -43,6 +43,21 @@ module fg_seq_checker
   assert property (state == SEQ_OFF || state == SEQ_PREBIAS |-> kill == KILL_NONE)
   else $error("kill %0d in state %0d", kill, state);
 
+  // An ended OVP discharge stays ended until the state leaves the fault
+  logic faulted;
+
+  assign faulted = (state == SEQ_FAULT_WAIT) || (state == SEQ_LATCHED);
+
+  a_discharge_ended :
+  assert property ($past(
+      rst_n
+  ) && faulted && $past(
+      faulted
+  ) && $past(
+      kill
+  ) == KILL_LS_OFF |-> kill == KILL_LS_OFF)
+  else $error("discharge resumed in state %0d", state);
+
   a_vref_zero :
   assert property (stopped |-> vref == '0)
   else $error("reference %0d while stopped", vref);
@@ -80,6 +95,15 @@ module fg_seq_checker
 
   c_kill_low_off :
   cover property (kill == KILL_LS_OFF);
+
+  c_discharge_end :
+  cover property ($past(
+      rst_n
+  ) && faulted && $past(
+      faulted
+  ) && $past(
+      kill
+  ) == KILL_LS_TIME && kill == KILL_LS_OFF);
 
   c_brake_release :
   cover property ($past(rst_n) && $fell(brake) && state == SEQ_RUN);

@@ -76,6 +76,9 @@ module tb_seq_env
   int     on_pct = 50;
   int     blank_pct = 20;
 
+  int     drop_pct = 0;
+  bit     mask_random = 1'b0;
+
   bit     sat_req = 1'b0;
   int     sat_pct = 0;  // random saturation pulses, per mille per clock
 
@@ -147,9 +150,13 @@ module tb_seq_env
           lane.tag[l].blanked = lane.tag[l].on && ($urandom_range(99) < blank_pct);
           lane.current[l] = CUR_W
               '(clamp(level[p] + int'($urandom_range(2 * cur_noise)) - cur_noise, CUR_LO, CUR_HI));
+        end else if (p < NUM_PHASES && rst_n && $urandom_range(99) < drop_pct) begin
+          lane.drop[l] = 1'b1;
+          lane.current[l] = CUR_W'(level[p]);
         end
       end
 
+      if (mask_random && $urandom_range(99) == 0) phases.mask = NUM_PHASES'($urandom);
       phases.sat_fault = sat_req || (rst_n && $urandom_range(999) < sat_pct);
       sat_req = 1'b0;
     end
@@ -172,13 +179,15 @@ module tb_seq_env
   int m_peak, m_quiet, m_age;
 
   // What the tests look at
-  int fault_count    [FAULT_KINDS];
-  int state_visits   [          8];
+  int fault_count     [FAULT_KINDS];
+  int state_visits    [          8];
   int restarts;
   int pgood_rises;
   int brakes;
   int brake_releases;
   int brake_timeouts;
+  int ends_by_error;
+  int ends_by_current;
 
   function automatic int debounce(input int count);
     return (count == 0) ? 1 : count;
@@ -249,7 +258,8 @@ module tb_seq_env
   task automatic model_step();
     cfg_t c;
     bit en, protect, in_run, err_valid, ovp_hit, uvp_hit, in_window, start_ok, wait_done;
-    bit release_hit, brake_next;
+    bit release_hit, brake_next, end_by_error, end_by_current;
+    int back_level;
     int taper_next, prebias_top, aim;
     bit [FAULT_KINDS-1:0] faults;
     bit ocp_trip[NUM_PHASES];
@@ -342,11 +352,33 @@ module tb_seq_env
     end
     if (err_valid && (!m_brake || err < m_peak)) m_peak = err;
 
+    // End of an OVP discharge: an error sample at or below the target, read against the zero
+    // reference and never from the lowest code, or a current sample at or below NEG_LIMIT
+    back_level = -(int'(c.vref_target) / 4);
+    if (back_level < -255) back_level = -255;
+    end_by_error   = err_valid && err >= back_level;
+    end_by_current = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      int l;
+      l = p / LANE_PHASES;
+      if (lane.valid[l] && !lane.drop[l] && int'(lane.phase[l]) == p && phases.mask[p] &&
+          int'($signed(
+              lane.current[l]
+          )) <= int'($signed(
+              c.neg_limit
+          )))
+        end_by_current = 1'b1;
+    end
+
     // Kill, retries and hiccup timer
     if (next != SEQ_FAULT_WAIT && next != SEQ_LATCHED) begin
       m_kill = brake_next ? KILL_LS_TIME : KILL_NONE;
     end else if (m_state != SEQ_FAULT_WAIT && m_state != SEQ_LATCHED) begin
       m_kill = faults[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
+    end else if (m_kill == KILL_LS_TIME && (end_by_error || end_by_current)) begin
+      m_kill = KILL_LS_OFF;
+      if (end_by_error) ends_by_error++;
+      if (end_by_current) ends_by_current++;
     end
     m_brake = brake_next;
     if (next == SEQ_OFF) m_retry = 0;
@@ -803,6 +835,7 @@ module tb_seq_env
     cfg_t c;
     int   engaged;
     budget = 200000;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
     c = cfg.active;
     c.ss_interval = 16'd2;
     c.release_th = 8'd20;
@@ -1018,8 +1051,15 @@ module tb_seq_env
       c.release_th = ($urandom_range(3) == 0) ? 8'd0 : 8'($urandom_range(1, 60));
       c.ss_taper = 1'($urandom);
       c.pre_track = 1'($urandom);
+      c.neg_limit = 14'(int'($urandom_range(0, 2 * CUR_HI)) - CUR_HI);
       set_cfg(c);
-      for (int p = 0; p < NUM_PHASES; p++) level[p] = int'($urandom_range(0, CUR_HI));
+      for (int p = 0; p < NUM_PHASES; p++) begin
+        level[p] = ($urandom_range(3) == 0) ? -int'($urandom_range(0, CUR_HI)) :
+            int'($urandom_range(0, CUR_HI));
+      end
+      drop_pct = int'($urandom_range(0, 10));
+      mask_random = 1'($urandom);
+      if (!mask_random) phases.mask = '1;
       vout = int'($urandom_range(0, 400));
       track = 1'($urandom);
       err_offset = int'($urandom_range(0, 40)) - 20;
@@ -1036,6 +1076,151 @@ module tb_seq_env
     t_random_rounds(100);
     expect_true(fault_count[FAULT_OVP] + fault_count[FAULT_UVP] + fault_count[FAULT_OCP] > 0,
                 "no fault raised");
+    expect_true(ends_by_error + ends_by_current > 0, "no OVP discharge ended");
+  endtask
+
+  // Force an OVP from run and wait for the discharge
+  task automatic ovp_from_run(input seq_state_e stop);
+    track = 1'b1;
+    err_offset = 0;
+    err_noise = 0;
+    err_force = 2;
+    err_value = -100;
+    wait_state(stop, 200);
+    expect_true(m_kill == KILL_LS_TIME, "OVP did not start a discharge");
+    vout  = 1000;
+    track = 1'b0;
+  endtask
+
+  // The OVP discharge ends at the target on an error sample, or at NEG_LIMIT on a current
+  // sample of an active phase, and holds otherwise
+  task automatic t_discharge();
+    cfg_t c;
+    int   first_phase;
+    budget = 400000;
+    err_gap = 16;
+    first_phase = NUM_PHASES - 1;
+    c = cfg.active;
+    c.ss_interval = 16'd1;
+    c.vdeb = 4'd2;
+    c.hiccup_time = 16'd4;
+    c.retry_max = 4'd2;
+    c.neg_limit = 14'(-100);
+    set_cfg(c);
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
+
+    // A target above the error range: the lowest code never ends it, one above does
+    c.vref_target = 12'd1200;
+    set_cfg(c);
+    track = 1'b1;
+    start_up(1200);
+    ovp_from_run(SEQ_FAULT_WAIT);
+    track = 1'b0;
+    vout  = 1100;
+    clocks(200);
+    expect_true(m_kill == KILL_LS_TIME && ends_by_error == 0, "discharge ended on the lowest code");
+    vout = 255;
+    clocks(40);
+    expect_true(m_kill == KILL_LS_OFF && ends_by_error == 1, "discharge held at -255");
+    cfg.enable = 1'b0;
+    clocks(3);
+
+    // A target inside the range: one code above it holds, the target ends it
+    c.vref_target = 12'd300;
+    set_cfg(c);
+    track = 1'b1;
+    start_up(300);
+    ovp_from_run(SEQ_FAULT_WAIT);
+    track = 1'b0;
+    vout  = 76;
+    clocks(200);
+    expect_true(m_kill == KILL_LS_TIME, "discharge ended above the target");
+    vout = 75;
+    clocks(40);
+    expect_true(m_kill == KILL_LS_OFF && ends_by_error == 2, "discharge held at the target");
+
+    // Not ended, it stops with the restart
+    wait_state(SEQ_RUN, 20000);
+    track = 1'b1;
+    ovp_from_run(SEQ_FAULT_WAIT);
+    track = 1'b0;
+    vout  = 1000;
+    wait_state(SEQ_PREBIAS, 1100);
+    expect_true(m_kill == KILL_NONE, "kill held into pre-bias");
+    cfg.enable = 1'b0;
+    clocks(3);
+
+    // Current samples: out of the mask and drop markers do not count, an active phase does
+    track = 1'b1;
+    start_up(300);
+    ovp_from_run(SEQ_FAULT_WAIT);
+    track = 1'b0;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = -300;
+    valid_pct = 0;
+    drop_pct  = 100;
+    clocks(100);
+    expect_true(m_kill == KILL_LS_TIME && ends_by_current == 0, "ended by a drop marker");
+    valid_pct = 90;
+    drop_pct = 0;
+    phases.mask = '0;
+    clocks(100);
+    expect_true(m_kill == KILL_LS_TIME && ends_by_current == 0, "ended by an inactive phase");
+    phases.mask[first_phase] = 1'b1;
+    clocks(20);
+    expect_true(m_kill == KILL_LS_OFF && ends_by_current == 1, "held past NEG_LIMIT");
+    phases.mask = '1;
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
+    cfg.enable = 1'b0;
+    clocks(3);
+
+    // The limit is signed and inclusive
+    c.neg_limit = 14'(40);
+    set_cfg(c);
+    track = 1'b1;
+    start_up(300);
+    ovp_from_run(SEQ_FAULT_WAIT);
+    track = 1'b0;
+    cur_noise = 0;
+    level[0] = 41;
+    clocks(100);
+    expect_true(m_kill == KILL_LS_TIME, "ended above a positive limit");
+    level[0] = 40;
+    clocks(20);
+    expect_true(m_kill == KILL_LS_OFF && ends_by_current == 2, "held at a positive limit");
+    level[0]   = 50;
+    cur_noise  = 4;
+    cfg.enable = 1'b0;
+    clocks(3);
+
+    // LATCHED ends the same way
+    c.retry_max = 4'd0;
+    c.neg_limit = 14'(-100);
+    set_cfg(c);
+    track = 1'b1;
+    start_up(300);
+    ovp_from_run(SEQ_LATCHED);
+    track = 1'b0;
+    vout  = 10;
+    clocks(60);
+    expect_true(m_kill == KILL_LS_OFF && ends_by_error == 3, "latched discharge held");
+    cfg.enable = 1'b0;
+    clocks(3);
+
+    // The brake keeps its kill past both conditions
+    c.retry_max  = 4'd2;
+    c.release_th = 8'd20;
+    set_cfg(c);
+    track = 1'b1;
+    start_up(300);
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = -300;
+    send_error(-5);
+    send_error(-30);
+    expect_true(m_brake && m_kill == KILL_LS_TIME, "brake not engaged");
+    send_error(-30);
+    expect_true(m_brake && m_kill == KILL_LS_TIME, "brake ended by a discharge condition");
+    send_error(0);
+    expect_true(!m_brake && m_kill == KILL_NONE, "brake not released");
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
   endtask
 
   // Starts from whatever the flops hold; every output must be known after reset
@@ -1083,6 +1268,8 @@ module tb_seq_env
     brakes = 0;
     brake_releases = 0;
     brake_timeouts = 0;
+    ends_by_error = 0;
+    ends_by_current = 0;
     do_reset(4);
     clocks(5);
 
@@ -1100,6 +1287,7 @@ module tb_seq_env
       "brake":       t_brake();
       "taper":       t_taper();
       "pretrack":    t_pretrack();
+      "discharge":   t_discharge();
       "rand_init":   t_rand_init();
       default:       report_error($sformatf("unknown test %s", test_name));
     endcase
