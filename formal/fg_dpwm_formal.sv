@@ -14,6 +14,7 @@ module fg_dpwm_formal
     input  logic  [         NUM_PHASES-1:0] req,
     input  logic  [   NUM_PHASES*CYC_W-1:0] req_cycs,
     input  logic                            run,
+    input  logic                            soft_start,
     input  logic                            ready,
     input  kill_e                           kill,
     output logic  [         NUM_PHASES-1:0] hs_on,
@@ -35,6 +36,7 @@ module fg_dpwm_formal
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
+  assign seq_bus.state = soft_start ? SEQ_SOFT_START : SEQ_RUN;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_flat
     assign phase_bus.offset[p] = offsets[p*PERIOD_W+:PERIOD_W];

@@ -52,6 +52,7 @@ module fg_dpwm
         .hit         (master == phases.offset[p]),
         .enable      (phases.mask[p] && seq.run && loop.ready),
         .in_mask     (phases.mask[p]),
+        .soft_start  (seq.state == SEQ_SOFT_START),
         .kill        (seq.kill),
         .duty        (loop.duty),
         .trim        (phases.trim[p]),

@@ -13,6 +13,7 @@ module fg_dpwm_phase
     input logic  hit,
     input logic  enable,
     input logic  in_mask,
+    input logic  soft_start,
     input kill_e kill,
 
     // Cycle inputs, sampled in the start clock
@@ -77,9 +78,11 @@ module fg_dpwm_phase
 
   // Shadow of the cycle
   logic signed [SUM_W-1:0] sum_l;
-  logic [PERIOD_W-1:0] period_l;
+  logic [PERIOD_W-1:0] scale_l;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The first dead time is timed from the live setting at the start, the copy serves the checker
+  // The product uses the scaled period and the first dead time is timed from the live setting at
+  // the start, so these copies serve the checker
+  logic [PERIOD_W-1:0] period_l;
   logic [DT_W-1:0] dt_lh_l;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DT_W-1:0] dt_hl_l;
@@ -102,6 +105,26 @@ module fg_dpwm_phase
   logic [DT_W-1:0] dt_hl_c;
   logic signed [ROOM_W-1:0] room;
   logic [TON_W-1:0] ub_c;
+
+  // First and second pulse from idle in soft start. An idle phase starts from zero current,
+  // so a full first pulse would leave its current half a ripple high and charge the output.
+  // We scale the period of the product instead of the on-time to keep the clamp stage short.
+  logic first_start;
+  logic second_start;
+  logic first_l;
+  logic [PERIOD_W-1:0] scale_c;
+
+  always_comb begin
+    first_start  = soft_start && state == S_IDLE;
+    second_start = first_l && state != S_IDLE;
+    if (first_start) begin
+      scale_c = (period >> 1) - (period >> 4);
+    end else if (second_start) begin
+      scale_c = period + (period >> 3);
+    end else begin
+      scale_c = period;
+    end
+  end
 
   always_comb begin
     dt_lh_c = (dt_lh < DT_W'(DT_MIN)) ? DT_W'(DT_MIN) : dt_lh;
@@ -275,6 +298,8 @@ module fg_dpwm_phase
     if (!rst_n) begin
       sum_l <= '0;
       period_l <= '0;
+      scale_l <= '0;
+      first_l <= 1'b0;
       dt_lh_l <= DT_W'(DT_MIN);
       dt_hl_l <= DT_W'(DT_MIN);
       min_on_l <= '0;
@@ -283,6 +308,8 @@ module fg_dpwm_phase
     end else if (start) begin
       sum_l <= $signed({2'b00, duty}) + SUM_W'(trim);
       period_l <= period;
+      scale_l <= scale_c;
+      first_l <= first_start;
       dt_lh_l <= dt_lh_c;
       dt_hl_l <= dt_hl_c;
       min_on_l <= min_on;
@@ -308,7 +335,7 @@ module fg_dpwm_phase
       ton_valid <= stage2;
       if (stage1) begin
         skip <= (sum_l <= 0);
-        y <= Y_W'((PRODUCT_W'(sum_l[SUM_W-2:0]) * PRODUCT_W'(period_l)) >> Q4_SHIFT);
+        y <= Y_W'((PRODUCT_W'(sum_l[SUM_W-2:0]) * PRODUCT_W'(scale_l)) >> Q4_SHIFT);
       end
       if (stage2) begin
         ton <= ton_next;

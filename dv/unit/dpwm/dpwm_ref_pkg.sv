@@ -45,12 +45,14 @@ package dpwm_ref_pkg;
     int in_duty;
     bit in_run;
     bit in_ready;
+    bit in_soft_start;
     kill_e in_kill;
     timing_t in_timing;
 
     // Phase state
     bit started[];
     bit idle[];
+    bit first[];
     bit pend[];
     int cyc[];
     int dither[];
@@ -96,6 +98,8 @@ package dpwm_ref_pkg;
     int n_park;
     int n_early_cut;
     int n_defer_held;
+    int n_first;
+    int n_second;
 
     function new(int phases);
       n = phases;
@@ -106,6 +110,7 @@ package dpwm_ref_pkg;
       in_req_cyc = new[n];
       started = new[n];
       idle = new[n];
+      first = new[n];
       pend = new[n];
       cyc = new[n];
       dither = new[n];
@@ -136,6 +141,7 @@ package dpwm_ref_pkg;
       for (int p = 0; p < n; p++) begin
         started[p] = 0;
         idle[p] = 1;
+        first[p] = 0;
         pend[p] = 0;
         cyc[p] = 0;
         dither[p] = 0;
@@ -206,9 +212,21 @@ package dpwm_ref_pkg;
       int low;
       int high;
       int frac;
+      int scale;
       tm = in_timing;
       if (tm.dt_lh < DT_MIN) tm.dt_lh = DT_MIN;
       if (tm.dt_hl < DT_MIN) tm.dt_hl = DT_MIN;
+
+      // First pulse from idle in soft start and the one after it
+      scale = tm.period;
+      if (in_soft_start && idle[p]) begin
+        scale = tm.period / 2 - tm.period / 16;
+        n_first++;
+      end else if (first[p] && !idle[p]) begin
+        scale = tm.period + tm.period / 8;
+        n_second++;
+      end
+      first[p] = in_soft_start && idle[p];
 
       cyc[p] = (cyc[p] + 1) % 16;
       started[p] = 1;
@@ -219,7 +237,7 @@ package dpwm_ref_pkg;
       ub[p] = on_bound(tm);
       n_starts++;
 
-      y = raw_ton_q4(in_duty, in_trim[p], tm.period);
+      y = raw_ton_q4(in_duty, in_trim[p], scale);
       low = 16 * tm.min_on;
       high = 16 * ub[p];
       if (y < 0) begin

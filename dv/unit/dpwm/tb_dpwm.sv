@@ -49,6 +49,7 @@ module tb_dpwm;
   logic [NUM_PHASES-1:0] req;
   logic [CYC_W-1:0] req_cyc[NUM_PHASES];
   logic run;
+  logic soft_start;
   logic ready;
   kill_e kill;
 
@@ -59,6 +60,7 @@ module tb_dpwm;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
+  assign seq_bus.state = soft_start ? SEQ_SOFT_START : SEQ_RUN;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_drive
     assign phase_bus.offset[p] = offset[p];
@@ -170,6 +172,7 @@ module tb_dpwm;
     model.in_duty = int'(duty);
     model.in_run = run;
     model.in_ready = ready;
+    model.in_soft_start = soft_start;
     model.in_kill = kill;
     model.in_timing.period = int'(active.period);
     model.in_timing.dt_lh = int'(active.dt_lh);
@@ -319,11 +322,12 @@ module tb_dpwm;
   endtask
 
   task automatic quiet_inputs();
-    req   = '0;
-    kill  = KILL_NONE;
-    run   = 1'b0;
+    req = '0;
+    kill = KILL_NONE;
+    run = 1'b0;
+    soft_start = 1'b0;
     ready = 1'b1;
-    duty  = '0;
+    duty = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       trim[p] = '0;
       req_cyc[p] = '0;
@@ -640,6 +644,7 @@ module tb_dpwm;
           duty = random_duty();
           if ($urandom_range(0, 9) == 0) run = ($urandom_range(0, 7) != 0);
           if ($urandom_range(0, 19) == 0) ready = ($urandom_range(0, 3) != 0);
+          if ($urandom_range(0, 9) == 0) soft_start = 1'($urandom);
         end
       end
       begin : frames
@@ -654,8 +659,11 @@ module tb_dpwm;
     join_none
     kill_driver(300);
     disable fork;
-    run   = 1'b1;
+    run = 1'b1;
     ready = 1'b1;
+    soft_start = 1'b0;
+    if (model.n_first < 50 || model.n_second < 50)
+      fail($sformatf("first pulses %0d, second pulses %0d", model.n_first, model.n_second));
     if (kill_count[KILL_LS_OFF] < 50 || kill_count[KILL_LS_TIME] < 50 || model.n_kill_cut < 30)
     begin
       fail($sformatf(
@@ -665,6 +673,54 @@ module tb_dpwm;
            model.n_kill_cut
            ));
     end
+  endtask
+
+  // The first start of an idle phase in soft start scales the period of the product down to
+  // 7/16, its next start up to 9/8, and every other start uses the period itself
+  task automatic test_first_pulse();
+    int period;
+    int expected;
+    int got;
+    budget = 600_000;
+    for (int round = 0; round < 24; round++) begin
+      period = random_period();
+      set_now(make_cfg(period, 4, 4, 4, 8, period), '1);
+      duty = DUTY_W'($urandom_range(2000, 20000));
+      soft_start = (round % 4) != 3;
+      run = 1'b1;
+
+      // The first pulse of phase 0, worked out here from the command
+      do @(posedge clk); while (!pwm_bus.start[0]);
+      repeat (3) @(negedge clk);
+      expected = int'((longint'(duty) * (period / 2 - period / 16)) / 4096 / 16);
+      if (!soft_start) expected = int'((longint'(duty) * period) / 4096 / 16);
+      got = int'(pwm_bus.ton[0]);
+      if (expected < 4 ? (got != 0 && got != 4) : (got < expected || got > expected + 1)) begin
+        fail($sformatf(
+             "round %0d: first on-time %0d at PERIOD %0d and duty %0d, expected %0d",
+             round,
+             got,
+             period,
+             duty,
+             expected
+             ));
+      end
+      frames_wait(3);
+
+      // Idle again by a stop, a cutting kill or the mask
+      case (round % 3)
+        0: run = 1'b0;
+        1: kill = KILL_LS_OFF;
+        default: mask = '0;
+      endcase
+      frames_wait(2);
+      run  = 1'b0;
+      kill = KILL_NONE;
+      mask = '1;
+      clocks_wait($urandom_range(1, 50));
+    end
+    if (model.n_first < 60 || model.n_second < 60)
+      fail($sformatf("first pulses %0d, second pulses %0d", model.n_first, model.n_second));
   endtask
 
   task automatic test_inactive();
@@ -718,6 +774,7 @@ module tb_dpwm;
           clocks_wait($urandom_range(1, 150));
           duty = random_duty();
           trim[$urandom_range(0, NUM_PHASES-1)] = random_trim();
+          soft_start = 1'($urandom);
         end
       end
       begin : frames
@@ -970,6 +1027,7 @@ module tb_dpwm;
       "random_init": test_random_init();
       "early_end": test_early_end();
       "ready_gate": test_ready_gate();
+      "first_pulse": test_first_pulse();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
