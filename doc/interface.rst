@@ -706,7 +706,7 @@ The settings are those active in clock d. Every sample counts, blanked, on-time 
 
 The reference is zero in FAULT_WAIT and LATCHED, so an error sample there reads ``-Vout`` in error LSB, four reference codes each. The first condition says that the output is at or below VREF_TARGET. The lowest code, -256, only says that the output is at 0.511 V or above, so it never ends a discharge, and for a target of 1024 codes or more the error sample ends it only once the output is below about 0.51 V. The current condition normally acts first.
 
-NEG_LIMIT is the current at which every low side lets go. With its reset value 0 the discharge ends at the first sample at or below zero, so the low sides only take the inductor currents down to zero and the output cannot ring below 0 V, while the load takes the rest of an overvoltage down. The recommended -400 (-10 A per phase at 25 mA per code) lets the low sides bring an overvoltage back towards the target. For example, six phases that start at the OVP level of 0.878 V from no current reach -10 A each near 0.79 V, and the body diodes take the reversed currents back to zero within a few tens of clocks, lowering the output by about 15 mV more at 5 V in. A phase reaches about -20 A only when the output has rung down to 0 V, so the limit acts well before.
+NEG_LIMIT is the current at which every low side lets go. With its reset value 0 the discharge ends at the first sample at or below zero, so the low sides only take the inductor currents down to zero, the load takes the rest of an overvoltage down, and the output stays above 0 V. The limit must lie inside the range of the current sense, because a current below the sense floor reads as the floor. The sense of the reference board reads down to -3.2 A (-128 codes), and the recommended -100 (-2.5 A) leaves room for the offset trim. After the latched OVP of the top-level test ``hiccup_latch`` (0.75 V, 6 A, PERIOD 450, 12 V in) the phases then let go at -2.4 A within 300 clocks and the output stays at 0.75 V, where low sides held on rang it to -0.515 V. A phase of that board reaches about -20 A only when the output has rung down to 0 V, so any limit inside the sense range acts well before.
 
 The release brake is not ended by these conditions. It keeps the discharging kind until its own release (see Release brake), and outside FAULT_WAIT and LATCHED no sample ends a discharge. A fault while the brake is engaged takes the kill over with its own kind, and an OVP fault then discharges and ends as above.
 
@@ -798,7 +798,7 @@ HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
 PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
-NEG_LIMIT       -400 (-10 A)                            -400
+NEG_LIMIT       -100 (-2.5 A)                           -100
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
