@@ -118,7 +118,7 @@ module fg_dpwm_phase
     first_start  = soft_start && state == S_IDLE;
     second_start = first_l && state != S_IDLE;
     if (first_start) begin
-      scale_c = (period >> 1) - (period >> 4);
+      scale_c = (period >> 1) - (period >> 5);
     end else if (second_start) begin
       scale_c = period + (period >> 3);
     end else begin

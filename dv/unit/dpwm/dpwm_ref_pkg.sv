@@ -220,7 +220,7 @@ package dpwm_ref_pkg;
       // First pulse from idle in soft start and the one after it
       scale = tm.period;
       if (in_soft_start && idle[p]) begin
-        scale = tm.period / 2 - tm.period / 16;
+        scale = tm.period / 2 - tm.period / 32;
         n_first++;
       end else if (first[p] && !idle[p]) begin
         scale = tm.period + tm.period / 8;

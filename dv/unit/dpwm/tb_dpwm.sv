@@ -676,7 +676,7 @@ module tb_dpwm;
   endtask
 
   // The first start of an idle phase in soft start scales the period of the product down to
-  // 7/16, its next start up to 9/8, and every other start uses the period itself
+  // 15/32, its next start up to 9/8, and every other start uses the period itself
   task automatic test_first_pulse();
     int period;
     int expected;
@@ -692,7 +692,7 @@ module tb_dpwm;
       // The first pulse of phase 0, worked out here from the command
       do @(posedge clk); while (!pwm_bus.start[0]);
       repeat (3) @(negedge clk);
-      expected = int'((longint'(duty) * (period / 2 - period / 16)) / 4096 / 16);
+      expected = int'((longint'(duty) * (period / 2 - period / 32)) / 4096 / 16);
       if (!soft_start) expected = int'((longint'(duty) * period) / 4096 / 16);
       got = int'(pwm_bus.ton[0]);
       if (expected < 4 ? (got != 0 && got != 4) : (got < expected || got > expected + 1)) begin
