@@ -176,7 +176,7 @@ The start and release cases at the edges of the input and switching range found 
    * - DR-62
      - From 0.82 V unloaded at 5 V in and PERIOD 1500 the rail entered run 70 mV high, the nonlinear path held the command at zero, the output fell to 0.721 V and was still 18 mV high at the end of the window.
      - medium
-     - With PRE_TRACK the pre-bias ramp climbs to the output, up to the OVP level, and soft start ramps it down to the target.
+     - With PRE_TRACK the pre-bias ramp climbs to the output, up to the OVP level, and soft start ramps it down to the target. The rise before run that was left (0.9006 V against 0.8600 V) came from the first pulses of the phases and is fixed with DR-64, after which the highest Vout before run is 0.8439 V in both simulators.
      - Top-level ``start_1500_high``, sequencer unit test ``pretrack``.
    * - DR-63
      - A start that carries 3 A through soft start from 0.82 V at 5 V in and PERIOD 112 fell 27 mV below its level at the handover. The preload is the unloaded duty, and a loaded rail there needs about twice that.
@@ -186,13 +186,13 @@ The start and release cases at the edges of the input and switching range found 
    * - DR-64
      - From 0.72 V unloaded at 12 V in the soft start dips to 0.7003 V at PERIOD 900 and 0.6902 V at PERIOD 1500, against 0.705 V. Each phase starts its first pulse from zero current, and at 300 kHz half of its 15 A ripple is left as a surplus that the loop then overcorrects.
      - medium
-     - Not fixed. A half first pulse per phase brought the dips to 0.7063 V and 0.7001 V in a trial, but it changes the duty output and was withdrawn until the references can follow.
-     - A probe run only; no test of the suite covers this precharge at these periods yet.
+     - The first pulse of a phase that starts from idle in soft start uses ``floor(PERIOD / 2) - floor(PERIOD / 32)`` in its on-time product and the second pulse ``PERIOD + floor(PERIOD / 8)``, so the phase starts without the surplus and the short negative offset between the two takes back the charge of its first half ripple. A half first pulse alone left 0.699 V at PERIOD 1500. With the pair the lowest Vout in soft start is 0.7118 V to 0.7130 V at PERIOD 900 and 0.7075 V to 0.7085 V at PERIOD 1500 over seeds 1 to 3 in the simulator, and 0.7126 V and 0.7083 V under Verilator (seed 1).
+     - PWM unit test ``first_pulse`` and the random PWM tests, which toggle soft start. The two precharge starts ran through the top-level range test (``start_range`` at 0.72 V, 12 V in, unloaded), which no list carries yet.
    * - DR-65
      - After the latched OVP of ``hiccup_latch`` the output rings to -0.515 V, and with the recommended NL_EN the restart under 6 A kicks the command from e = +255 in soft start and latches on OVP.
      - low
-     - None in fg_seq, because a precharge below 0 V is outside the start bounds and the kick is the nonlinear path's. Passed to the loop.
-     - Top-level ``hiccup_latch``, listed as a known issue.
+     - The OVP discharge ends on the first error sample that shows the output at or below VREF_TARGET against the zero reference, or on the first current sample of an active phase at or below NEG_LIMIT (interface specification, OVP discharge). With the recommended NEG_LIMIT of -100 the phases let go about 300 clocks after the fault at -2.4 A, and with the reset value 0 sooner. In both cases the output stays near 0.75 V and every restart of the test reaches RUN. The release brake keeps its own ends.
+     - Top-level ``hiccup_latch`` (figures in both simulators, scoreboard pending the reference model), sequencer unit tests ``discharge``, ``discharge_eight``, ``discharge_one`` and ``random``.
 
 Review of the later changes
 ---------------------------
