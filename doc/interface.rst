@@ -702,7 +702,7 @@ An OVP fault that acts in clock f asserts the discharging kill from clock f + 1,
 - an accepted error sample whose valid came in clock d - 1 has ``e >= max(-255, -floor(VREF_TARGET / 4))``;
 - a current sample of a phase in the active mask of clock d is on its lane in clock d, is not a drop marker, and has ``x <= NEG_LIMIT``, both as signed numbers.
 
-The settings are those active in clock d. Every sample counts, blanked, on-time and off-time alike, and a single sample is enough, because an early end only leaves the output higher. From clock d + 1 every phase has both enables low, and the cutting kind holds until the state leaves FAULT_WAIT or LATCHED. A discharge that has not ended by then stops with the kill, and the phases park as given under Inactive phases.
+The settings are those active in clock d. Every sample counts, blanked, on-time and off-time alike, and a single sample is enough, because an early end only leaves the output higher. The kill is of the cutting kind from clock d + 1, so every phase has both enables low from clock d + 2, and that kind holds until the state leaves FAULT_WAIT or LATCHED. A discharge that has not ended by then stops with the kill, and the phases park as given under Inactive phases.
 
 The reference is zero in FAULT_WAIT and LATCHED, so an error sample there reads ``-Vout`` in error LSB, four reference codes each. The first condition says that the output is at or below VREF_TARGET. The lowest code, -256, only says that the output is at 0.511 V or above, so it never ends a discharge, and for a target of 1024 codes or more the error sample ends it only once the output is below about 0.51 V. The current condition normally acts first.
 
