@@ -456,19 +456,31 @@ An idle phase starts from zero inductor current, so a full first pulse would lea
 
 Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
-A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL.
+A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL, unless the cycle is held.
 
 In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and a kill clears it without counting a drop.
+
+Held cycles
+~~~~~~~~~~~
+
+A skipped cycle has no ``hs_on`` edge and needs no dead time. If it opened the low side anyway, a negative inductor current would flow through the high side's body diode and hold the switch node at Vin for both dead times, which at PERIOD 112 and 12 V in is about 0.86 V of average on a rail that is being lowered. A skipped cycle whose start comes from the low-side time therefore keeps the low side on. A start comes from the low-side time when ``ls_on`` is high in its clock s, which is true of every start except that of an idle phase. There are two cases:
+
+1. When ``D + T <= 0`` in clock s, the cycle is held from clock s + 1 and ``ls_on`` never falls.
+2. Otherwise, when TON is zero (skipped by step 3, or UB zero) and in clock s + 3 the phase is still in its DT_LH time and no kill is asserted, the cycle is held from clock s + 4. ``ls_on`` is low in clocks s + 1 to s + 3 and high from s + 4.
+
+A held cycle keeps ``ls_on`` high up to the end of its DT_HL time, after which its low-side time follows as usual. Apart from ``ls_on``, a held cycle runs exactly as the same cycle without the hold. Its report comes in clock r (c + 1 or s + 3 if it is ended early), its low-side time and MIN_OFF count from clock r + DT_HL as for any skipped pulse, so a start is deferred and a phase parks at the same clocks, and the cycle id, the accumulators and the first and second pulse marks change as they would. The start of an idle phase is never held, so a first pulse that is skipped raises ``ls_on`` at r + DT_HL. A second pulse that is skipped is held like any other.
+
+For example, with DT_LH = DT_HL = 4 and MIN_OFF = 8, a cycle started in clock 100 from the low-side time with ``D + T = 0`` has ``ls_on`` high in every clock, reports in clock 105, and allows the next start from clock 116. With D + T positive but TON zero from the low-duty accumulator, ``ls_on`` is low in clocks 101 to 103 only.
 
 Truncation
 ~~~~~~~~~~
 
-A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
+A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. In a held cycle a request cancels the would-be pulse and is reported in the same way, but ``ls_on`` stays high. A request in clock s + 1 or s + 2 ends the DT_LH time before s + 3, so the cycle is then held only under case 1 of Held cycles, while a request in clock s + 3 does not prevent case 2. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
 
 Kill
 ~~~~
 
-A kill from the sequencer forces every ``hs_on`` low from the next clock. It has two kinds. With the cutting kind (UVP, OCP, the saturation fault, and an OVP fault whose discharge has ended) ``ls_on`` goes low with it, so every phase is idle from the clock after the kill reaches it. With the discharging kind (an OVP fault until its discharge ends, and the release brake) an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
+A kill from the sequencer forces every ``hs_on`` low from the next clock. It has two kinds. With the cutting kind (UVP, OCP, the saturation fault, and an OVP fault whose discharge has ended) ``ls_on`` goes low with it, so every phase is idle from the clock after the kill reaches it. With the discharging kind (an OVP fault until its discharge ends, and the release brake) an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. A held cycle meets a kill in clock c as the low-side time does. A cutting kill, and a discharging kill of a phase outside the active mask, take both enables low from c + 1, and the phase is idle from c + 1. A discharging kill of a phase in the mask keeps ``ls_on`` high, and the phase goes on through its DT_HL time into its low-side time. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
 
 Reports
 ~~~~~~~
