@@ -76,6 +76,13 @@ module fg_dpwm_phase
   logic pending;
   logic report_wait;
 
+  // Held cycle. A skipped cycle that starts from the low-side time keeps ls_on high, because
+  // opening the low side lets a negative current lift the switch node to Vin through the
+  // high side's body diode.
+  logic hold;
+  logic hold_next;
+  logic from_low_l;
+
   // Shadow of the cycle
   logic signed [SUM_W-1:0] sum_l;
   logic [PERIOD_W-1:0] scale_l;
@@ -141,6 +148,7 @@ module fg_dpwm_phase
   end
 
   // Start decision
+  logic signed [SUM_W-1:0] sum_c;
   logic killed;
   logic cut_low;
   logic ready;
@@ -148,6 +156,7 @@ module fg_dpwm_phase
   logic park;
 
   always_comb begin
+    sum_c = $signed({2'b00, duty}) + SUM_W'(trim);
     killed = kill != KILL_NONE;
     // Any kill code other than the timed one keeps the low side off
     cut_low = killed && kill != KILL_LS_TIME;
@@ -209,8 +218,11 @@ module fg_dpwm_phase
   logic [TIMER_W-1:0] tail_load;
   logic [TIMER_W-1:0] low_load;
   logic end_pulse;
+  logic drop_held;
 
   always_comb begin
+    // A held cycle meets a discharging kill outside the mask as the low-side time does
+    drop_held = hold && killed && !in_mask;
     lead_load  = TIMER_W'(dt_lh_c) - 1'b1;
     tail_load  = TIMER_W'(dt_hl_l) - 1'b1;
     low_load   = (min_off_l == '0) ? '0 : TIMER_W'(min_off_l) - 1'b1;
@@ -225,7 +237,7 @@ module fg_dpwm_phase
         end
       end
       S_DEAD_LH: begin
-        if (cut_low) begin
+        if (cut_low || drop_held) begin
           state_next = S_IDLE;
         end else if (killed || trunc_hit || (timer == '0 && ton == '0)) begin
           state_next = S_DEAD_HL;
@@ -244,7 +256,7 @@ module fg_dpwm_phase
         end
       end
       S_DEAD_HL: begin
-        if (cut_low) begin
+        if (cut_low || drop_held) begin
           state_next = S_IDLE;
         end else if (timer == '0) begin
           // OVP never turns on the low side of a phase outside the mask
@@ -266,6 +278,22 @@ module fg_dpwm_phase
     end_pulse = pulse_open && state_next != S_DEAD_LH && state_next != S_HIGH;
   end
 
+  // Hold decision
+  logic hold_start;
+  logic hold_late;
+
+  always_comb begin
+    hold_start = state == S_LOW && sum_c <= 0;
+    hold_late = from_low_l && state == S_DEAD_LH && ton_valid && ton == '0 && !killed;
+    if (start) begin
+      hold_next = hold_start;
+    end else if (state_next == S_DEAD_LH || state_next == S_DEAD_HL) begin
+      hold_next = hold || hold_late;
+    end else begin
+      hold_next = 1'b0;
+    end
+  end
+
   // State, gates and cycle id
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -276,12 +304,18 @@ module fg_dpwm_phase
       hs_rise <= 1'b0;
       cyc <= '0;
       pending <= 1'b0;
+      hold <= 1'b0;
+      from_low_l <= 1'b0;
     end else begin
-      state   <= state_next;
-      timer   <= timer_next;
-      hs_on   <= state_next == S_HIGH;
-      ls_on   <= state_next == S_LOW;
+      state <= state_next;
+      timer <= timer_next;
+      hold <= hold_next;
+      hs_on <= state_next == S_HIGH;
+      ls_on <= state_next == S_LOW || hold_next;
       hs_rise <= state_next == S_HIGH && state != S_HIGH;
+      if (start) begin
+        from_low_l <= state == S_LOW;
+      end
       if (start) begin
         cyc <= cyc + 1'b1;
       end
@@ -306,7 +340,7 @@ module fg_dpwm_phase
       min_off_l <= '0;
       ub_l <= '0;
     end else if (start) begin
-      sum_l <= $signed({2'b00, duty}) + SUM_W'(trim);
+      sum_l <= sum_c;
       period_l <= period;
       scale_l <= scale_c;
       first_l <= first_start;

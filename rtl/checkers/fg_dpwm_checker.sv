@@ -57,6 +57,7 @@ module fg_dpwm_checker
   logic [RUN_W-1:0] since_high;
   logic [RUN_W-1:0] high_in_cycle;
   logic [1:0] open_cycles;
+  logic high_since_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,7 +66,9 @@ module fg_dpwm_checker
       since_high <= '0;
       high_in_cycle <= '0;
       open_cycles <= '0;
+      high_since_low <= 1'b0;
     end else begin
+      high_since_low <= ls_on ? 1'b0 : (high_since_low || hs_on);
       low_run <= (hs_on || ls_on) ? '0 : (&low_run ? low_run : low_run + 1'b1);
       high_run <= hs_on ? high_run + 1'b1 : '0;
       since_high <= hs_on ? '0 : (&since_high ? since_high : since_high + 1'b1);
@@ -87,11 +90,11 @@ module fg_dpwm_checker
   assert property (@(posedge clk) disable iff (!rst_n) $rose(hs_on) |-> low_run >= RUN_W'(dt_lh_l))
   else failed("a_dead_before_high");
 
-  // DT_HL from the last high clock
+  // DT_HL from the last high clock, unless hs_on has not risen since ls_on fell
   a_dead_before_low :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       ls_on
-  ) |-> since_high >= RUN_W'(dt_hl_l))
+  ) |-> since_high >= RUN_W'(dt_hl_l) || !high_since_low)
   else failed("a_dead_before_low");
 
   a_dead_min :
@@ -132,9 +135,16 @@ module fg_dpwm_checker
   assert property (@(posedge clk) disable iff (!rst_n) start |-> hit || pending)
   else failed("a_start_on_hit");
 
+  // Only a start from the low-side time with D + T <= 0 keeps ls_on
   a_start_low_side :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !ls_on && !hs_on)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |=> !hs_on && ls_on == ($past(ls_on) && sum_l <= 0))
   else failed("a_start_low_side");
+
+  a_held_no_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && ls_on ##1 sum_l <= 0 |-> ##2 ton_valid && ton == '0)
+  else failed("a_held_no_high");
 
   a_cycle_step :
   assert property (@(posedge clk) disable iff (!rst_n) start |=> cyc == $past(cyc) + 1'b1)
@@ -259,6 +269,9 @@ module fg_dpwm_checker
 
   c_kill_high :
   cover property (@(posedge clk) disable iff (!rst_n) kill != KILL_NONE && hs_on);
+
+  c_held_late :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(ls_on) && !high_since_low);
 
   c_kill_low_timed :
   cover property (@(posedge clk) disable iff (!rst_n) kill == KILL_LS_TIME && in_mask && ls_on);
