@@ -28,6 +28,9 @@ module fg_dpwm_props
     input logic [    TON_W-1:0] timer,
     input logic                 stage1,
     input logic                 stage2,
+    input logic                 skip,
+    input logic                 hold,
+    input logic                 from_low_l,
     input logic [   DUTY_W+1:0] sum_l,
     input logic [ PERIOD_W-1:0] period_l,
     input logic [     DT_W-1:0] dt_lh_l,
@@ -93,6 +96,7 @@ module fg_dpwm_props
   logic [LOW_RUN_W-1:0] since_high;
   logic hs_before;
   logic ls_before;
+  logic high_since_low;
   logic cut_due;
   logic low_due;
   logic start_before;
@@ -109,6 +113,7 @@ module fg_dpwm_props
       since_high <= '0;
       hs_before <= 1'b0;
       ls_before <= 1'b0;
+      high_since_low <= 1'b0;
       cut_due <= 1'b0;
       low_due <= 1'b0;
       start_before <= 1'b0;
@@ -120,6 +125,7 @@ module fg_dpwm_props
       since_high <= hs_on ? '0 : (&since_high ? since_high : since_high + 1'b1);
       hs_before <= hs_on;
       ls_before <= ls_on;
+      high_since_low <= ls_on ? 1'b0 : (high_since_low || hs_on);
       cut_due <= (trunc_req && trunc_cyc == cyc) || kill != KILL_NONE;
       low_due <= kill != KILL_NONE && (kill != KILL_LS_TIME || !in_mask);
       start_before <= start;
@@ -133,7 +139,8 @@ module fg_dpwm_props
       // (1) no overlap, dead times at least their latched values
       assert (!(hs_on && ls_on));
       if (hs_on && !hs_before) assert (low_run >= LOW_RUN_W'(dt_lh_l));
-      if (ls_on && !ls_before) assert (since_high >= LOW_RUN_W'(dt_hl_l));
+      // A held cycle may raise ls_on again when hs_on has not risen since it fell
+      if (ls_on && !ls_before) assert (since_high >= LOW_RUN_W'(dt_hl_l) || !high_since_low);
       assert (dt_lh_l >= DT_W'(DT_MIN) && dt_hl_l >= DT_W'(DT_MIN));
 
       // (2) on-time within the latched bound, cut by a matching request or a kill
@@ -149,7 +156,14 @@ module fg_dpwm_props
       // Helpers that make the proof inductive
       assert (state <= S_LOW);
       assert (hs_on == (state == S_HIGH));
-      assert (ls_on == (state == S_LOW));
+      assert (ls_on == (state == S_LOW || hold));
+      if (hold) begin
+        assert (state == S_DEAD_LH || state == S_DEAD_HL);
+        if (stage1) assert ($signed(sum_l) <= 0);
+        if (stage2) assert (skip);
+        if (!stage1 && !stage2) assert (ton == '0);
+      end
+      if (state == S_DEAD_LH && from_low_l) assert (!high_since_low);
       if (state == S_HIGH) begin
         assert (HIGH_RUN_W'(high_run) + HIGH_RUN_W'(timer) + 1'b1 == HIGH_RUN_W'(ton));
         assert (ton <= ub_l);
@@ -158,11 +172,11 @@ module fg_dpwm_props
       end
       if (state == S_DEAD_LH) begin
         assert (timer < TON_W'(dt_lh_l));
-        assert (integer'(low_run) + integer'(timer) + 1 >= integer'(dt_lh_l));
+        if (!hold) assert (integer'(low_run) + integer'(timer) + 1 >= integer'(dt_lh_l));
       end
       if (state == S_DEAD_HL) begin
         assert (timer < TON_W'(dt_hl_l));
-        assert (integer'(low_run) + integer'(timer) + 1 >= integer'(dt_hl_l));
+        if (!hold) assert (integer'(low_run) + integer'(timer) + 1 >= integer'(dt_hl_l));
         assert (integer'(since_high) + integer'(timer) + 1 >= integer'(dt_hl_l));
       end
       if (state == S_LOW) assert (since_high >= LOW_RUN_W'(dt_hl_l));
@@ -179,6 +193,8 @@ module fg_dpwm_props
       cover (hs_before && cut_due && kill == KILL_NONE);
       cover (ls_on && kill == KILL_LS_TIME && !ls_before);
       cover (ls_on && !ls_before && low_run > LOW_RUN_W'(dt_hl_l));
+      cover (hold && ls_before && state == S_DEAD_HL && timer == '0);
+      cover (hold && ls_on && !ls_before);
       cover (hs_on && high_run + 1'b1 == HIGH_RUN_W'(own_bound) && ub_l > TON_W'(4));
     end
   end
@@ -206,6 +222,9 @@ bind fg_dpwm_phase fg_dpwm_props u_props (
     .timer    (timer),
     .stage1   (stage1),
     .stage2   (stage2),
+    .skip     (skip),
+    .hold     (hold),
+    .from_low_l(from_low_l),
     .sum_l    (sum_l),
     .period_l (period_l),
     .dt_lh_l  (dt_lh_l),
