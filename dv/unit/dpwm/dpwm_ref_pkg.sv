@@ -54,6 +54,8 @@ package dpwm_ref_pkg;
     bit idle[];
     bit first[];
     bit pend[];
+    bit from_low[];
+    bit held[];
     int cyc[];
     int dither[];
     int low_acc[];
@@ -100,6 +102,10 @@ package dpwm_ref_pkg;
     int n_defer_held;
     int n_first;
     int n_second;
+    int n_held_start;
+    int n_held_late;
+    int n_held_trunc;
+    int n_held_kill;
 
     function new(int phases);
       n = phases;
@@ -112,6 +118,8 @@ package dpwm_ref_pkg;
       idle = new[n];
       first = new[n];
       pend = new[n];
+      from_low = new[n];
+      held = new[n];
       cyc = new[n];
       dither = new[n];
       low_acc = new[n];
@@ -143,6 +151,8 @@ package dpwm_ref_pkg;
         idle[p] = 1;
         first[p] = 0;
         pend[p] = 0;
+        from_low[p] = 0;
+        held[p] = 0;
         cyc[p] = 0;
         dither[p] = 0;
         low_acc[p] = 0;
@@ -169,8 +179,9 @@ package dpwm_ref_pkg;
       return started[p] && !idle[p] && t >= r[p] && t < hs_end[p];
     endfunction
 
+    // A held cycle keeps ls_on high from the clock after the hold to the end of its DT_HL time
     function bit ls(int p);
-      return started[p] && !idle[p] && t >= ls_rise[p];
+      return started[p] && !idle[p] && (held[p] || t >= ls_rise[p]);
     endfunction
 
     function bit hs_rise(int p);
@@ -214,6 +225,12 @@ package dpwm_ref_pkg;
       int frac;
       int scale;
       tm = in_timing;
+
+      // A start from the low-side time with D + T <= 0 is held from the next clock
+      from_low[p] = ls(p);
+      held[p] = from_low[p] && longint'(in_duty) + longint'(in_trim[p]) <= 0;
+      n_held_start += int'(held[p]);
+
       if (tm.dt_lh < DT_MIN) tm.dt_lh = DT_MIN;
       if (tm.dt_hl < DT_MIN) tm.dt_hl = DT_MIN;
 
@@ -301,7 +318,18 @@ package dpwm_ref_pkg;
         n_defer += int'(defer_q[p]);
         n_drop += int'(drop_q[p]);
 
+        // Late hold: TON zero in clock s + 3, still in the DT_LH time and no kill
+        if (started[p] && !idle[p] && from_low[p] && !held[p] && t == s[p] + 3 &&
+            pulse_open(p) && t < r[p] && ton[p] == 0 && !killed) begin
+          held[p] = 1;
+          n_held_late++;
+        end
+
         // Truncation and kill
+        if (pulse_open(p) && held[p]) begin
+          n_held_trunc += int'(trunc_hit);
+          n_held_kill += int'(killed);
+        end
         if (pulse_open(p) && (trunc_hit || killed)) begin
           if (trunc_hit && t + 1 <= r[p]) n_cancel++;
           else if (trunc_hit) n_trunc++;
@@ -310,7 +338,7 @@ package dpwm_ref_pkg;
         end
         if (in_kill == KILL_LS_OFF) begin
           idle[p] = 1;
-        end else if (in_kill == KILL_LS_TIME && !in_mask[p] && t + 1 >= ls_rise[p]) begin
+        end else if (in_kill == KILL_LS_TIME && !in_mask[p] && (held[p] || t + 1 >= ls_rise[p])) begin
           idle[p] = 1;
         end
 

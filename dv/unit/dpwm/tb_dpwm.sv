@@ -975,6 +975,101 @@ module tb_dpwm;
     end
   endtask
 
+  // Requests for the cycle just started, from its first clock to shortly after the hold
+  task automatic early_requests(input int count);
+    repeat (count) begin
+      int p;
+      p = $urandom_range(0, NUM_PHASES - 1);
+      do @(posedge clk); while (!(pwm_bus.start[p] && rst_n));
+      repeat ($urandom_range(0, 5)) @(negedge clk);
+      @(negedge clk);
+      req[p] = 1'b1;
+      req_cyc[p] = pwm_bus.cyc[p];
+      @(negedge clk);
+      req[p] = 1'b0;
+    end
+  endtask
+
+  // Phase 0 starts a held cycle shortly before the wrap that takes it out of the mask, and a
+  // kill of either kind comes in that cycle
+  task automatic held_leave_mask(input int count);
+    cfg_t c;
+    logic [PERIOD_W-1:0] o[NUM_PHASES];
+    c = make_cfg(112, 4, 4, 4, 8, 112);
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = '0;
+    repeat (count) begin
+      duty = '0;
+      interleave(112, '1, o);
+      o[0] = PERIOD_W'($urandom_range(104, 111));
+      active_next = c;
+      mask_next = '1;
+      offset_next = o;
+      frame_pending = 1'b1;
+      wait_frame_applied();
+      frames_wait(2);
+      do @(posedge clk); while (!pwm_bus.start[0]);
+      stage_frame(c, NUM_PHASES'(6'b111110));
+      @(negedge clk);
+      while (model.master != 0) @(negedge clk);
+      clocks_wait($urandom_range(0, 3));
+      kill = ($urandom_range(0, 3) == 0) ? KILL_LS_OFF : KILL_LS_TIME;
+      clocks_wait($urandom_range(1, 40));
+      kill = KILL_NONE;
+      frames_wait(2);
+    end
+  endtask
+
+  // Skipped cycles from the low-side time keep ls_on high, also under truncation, kill and
+  // mask changes
+  task automatic test_held();
+    budget = 900_000;
+    set_now(make_cfg(112, 4, 4, 4, 8, 112), '1);
+    run = 1'b1;
+    fork
+      begin : commands
+        forever begin
+          clocks_wait($urandom_range(1, 150));
+          case ($urandom_range(0, 3))
+            0: duty = '0;
+            1: duty = DUTY_W'($urandom_range(1, 600));
+            2: duty = DUTY_W'($urandom_range(0, 200));
+            default: duty = random_duty();
+          endcase
+          trim[$urandom_range(0, NUM_PHASES-1)] = TRIM_W'($signed($urandom_range(0, 400)) - 200);
+        end
+      end
+      begin : frames
+        forever begin
+          logic [NUM_PHASES-1:0] m;
+          cfg_t c;
+          m = ($urandom_range(0, 1) == 0) ? NUM_PHASES'($urandom_range(1, 63)) : '1;
+          c = ($urandom_range(0, 3) == 0) ? random_cfg($urandom_range(112, 300))
+                                          : make_cfg(112, 4, 4, 4, 8, 112);
+          stage_frame(c, m);
+          frames_wait($urandom_range(1, 8));
+        end
+      end
+      early_requests(3000);
+    join_none
+    kill_driver(200);
+    disable fork;
+    run = 1'b1;
+    ready = 1'b1;
+    held_leave_mask(60);
+    if (model.n_held_start < 200 || model.n_held_late < 200 || model.n_held_trunc < 20 ||
+        model.n_held_kill < 10) begin
+      fail($sformatf(
+           "held cycles: %0d at the start, %0d late, %0d truncated, %0d killed",
+           model.n_held_start,
+           model.n_held_late,
+           model.n_held_trunc,
+           model.n_held_kill
+           ));
+    end
+    $display("held cycles: %0d at the start, %0d late, %0d truncated, %0d killed",
+             model.n_held_start, model.n_held_late, model.n_held_trunc, model.n_held_kill);
+  endtask
+
   // Failures of the bound checkers
   function automatic int unsigned checker_failures();
     int unsigned total;
@@ -1028,6 +1123,7 @@ module tb_dpwm;
       "early_end": test_early_end();
       "ready_gate": test_ready_gate();
       "first_pulse": test_first_pulse();
+      "held": test_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
