@@ -475,7 +475,7 @@ For example, with DT_LH = DT_HL = 4 and MIN_OFF = 8, a cycle started in clock 10
 Truncation
 ~~~~~~~~~~
 
-A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. In a held cycle a request cancels the would-be pulse and is reported in the same way, but ``ls_on`` stays high. A request in clock s + 1 or s + 2 ends the DT_LH time before s + 3, so the cycle is then held only under case 1 of Held cycles, while a request in clock s + 3 does not prevent case 2. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
+A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. In a held cycle a request cancels the would-be pulse and is reported in the same way, but ``ls_on`` stays high. A request in clock s + 1 or s + 2 ends the DT_LH time, so the phase is in its DT_HL time in clock s + 3 and the cycle is held only under case 1 of Held cycles. A request in clock s + 3 does not prevent case 2. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
 
 Kill
 ~~~~
