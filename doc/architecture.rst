@@ -86,7 +86,7 @@ A prediction is only as good as its sample, so the pre-check stays silent when t
 PWM
 ---
 
-fg_dpwm runs one master counter and one sequencer per phase. A phase starts when the master counter meets its interleave offset. At the start it latches every setting it uses for the cycle, drops the low side, waits DT_LH, raises the high side for the on-time, drops it, waits DT_HL and raises the low side until the next start. The on-time is the duty command plus the phase's trim, multiplied by the latched period during the DT_LH wait. Its four fractional bits feed a first-order sigma-delta accumulator, so the average on-time over 16 cycles matches the command exactly.
+fg_dpwm runs one master counter and one sequencer per phase. A phase starts when the master counter meets its interleave offset. At the start it latches every setting it uses for the cycle, drops the low side, waits DT_LH, raises the high side for the on-time, drops it, waits DT_HL and raises the low side until the next start. The on-time is the duty command plus the phase's trim, multiplied by the latched period during the DT_LH wait. Its four fractional bits feed a first-order sigma-delta accumulator, so the average on-time over 16 cycles matches the command exactly. A skipped cycle that starts while the low side is on keeps it on. It has no high-side edge to guard, and dropping the low side would let a negative inductor current lift the switch node to Vin through the high side's body diode, which at PERIOD 112 is enough to stop a light-load rail from following a DVFS ramp down. When the command and the trim add to zero or less at the start, the low side never drops, and when the on-time only turns out zero from the low-duty accumulator, three clocks after the start, the low side is back on in the next clock.
 
 A truncation request carries the cycle id of its sample, and fg_dpwm acts on it only if the id is the current one. The on-time bound leaves room for both dead times and the minimum off time, so in steady state no start can come early. After a period or offset change a start may still arrive too soon, and it is then deferred rather than cutting a dead time.
 
