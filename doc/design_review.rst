@@ -466,6 +466,11 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
+   * - DR-81
+     - A skipped pulse still dropped the low side for both dead times. In a light-load DVFS ramp down at 12 V in and PERIOD 112 the command sits at zero, the inductor current is negative, and the high side's body diode then holds the switch node at Vin for about 8 of 112 clocks, about 0.86 V of average, which is above the rail. With the loop's ramp lift alone the ramp down left Vout 36.8 mV above the reference with ``pgood`` low for 16,513 clocks.
+     - medium
+     - A skipped cycle that starts from the low-side time is held (interface specification, PWM, Held cycles). With D + T <= 0 at the start ``ls_on`` never falls, and with a TON of zero found in clock s + 3 it is low in s + 1 to s + 3 only. No ``hs_on`` edge occurs in a held cycle, so no dead time applies, and its state, reports, deferral, parking and MIN_OFF are those of the same cycle without the hold. With the ramp lift, the four legs of ``dvfs_light`` stay within 27.9 mV of the reference with ``pgood`` held on seeds 1 to 3 in both simulators, and the 12 V ramp down within 21.5 to 23.6 mV (simulator) and 21.9 to 27.9 mV (Verilator).
+     - PWM unit test ``held`` against the unit reference (held starts, late holds, truncations, and kills of both kinds on a phase leaving the mask), the formal proof of the PWM (``make formal``) with the dead-time property restated for held cycles, top-level test ``dvfs_light``.
 
 Decision bound at 8-bit samples
 -------------------------------
