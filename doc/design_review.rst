@@ -176,7 +176,7 @@ The start and release cases at the edges of the input and switching range found 
    * - DR-62
      - From 0.82 V unloaded at 5 V in and PERIOD 1500 the rail entered run 70 mV high, the nonlinear path held the command at zero, the output fell to 0.721 V and was still 18 mV high at the end of the window.
      - medium
-     - With PRE_TRACK the pre-bias ramp climbs to the output, up to the OVP level, and soft start ramps it down to the target.
+     - With PRE_TRACK the pre-bias ramp climbs to the output, up to the OVP level, and soft start ramps it down to the target. The rise before run that was left (0.9006 V against 0.8600 V) came from the first pulses of the phases and is fixed with DR-64, after which the highest Vout before run is 0.8439 V in both simulators.
      - Top-level ``start_1500_high``, sequencer unit test ``pretrack``.
    * - DR-63
      - A start that carries 3 A through soft start from 0.82 V at 5 V in and PERIOD 112 fell 27 mV below its level at the handover. The preload is the unloaded duty, and a loaded rail there needs about twice that.
@@ -186,13 +186,13 @@ The start and release cases at the edges of the input and switching range found 
    * - DR-64
      - From 0.72 V unloaded at 12 V in the soft start dips to 0.7003 V at PERIOD 900 and 0.6902 V at PERIOD 1500, against 0.705 V. Each phase starts its first pulse from zero current, and at 300 kHz half of its 15 A ripple is left as a surplus that the loop then overcorrects.
      - medium
-     - Not fixed. A half first pulse per phase brought the dips to 0.7063 V and 0.7001 V in a trial, but it changes the duty output and was withdrawn until the references can follow.
-     - A probe run only; no test of the suite covers this precharge at these periods yet.
+     - The first pulse of a phase that starts from idle in soft start uses ``floor(PERIOD / 2) - floor(PERIOD / 32)`` in its on-time product and the second pulse ``PERIOD + floor(PERIOD / 8)``, so the phase starts without the surplus and the short negative offset between the two takes back the charge of its first half ripple. A half first pulse alone left 0.699 V at PERIOD 1500. With the pair the lowest Vout in soft start is 0.7118 V to 0.7130 V at PERIOD 900 and 0.7075 V to 0.7085 V at PERIOD 1500 over seeds 1 to 3 in the simulator, and 0.7126 V and 0.7083 V under Verilator (seed 1).
+     - PWM unit test ``first_pulse`` and the random PWM tests, which toggle soft start. The two precharge starts ran through the top-level range test (``start_range`` at 0.72 V, 12 V in, unloaded), which no list carries yet.
    * - DR-65
      - After the latched OVP of ``hiccup_latch`` the output rings to -0.515 V, and with the recommended NL_EN the restart under 6 A kicks the command from e = +255 in soft start and latches on OVP.
      - low
-     - None in fg_seq, because a precharge below 0 V is outside the start bounds and the kick is the nonlinear path's. Passed to the loop.
-     - Top-level ``hiccup_latch``, listed as a known issue.
+     - The OVP discharge ends on the first error sample that shows the output at or below VREF_TARGET against the zero reference, or on the first current sample of an active phase at or below NEG_LIMIT (interface specification, OVP discharge). With the recommended NEG_LIMIT of -100 the phases let go about 300 clocks after the fault at -2.4 A, and with the reset value 0 sooner. In both cases the output stays near 0.75 V and every restart of the test reaches RUN. The release brake keeps its own ends.
+     - Top-level ``hiccup_latch`` (figures in both simulators, scoreboard pending the reference model), sequencer unit tests ``discharge``, ``discharge_eight``, ``discharge_one`` and ``random``.
 
 Review of the later changes
 ---------------------------
@@ -501,6 +501,11 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - medium
      - A cycle that starts while its phase is moving sums ``floor((PERIOD - STEP) / 4)`` samples, and a phase at its target keeps ``floor(PERIOD / 4)``. Only the cycle that is running when a move begins gives no average. Shortening every cycle was tried first, but leaving out the samples near each phase's current minimum raised its average by a share of its own ripple. The worst ``balance_step`` figure went from 3.16 % to 3.58 % on seed 1, and the 12 V step up at PERIOD 1500 on seed 3 took 13,936 clocks against 12,000 (10,445 before).
      - Phase unit tests ``avg_move``, ``avg_move_eight`` and ``avg_move_two`` (at least 12 cycle averages in 14 frames of moves for every remaining phase, 13 for phase 1, every reseed mark clear, each average within one code of its current). Top-level tests ``balance_step`` and its five variants stay within 3.26 % in the simulator and 3.53 % under Verilator, and ``balance_mask`` and ``shed_hold`` on two seeds keep their figures.
+   * - DR-81
+     - A skipped pulse still dropped the low side for both dead times. In a light-load DVFS ramp down at 12 V in and PERIOD 112 the command sits at zero, the inductor current is negative, and the high side's body diode then holds the switch node at Vin for about 8 of 112 clocks, about 0.86 V of average, which is above the rail. With the loop's ramp lift alone the ramp down left Vout 36.8 mV above the reference with ``pgood`` low for 16,513 clocks.
+     - medium
+     - A skipped cycle that starts from the low-side time is held (interface specification, PWM, Held cycles). With D + T <= 0 at the start ``ls_on`` never falls, and with a TON of zero found in clock s + 3 it is low in s + 1 to s + 3 only. No ``hs_on`` edge occurs in a held cycle, so no dead time applies, and its state, reports, deferral, parking and MIN_OFF are those of the same cycle without the hold. With the ramp lift, the four legs of ``dvfs_light`` stay within 27.9 mV of the reference with ``pgood`` held on seeds 1 to 3 in both simulators, and the 12 V ramp down within 21.5 to 23.6 mV (simulator) and 21.9 to 27.9 mV (Verilator).
+     - PWM unit test ``held`` against the unit reference (held starts, late holds, truncations, and kills of both kinds on a phase leaving the mask), the formal proof of the PWM (``make formal``) with the dead-time property restated for held cycles, top-level test ``dvfs_light``.
 
 Decision bound at 8-bit samples
 -------------------------------

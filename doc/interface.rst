@@ -166,7 +166,7 @@ offset   name          fields                                                   
 0x098    PGOOD         [7:0] PG_WIN, [15:8] PG_DEB                                 16, 16
 0x09C    SAT_MARGIN    [7:0] SLOPE_MARGIN, LSB per sample (Q4.4);                  0x18, 0
                        [11:8] FIT, longest slope fit in samples
-0x0B8    DISCHARGE     [13:0] NEG_LIMIT, current                                   0
+0x0B8    DISCHARGE     [13:0] NEG_LIMIT, signed current                            0
 0x0BC    PRECHECK      [11:0] DIODE, body-diode drop in Vin codes;                 0, 0
                        [23:16] ERR_SCALE, reference codes per error LSB (Q4.4)
 0x0C0    COEF_A        six words: B0, B1, B2, A1, A2, A3, each [23:0] signed       0
@@ -506,26 +506,44 @@ Phase p starts in the clock in which the master counter equals its offset, the p
 
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
-1. ``y = floor((D + T) * PERIOD / 4096)``, a Q.4 count of clocks. When ``D + T <= 0`` the pulse is skipped.
+1. ``y = floor((D + T) * P / 4096)``, a Q.4 count of clocks, with P the latched PERIOD, or ``floor(PERIOD / 2) - floor(PERIOD / 32)`` for a first pulse and ``PERIOD + floor(PERIOD / 8)`` for a second pulse (see below). When ``D + T <= 0`` the pulse is skipped.
 2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
 3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
 4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
 
+A start in clock s gives a first pulse when the sequencer is in SOFT_START in clock s and the phase is idle in clock s. The next start of the same phase gives a second pulse when the phase has not been idle since the first pulse, whatever the sequencer state. Every other start uses PERIOD itself. The changed y goes through steps 2 to 4 like any other, so a first pulse can fall under MIN_ON and be skipped or given MIN_ON by the low-duty accumulator, and the reports, the truncation and every other user of the on-time see the resulting TON.
+
+A phase is idle from reset, and from the clock after the edge on which it parks (see Inactive phases) or on which a kill ends its cycle with both enables low (see Kill), up to and including the clock of its next start. A phase in any part of a cycle, its low-side time included, is not idle.
+
+An idle phase starts from zero inductor current, so a full first pulse would leave its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 it is half of the 15 A ripple of each phase. A half pulse ends at the peak of the steady waveform and leaves no offset, but the output still takes the charge of each phase's first half ripple while the phases after it have not started. The first pulse is therefore a thirty-second of the full pulse shorter than half, which gives the current a small negative offset for one period, and the second pulse, an eighth longer than the full pulse, takes the offset away again. On the reference board at 12 V in and PERIOD 1500, unloaded from a 0.72 V precharge, the lowest Vout in soft start was 0.687 V with a full first pulse, 0.699 V with a half pulse and 0.708 V with this pair.
+
 Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
-A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL.
+A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL, unless the cycle is held.
 
 In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and a kill clears it without counting a drop.
+
+Held cycles
+~~~~~~~~~~~
+
+A skipped cycle has no ``hs_on`` edge and needs no dead time. If it opened the low side anyway, a negative inductor current would flow through the high side's body diode and hold the switch node at Vin for both dead times, which at PERIOD 112 and 12 V in is about 0.86 V of average on a rail that is being lowered. A skipped cycle whose start comes from the low-side time therefore keeps the low side on. A start comes from the low-side time when ``ls_on`` is high in its clock s, which is true of every start except that of an idle phase. There are two cases:
+
+1. When ``D + T <= 0`` in clock s, the cycle is held from clock s + 1 and ``ls_on`` never falls.
+2. Otherwise, when TON is zero (skipped by step 3, or UB zero) and in clock s + 3 the phase is still in its DT_LH time and no kill is asserted, the cycle is held from clock s + 4. ``ls_on`` is low in clocks s + 1 to s + 3 and high from s + 4.
+
+A held cycle keeps ``ls_on`` high up to the end of its DT_HL time, after which its low-side time follows as usual. Apart from ``ls_on``, a held cycle runs exactly as the same cycle without the hold. Its report comes in clock r (c + 1 or s + 3 if it is ended early), its low-side time and MIN_OFF count from clock r + DT_HL as for any skipped pulse, so a start is deferred and a phase parks at the same clocks, and the cycle id, the accumulators and the first and second pulse marks change as they would. The start of an idle phase is never held, so a first pulse that is skipped raises ``ls_on`` at r + DT_HL. A second pulse that is skipped is held like any other.
+
+For example, with DT_LH = DT_HL = 4 and MIN_OFF = 8, a cycle started in clock 100 from the low-side time with ``D + T = 0`` has ``ls_on`` high in every clock, reports in clock 105, and allows the next start from clock 116. With D + T positive but TON zero from the low-duty accumulator, ``ls_on`` is low in clocks 101 to 103 only.
 
 Truncation
 ~~~~~~~~~~
 
-A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
+A request in clock c whose cycle id equals the phase's current one forces ``hs_on`` low from clock c + 1, or cancels the pulse if it comes between s + 1 and r - 1, also for a pulse that would have been skipped. ``ls_on`` rises DT_HL clocks after ``hs_on`` falls, or DT_HL clocks after c + 1 for a cancelled pulse. In a held cycle a request cancels the would-be pulse and is reported in the same way, but ``ls_on`` stays high. A request in clock s + 1 or s + 2 ends the DT_LH time, so the phase is in its DT_HL time in clock s + 3 and the cycle is held only under case 1 of Held cycles. A request in clock s + 3 does not prevent case 2. Truncation overrides MIN_ON. A request in the last high clock still counts as a truncation. A request in clock s is compared with the id of the cycle that is ending. A request for the current cycle after its pulse ended counts in ``CNT_LATE``. A request with any other cycle id counts in ``CNT_STALE`` and changes nothing.
 
 Kill
 ~~~~
 
-A kill from the sequencer forces every ``hs_on`` low from the next clock. For UVP, OCP and the saturation fault ``ls_on`` goes low with it. For OVP and the release brake, an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
+A kill from the sequencer forces every ``hs_on`` low from the next clock. It has two kinds. With the cutting kind (UVP, OCP, the saturation fault, and an OVP fault whose discharge has ended) ``ls_on`` goes low with it, so every phase is idle from the clock after the kill reaches it. With the discharging kind (an OVP fault until its discharge ends, and the release brake) an active phase in its DT_LH time or on-time goes through its DT_HL time and then holds ``ls_on`` high, which discharges the output. A phase that is out of the active mask goes to both enables low instead, even if its low side was on, and an idle phase stays idle. A held cycle meets a kill in clock c as the low-side time does. A cutting kill, and a discharging kill of a phase outside the active mask, take both enables low from c + 1, and the phase is idle from c + 1. A discharging kill of a phase in the mask keeps ``ls_on`` high, and the phase goes on through its DT_HL time into its low-side time. No phase starts while a kill is asserted, and a killed phase returns at its first start after the kill is released, so neither dead time is ever cut.
 
 Reports
 ~~~~~~~
@@ -650,7 +668,7 @@ On the reference board at PERIOD 112 with a 1 S load only and the recommended se
 Stops and soft start
 ~~~~~~~~~~~~~~~~~~~~
 
-The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload. In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
+The history, the error samples and the pending losses are cleared in every clock in which the sequencer is not in soft start or run, and the command is then zero. Soft start begins from a preload, and the first two pulses of every phase that starts from idle in soft start are shaped to start its current without a surplus (see Cycle). In the first clock S of SOFT_START the loop takes R = ``floor(VREF * VREF_SCALE / 1024)``, the reference in Vin codes, from ``vref_code`` and the VREF_SCALE of clock S, and VIN, the newest Vin code whose valid came before clock S, and works out
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
@@ -805,9 +823,25 @@ Protections act in soft start and run:
 - OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``, acting at the end of the clock in which the last sample is on the lane;
 - saturation fault: requested by phase management.
 
-A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
+A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED, except that an OVP discharge ends as given below. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
 
 ``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+
+OVP discharge
+~~~~~~~~~~~~~
+
+An OVP fault that acts in clock f asserts the discharging kill from clock f + 1, so the active phases hold their low sides on and discharge the output. Held for long, the low sides and the output capacitor form a tank that rings the output below 0 V (to -0.515 V after an OVP at 0.75 V and 6 A on the reference board). The discharge therefore ends, and the kill turns to the cutting kind, on the edge that ends the first clock d >= f + 1 in which the state is FAULT_WAIT or LATCHED and either of these holds:
+
+- an accepted error sample whose valid came in clock d - 1 has ``e >= max(-255, -floor(VREF_TARGET / 4))``;
+- a current sample of a phase in the active mask of clock d is on its lane in clock d, is not a drop marker, and has ``x <= NEG_LIMIT``, both as signed numbers.
+
+The settings are those active in clock d. Every sample counts, blanked, on-time and off-time alike, and a single sample is enough, because an early end only leaves the output higher. The kill is of the cutting kind from clock d + 1, so every phase has both enables low from clock d + 2, and that kind holds until the state leaves FAULT_WAIT or LATCHED. A discharge that has not ended by then stops with the kill, and the phases park as given under Inactive phases.
+
+The reference is zero in FAULT_WAIT and LATCHED, so an error sample there reads ``-Vout`` in error LSB, four reference codes each. The first condition says that the output is at or below VREF_TARGET. The lowest code, -256, only says that the output is at 0.511 V or above, so it never ends a discharge, and for a target of 1024 codes or more the error sample ends it only once the output is below about 0.51 V. The current condition normally acts first.
+
+NEG_LIMIT is the current at which every low side lets go. With its reset value 0 the discharge ends at the first sample at or below zero, so the low sides only take the inductor currents down to zero, the load takes the rest of an overvoltage down, and the output stays above 0 V. The limit must lie inside the range of the current sense, because a current below the sense floor reads as the floor. The sense of the reference board reads down to -3.2 A (-128 codes), and the recommended -100 (-2.5 A) leaves room for the offset trim. After the latched OVP of the top-level test ``hiccup_latch`` (0.75 V, 6 A, PERIOD 450, 12 V in) the phases then let go at -2.4 A within 300 clocks and the output stays at 0.75 V, where low sides held on rang it to -0.515 V. A phase of that board reaches about -20 A only when the output has rung down to 0 V, so any limit inside the sense range acts well before.
+
+The release brake is not ended by these conditions. It keeps the discharging kind until its own release (see Release brake), and outside FAULT_WAIT and LATCHED no sample ends a discharge. A fault while the brake is engaged takes the kill over with its own kind, and an OVP fault then discharges and ends as above.
 
 Release brake
 ~~~~~~~~~~~~~
@@ -900,6 +934,7 @@ PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
 KNEE_MARGIN     2 (±2 LSB of sense noise)               2
+NEG_LIMIT       -100 (-2.5 A)                           -100
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).

@@ -49,6 +49,7 @@ module tb_dpwm;
   logic [NUM_PHASES-1:0] req;
   logic [CYC_W-1:0] req_cyc[NUM_PHASES];
   logic run;
+  logic soft_start;
   logic ready;
   kill_e kill;
 
@@ -59,6 +60,7 @@ module tb_dpwm;
   assign trunc_bus.req = req;
   assign seq_bus.run = run;
   assign seq_bus.kill = kill;
+  assign seq_bus.state = soft_start ? SEQ_SOFT_START : SEQ_RUN;
 
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_drive
     assign phase_bus.offset[p] = offset[p];
@@ -170,6 +172,7 @@ module tb_dpwm;
     model.in_duty = int'(duty);
     model.in_run = run;
     model.in_ready = ready;
+    model.in_soft_start = soft_start;
     model.in_kill = kill;
     model.in_timing.period = int'(active.period);
     model.in_timing.dt_lh = int'(active.dt_lh);
@@ -319,11 +322,12 @@ module tb_dpwm;
   endtask
 
   task automatic quiet_inputs();
-    req   = '0;
-    kill  = KILL_NONE;
-    run   = 1'b0;
+    req = '0;
+    kill = KILL_NONE;
+    run = 1'b0;
+    soft_start = 1'b0;
     ready = 1'b1;
-    duty  = '0;
+    duty = '0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       trim[p] = '0;
       req_cyc[p] = '0;
@@ -640,6 +644,7 @@ module tb_dpwm;
           duty = random_duty();
           if ($urandom_range(0, 9) == 0) run = ($urandom_range(0, 7) != 0);
           if ($urandom_range(0, 19) == 0) ready = ($urandom_range(0, 3) != 0);
+          if ($urandom_range(0, 9) == 0) soft_start = 1'($urandom);
         end
       end
       begin : frames
@@ -654,8 +659,11 @@ module tb_dpwm;
     join_none
     kill_driver(300);
     disable fork;
-    run   = 1'b1;
+    run = 1'b1;
     ready = 1'b1;
+    soft_start = 1'b0;
+    if (model.n_first < 50 || model.n_second < 50)
+      fail($sformatf("first pulses %0d, second pulses %0d", model.n_first, model.n_second));
     if (kill_count[KILL_LS_OFF] < 50 || kill_count[KILL_LS_TIME] < 50 || model.n_kill_cut < 30)
     begin
       fail($sformatf(
@@ -665,6 +673,54 @@ module tb_dpwm;
            model.n_kill_cut
            ));
     end
+  endtask
+
+  // The first start of an idle phase in soft start scales the period of the product down to
+  // 15/32, its next start up to 9/8, and every other start uses the period itself
+  task automatic test_first_pulse();
+    int period;
+    int expected;
+    int got;
+    budget = 600_000;
+    for (int round = 0; round < 24; round++) begin
+      period = random_period();
+      set_now(make_cfg(period, 4, 4, 4, 8, period), '1);
+      duty = DUTY_W'($urandom_range(2000, 20000));
+      soft_start = (round % 4) != 3;
+      run = 1'b1;
+
+      // The first pulse of phase 0, worked out here from the command
+      do @(posedge clk); while (!pwm_bus.start[0]);
+      repeat (3) @(negedge clk);
+      expected = int'((longint'(duty) * (period / 2 - period / 32)) / 4096 / 16);
+      if (!soft_start) expected = int'((longint'(duty) * period) / 4096 / 16);
+      got = int'(pwm_bus.ton[0]);
+      if (expected < 4 ? (got != 0 && got != 4) : (got < expected || got > expected + 1)) begin
+        fail($sformatf(
+             "round %0d: first on-time %0d at PERIOD %0d and duty %0d, expected %0d",
+             round,
+             got,
+             period,
+             duty,
+             expected
+             ));
+      end
+      frames_wait(3);
+
+      // Idle again by a stop, a cutting kill or the mask
+      case (round % 3)
+        0: run = 1'b0;
+        1: kill = KILL_LS_OFF;
+        default: mask = '0;
+      endcase
+      frames_wait(2);
+      run  = 1'b0;
+      kill = KILL_NONE;
+      mask = '1;
+      clocks_wait($urandom_range(1, 50));
+    end
+    if (model.n_first < 60 || model.n_second < 60)
+      fail($sformatf("first pulses %0d, second pulses %0d", model.n_first, model.n_second));
   endtask
 
   task automatic test_inactive();
@@ -718,6 +774,7 @@ module tb_dpwm;
           clocks_wait($urandom_range(1, 150));
           duty = random_duty();
           trim[$urandom_range(0, NUM_PHASES-1)] = random_trim();
+          soft_start = 1'($urandom);
         end
       end
       begin : frames
@@ -918,6 +975,101 @@ module tb_dpwm;
     end
   endtask
 
+  // Requests for the cycle just started, from its first clock to shortly after the hold
+  task automatic early_requests(input int count);
+    repeat (count) begin
+      int p;
+      p = $urandom_range(0, NUM_PHASES - 1);
+      do @(posedge clk); while (!(pwm_bus.start[p] && rst_n));
+      repeat ($urandom_range(0, 5)) @(negedge clk);
+      @(negedge clk);
+      req[p] = 1'b1;
+      req_cyc[p] = pwm_bus.cyc[p];
+      @(negedge clk);
+      req[p] = 1'b0;
+    end
+  endtask
+
+  // Phase 0 starts a held cycle shortly before the wrap that takes it out of the mask, and a
+  // kill of either kind comes in that cycle
+  task automatic held_leave_mask(input int count);
+    cfg_t c;
+    logic [PERIOD_W-1:0] o[NUM_PHASES];
+    c = make_cfg(112, 4, 4, 4, 8, 112);
+    for (int p = 0; p < NUM_PHASES; p++) trim[p] = '0;
+    repeat (count) begin
+      duty = '0;
+      interleave(112, '1, o);
+      o[0] = PERIOD_W'($urandom_range(104, 111));
+      active_next = c;
+      mask_next = '1;
+      offset_next = o;
+      frame_pending = 1'b1;
+      wait_frame_applied();
+      frames_wait(2);
+      do @(posedge clk); while (!pwm_bus.start[0]);
+      stage_frame(c, NUM_PHASES'(6'b111110));
+      @(negedge clk);
+      while (model.master != 0) @(negedge clk);
+      clocks_wait($urandom_range(0, 3));
+      kill = ($urandom_range(0, 3) == 0) ? KILL_LS_OFF : KILL_LS_TIME;
+      clocks_wait($urandom_range(1, 40));
+      kill = KILL_NONE;
+      frames_wait(2);
+    end
+  endtask
+
+  // Skipped cycles from the low-side time keep ls_on high, also under truncation, kill and
+  // mask changes
+  task automatic test_held();
+    budget = 900_000;
+    set_now(make_cfg(112, 4, 4, 4, 8, 112), '1);
+    run = 1'b1;
+    fork
+      begin : commands
+        forever begin
+          clocks_wait($urandom_range(1, 150));
+          case ($urandom_range(0, 3))
+            0: duty = '0;
+            1: duty = DUTY_W'($urandom_range(1, 600));
+            2: duty = DUTY_W'($urandom_range(0, 200));
+            default: duty = random_duty();
+          endcase
+          trim[$urandom_range(0, NUM_PHASES-1)] = TRIM_W'($signed($urandom_range(0, 400)) - 200);
+        end
+      end
+      begin : frames
+        forever begin
+          logic [NUM_PHASES-1:0] m;
+          cfg_t c;
+          m = ($urandom_range(0, 1) == 0) ? NUM_PHASES'($urandom_range(1, 63)) : '1;
+          c = ($urandom_range(0, 3) == 0) ? random_cfg($urandom_range(112, 300))
+                                          : make_cfg(112, 4, 4, 4, 8, 112);
+          stage_frame(c, m);
+          frames_wait($urandom_range(1, 8));
+        end
+      end
+      early_requests(3000);
+    join_none
+    kill_driver(200);
+    disable fork;
+    run = 1'b1;
+    ready = 1'b1;
+    held_leave_mask(60);
+    if (model.n_held_start < 200 || model.n_held_late < 200 || model.n_held_trunc < 20 ||
+        model.n_held_kill < 10) begin
+      fail($sformatf(
+           "held cycles: %0d at the start, %0d late, %0d truncated, %0d killed",
+           model.n_held_start,
+           model.n_held_late,
+           model.n_held_trunc,
+           model.n_held_kill
+           ));
+    end
+    $display("held cycles: %0d at the start, %0d late, %0d truncated, %0d killed",
+             model.n_held_start, model.n_held_late, model.n_held_trunc, model.n_held_kill);
+  endtask
+
   // Failures of the bound checkers
   function automatic int unsigned checker_failures();
     int unsigned total;
@@ -970,6 +1122,8 @@ module tb_dpwm;
       "random_init": test_random_init();
       "early_end": test_early_end();
       "ready_gate": test_ready_gate();
+      "first_pulse": test_first_pulse();
+      "held": test_held();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
