@@ -53,11 +53,11 @@ def candidates(unit, block=None):
             continue
         if block and path.relative_to(ROOT).as_posix() != block[0]:
             continue
-        block = False
+        comment = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if block or "/*" in code:
-                block = "*/" not in code
+            if comment or "/*" in code:
+                comment = "*/" not in code
                 continue
             stripped = code.strip()
             # Reset branches are left out: every test kills them at once
