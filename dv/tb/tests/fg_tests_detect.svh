@@ -1019,7 +1019,8 @@
   // at DUTY_MAX so MAX_ON sets every on-time, and BLANK 127 leaves no
   // post-blanking sample in the pulse, so only the pre-check can cut. A
   // resistive load sweeps each phase's peak current from 1.5 A below the limit
-  // to 0.6 A above it and back. DIODE comes from the test line. Every cut or cancelled pulse is replayed
+  // to 0.6 A above it and back. DIODE comes from the test line and ERR_SCALE
+  // keeps its recommended setting. Every cut or cancelled pulse is replayed
   // uncut from the plant's current before its rise, with the plant's own L(i),
   // resistance, Vin and Vout, and its position is the clock in which the
   // replay first reaches the limit minus the first clock with hs_on low (the
@@ -1201,12 +1202,14 @@
       int clocks = (240 * period > 150000) ? 240 * period : 150000;
       int earliest, latest, no_crossing, regulated;
       int sag_earliest, sag_latest, sag_none, sagged;
-      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d", period, vin, diode);
+      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d, ERR_SCALE 0x%02h", period, vin, diode,
+                               cfg.err_scale);
       string spread, sag_spread;
 
       max_hold_rail(vin, vout, period, ton, 150e-9);
       cfg.blank = 127;
       cfg.auto_phase = 0;
+      cfg.diode = diode;
       limit = real'(knee_code) * lsb;
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = knee_code;
@@ -1216,7 +1219,6 @@
       env.plant.iload = 0.0;
       env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
       reset_dut();
-      regs.write_addr(ADDR_PRECHECK, 32'(diode));
       apply_settings();
       start_up(vout, 0.0, 60000, ok);
       if (!ok) return;
