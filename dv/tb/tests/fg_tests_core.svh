@@ -1285,11 +1285,42 @@
   endclass
 
   // Start positions of every active phase against the interleave offsets, for
-  // several periods and phase masks
+  // several periods and phase masks. A commit that changes PERIOD and a phase
+  // that joins load the targets at once. Otherwise each offset moves towards its
+  // target by at most STEP per frame, so the test follows every start through the
+  // move and then checks the positions at the targets.
   class fg_test_start_offsets extends fg_test_base;
+    int last_period = 450;
+    int last_mask;
+
     function new(string name = "start_offsets");
       super.new(name);
-      budget_clocks = 250000;
+      budget_clocks = 700000;
+    endfunction
+
+    function int rank_in(int mask, int p);
+      int rank = 0;
+      for (int q = 0; q < p; q++) if (mask[q]) rank++;
+      return rank;
+    endfunction
+
+    // Frames a bounded move needs from the old offsets to the new targets. The
+    // new PERIOD is active at the activating edge with the old mask, so its
+    // offsets are the old mask's targets at the new PERIOD when PERIOD changes.
+    function int move_frames(int period, int mask, output bit joins);
+      int step = period / 128 + 1;
+      int frames = 0;
+      joins = (mask & ~last_mask) != 0;
+      if (joins) return 0;
+      for (int p = 0; p < num_phases; p++) begin
+        int old_offset, new_offset, distance;
+        if (!mask[p]) continue;
+        old_offset = offset_of(rank_in(last_mask, p), period, $countones(last_mask));
+        new_offset = offset_of(rank_in(mask, p), period, $countones(mask));
+        distance = (new_offset > old_offset) ? new_offset - old_offset : old_offset - new_offset;
+        if ((distance + step - 1) / step > frames) frames = (distance + step - 1) / step;
+      end
+      return frames;
     endfunction
 
     task check_starts(int period, int mask);
@@ -1297,13 +1328,52 @@
       int active[$];
       longint base;
       int bad = 0;
+      int spacing_bad = 0;
+      int frames;
+      int step = period / 128 + 1;
+      int shortest = period, longest = period;
+      bit joins;
       string label = $sformatf("PERIOD %0d, PHASE_EN 0x%02h", period, mask);
 
+      frames = move_frames(period, mask, joins);
+      note($sformatf("%s: from PERIOD %0d and mask 0x%02h, %s, %0d frames of move expected",
+                     label, last_period, last_mask,
+                     joins ? "a phase joins" : "no phase joins", frames));
+
+      // Follow the starts through the move. Where a phase joins, the mask edge
+      // one frame after the activation loads the targets, so the record begins
+      // after it.
       cfg.period   = period;
       cfg.max_on   = period;
       cfg.phase_en = mask;
       apply_settings();
-      wait_clocks(4 * period + 2000);
+      if (joins) wait_clocks(period + period / 2);
+      else wait_clocks(8);
+      env.mon.keep_starts = 1;
+      for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+      wait_clocks((frames + 4) * period + 2000);
+      env.mon.keep_starts = 0;
+      for (int p = 0; p < num_phases; p++) begin
+        longint starts[$] = env.mon.track[p].starts;
+        if (!mask[p]) continue;
+        for (int j = 1; j < starts.size(); j++) begin
+          longint apart = starts[j] - starts[j-1];
+          if (apart < shortest) shortest = int'(apart);
+          if (apart > longest) longest = int'(apart);
+          if (apart < period - step || apart > period + step) begin
+            spacing_bad++;
+            if (spacing_bad <= 3)
+              fail($sformatf("%s: phase %0d starts %0d apart during the move, outside %0d +- %0d",
+                             label, p, apart, period, step));
+          end
+        end
+      end
+      note($sformatf("%s: starts during the move %0d to %0d clocks apart (STEP %0d)", label,
+                     shortest, longest, step));
+      last_period = period;
+      last_mask = mask;
+
+      // Every offset at its target
       regs.read("STATE", raw);
       check(raw[15:8] == mask, $sformatf("%s: active mask 0x%02h", label, raw[15:8]));
       env.mon.keep_starts = 1;
@@ -1336,15 +1406,7 @@
               if (bad <= 3)
                 fail($sformatf(
                      "%s: phase %0d (rank %0d of %0d) starts %0d after the rank 0 phase, expected %0d",
-                     label,
-                     p,
-                     k,
-                     active.size(),
-                     relative,
-                     offset_of(
-                         k, period, active.size()
-                     )
-                     ));
+                     label, p, k, active.size(), relative, offset_of(k, period, active.size())));
             end
             if (j > 0 && starts[j] - starts[j-1] != period) begin
               bad++;
@@ -1363,6 +1425,7 @@
       int all = (1 << num_phases) - 1;
       int periods[3] = '{450, 997, 240};
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      last_mask = all;
       // The offsets of each PHASE_EN mask are the subject, so the mask stays fixed, and
       // the release brake stays off because its kill holds back the starts being measured
       cfg.auto_phase = 0;
