@@ -1602,10 +1602,12 @@
   // A deferred start 20 clocks after a 4-clock pulse at PERIOD 112, DT_LH 4
   // and ADC_LAT 12. The command sits at DUTY_MAX with MAX_ON 8, and the
   // pre-check holds every phase at its knee, which ends most pulses after 4
-  // clocks. Commits that take the highest phase from rank 5 of six to rank 0
-  // alone move its start from offset 93 to 0, so the start comes 19 clocks
-  // after the one before and, behind a 4-clock pulse, is deferred by one
-  // clock. When the newest sample on the lane by s + 2 was strobed in the
+  // clocks. A commit that leaves the highest phase alone would only move its
+  // offset by STEP per frame, so a second commit that changes PERIOD is written
+  // before the next wrap edge. The mask then changes with that activation,
+  // which loads the targets at once and takes the phase from offset 93 of
+  // rank 5 of six to 0. The start comes 19 clocks after the one before and,
+  // behind a 4-clock pulse, is deferred by one clock. When the newest sample on the lane by s + 2 was strobed in the
   // previous cycle's DT_LH, it is off-time and carries the previous id, but
   // it shows the current before that pulse, and the rule of the strobe
   // against the newest fall of hs_on refuses it. The cycle then makes no
@@ -1761,9 +1763,11 @@
         cfg.phase_en = (1 << num_phases) - 1;
         apply_settings();
         wait_clocks(cfg.period * (20 + $urandom_range(9, 0)) + $urandom_range(cfg.period, 0));
-        cfg.period = 112;
         cfg.phase_en = 1 << phase;
         program_settings();
+        regs.commit();
+        cfg.period = 112 + (trial + 1) % 3;
+        regs.write("PERIOD", cfg.word("PERIOD"));
         regs.write("COMMIT", 1);
         stop = env.clock + 600;
         while (env.clock < stop) begin
