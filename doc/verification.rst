@@ -232,7 +232,7 @@ latency                 truncation latency on every phase at 300 kHz, 1 MHz and 
 commit_every_pos        a commit at every position of the frame activates on the right wrap
 max_duty_4mhz           maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
 blank_knee              a knee inside blanking is cut by the peak backstop
-sat_min_on              truncation against MIN_ON 24
+sat_min_on              truncation against MIN_ON 24, with BLANK 8 so that every cycle is in peak mode at PERSIST 1
 sample_gaps             dropped and spurious current samples on a saturating rail
 ovp_random              OVP at random points of the cycle under the dead-time monitor
 uvp_ocp_random          UVP and OCP at random points, every gate low, retry after a short hiccup
@@ -241,7 +241,7 @@ fault_commit_shed       faults a few clocks either side of a commit activation a
 hiccup_latch            two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
 ovp_discharge_5v        OVP at 0.75 V under 6 A at 5 V in, after which Vout never goes below 0 V up to the end of FAULT_WAIT, every gate is low before it ends, and the restart after the hiccup reaches RUN and regulates (also ``_12v``)
 precharge_start         enable into a precharged output without OVP or a dip
-start_offsets           start positions against the interleave offsets for several periods and masks
+start_offsets           start positions for several periods and masks: through a move every start comes PERIOD +- STEP after the one before, and after it every offset is at its target
 dvfs_ramp               reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
 freq_change             PERIOD changed by commit in both directions while the detector is cutting
 freq_change_pending     the same with a detection pending at the activation
@@ -278,7 +278,7 @@ precheck_crossing_err   the same with ERR_SCALE 0x40, so a cycle whose error sam
 precheck_stale          a full-scale sample still cuts a phase's first pulse after an activation, and one older than 60 clocks cuts nothing
 precheck_commit         300 kHz to 4 MHz with the knee lowered to 5 A under 22.7 A: every phase's first 4 MHz pulse that reaches the knee is cut, then regulation at 4 MHz
 precheck_position       where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
-precheck_before_pulse   starts deferred behind a 4-clock pulse at PERIOD 112, DT_LH 4 and ADC_LAT 12 whose newest sample was strobed in that pulse's DT_LH get no pre-check and run all 8 clocks of MAX_ON, and the test fails when no trial meets the case
+precheck_before_pulse   starts deferred behind a 4-clock pulse at PERIOD 112, DT_LH 4 and ADC_LAT 12 whose newest sample was strobed in that pulse's DT_LH get no pre-check and run all 8 clocks of MAX_ON, and the test fails when no trial meets the case. The mask change that moves the start comes with a second commit that changes PERIOD, so the offset is loaded at once
 precheck_band           a step from 3 A to 36.5 A at 4 MHz and 12 V in on 7 A knees, inside the band that the limited phases carry only when cycles out of the window count the fall. The rail leaves PG_WIN within 200 clocks, is back within it with pgood high within 20,000 clocks and stays so to 100,000 clocks, and no protection trips
 trace_repeat            a short run over every random source of the bench, run again with every trace and dump option, must give the same ports in every clock
 ======================  =======================================================================================
@@ -592,7 +592,7 @@ The pre-check should end a pulse in the clock in which it would have crossed the
 
 Every cut or cancelled pulse is replayed uncut from the plant's current before its rise, with the plant's own L(i), resistance, Vin and Vout, and over the clocks that were high the replay must equal the plant to 1 nA. The position of a cut is the clock in which the replay first reaches the limit minus the first clock with ``hs_on`` low (the rise for a cancelled pulse). Zero ends the pulse in the clock in which it would have crossed, one is a clock early and a negative position is late. A pulse left whole that reaches the limit counts as uncut at the limit. The top of the sweep asks more than the cut phases deliver, so the rail sags there, as it does in overload. Cuts are therefore counted apart by Vout before the rise: within 10 mV of the reference (or above it) and more than 10 mV below it. Each cell below gives both, in that order.
 
-A line passes when no cut is more than one clock early, none is late, no pulse reaches the limit uncut, every cut is one that the model gives to the pre-check, and the leg has at least 20 cuts per phase. The lines without a suffix set DIODE to the board's 0.7 V (140), and the ``_diode0`` lines keep its reset value. The figures were measured with ``make test TESTS=top.precheck_position`` (simulator) and ``make coverage TESTS=top.precheck_position`` (Verilator), seed 1.
+A line passes when no cut is more than one clock early, none is late, no pulse reaches the limit uncut, every cut is one that the model gives to the pre-check, and the leg has at least 20 cuts per phase. The lines without a suffix set DIODE to the board's 0.7 V (140), and the ``_diode0`` lines set it to 0. Every line keeps the recommended ERR_SCALE 0x40 and PERSIST 1. The figures were measured with ``make test TESTS=top.precheck_position`` (simulator) and ``make coverage TESTS=top.precheck_position`` (Verilator), seed 1.
 
 ======  ====  =====  =========  ========  ========  ======  ==================
 PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
@@ -922,7 +922,7 @@ Two more switches make the top model follow the rules that the phase management 
 Loop over the input and switching range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step section over the whole input and switching range, with the recommended settings of the specification (section "Recommended settings"), MIN_PHASES half the built phases, RELEASE_TH 18, PRE_TRACK and DIODE 140 included. ``rail_defaults`` in the testbench applies them by input range, so every top-level rail runs on them unless a test sets a field of its own, which it then says in a comment. The one exception is the start ramp. The recommended SS_INTERVAL 192 with SS_TAPER takes 386,000 clocks from 0 V to 0.75 V, so ``rail_defaults`` keeps SS_INTERVAL 48 without the taper, and the range tests add the recommended ramp (``recommended_ramp``). The scoreboard follows every run clock by clock, including the soft-start taper and the release brake.
+The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step section over the whole input and switching range, with the recommended settings of the specification (section "Recommended settings"), MIN_PHASES half the built phases, RELEASE_TH 18, PRE_TRACK, DIODE 140 and PERSIST 1 included. ``rail_defaults`` in the testbench applies them by input range, so every top-level rail runs on them unless a test sets a field of its own, which it then says in a comment. The one exception is the start ramp. The recommended SS_INTERVAL 192 with SS_TAPER takes 386,000 clocks from 0 V to 0.75 V, so ``rail_defaults`` keeps SS_INTERVAL 48 without the taper, and the range tests add the recommended ramp (``recommended_ramp``). The scoreboard follows every run clock by clock, including the soft-start taper and the release brake.
 
 ``step_*`` starts from 0.3 V with the light load on, regulates for 60,000 clocks at 3 A (MIN_PHASES phases left, which the test checks), and then steps the constant load to 21 A and back, each for 60,000 clocks. It measures undershoot, overshoot and recovery as the load-step section defines them and checks them against its table, at 5 V, 7.2 V and 12 V in and at PERIOD 1500, 450 and 112. The step up must also leave every phase active. The 300 kHz case at 12 V runs with seeds 1, 2 and 3.
 

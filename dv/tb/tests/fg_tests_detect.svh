@@ -1205,14 +1205,15 @@
       int clocks = (240 * period > 150000) ? 240 * period : 150000;
       int earliest, latest, no_crossing, regulated;
       int sag_earliest, sag_latest, sag_none, sagged;
-      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d, ERR_SCALE 0x%02h", period, vin, diode,
-                               cfg.err_scale);
+      string label;
       string spread, sag_spread;
 
       max_hold_rail(vin, vout, period, ton, 150e-9);
       cfg.blank = 127;
       cfg.auto_phase = 0;
       cfg.diode = diode;
+      label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d, ERR_SCALE 0x%02h", period, vin, diode,
+                        cfg.err_scale);
       limit = real'(knee_code) * lsb;
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = knee_code;
