@@ -597,35 +597,35 @@ A line passes when no cut is more than one clock early, none is late, no pulse r
 ======  ====  =====  =========  ========  ========  ======  ==================
 PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
 ======  ====  =====  =========  ========  ========  ======  ==================
-1500    12 V  140    simulator  51, 685   1, 1      0, 0    0, 0
-                     Verilator  64, 682   1, 1      0, 0    0, 0
-1500    5 V   140    simulator  232, 766  2, 3      0, 0    0, 0
-                     Verilator  235, 958  2, 2      0, -1   0, 0
-450     12 V  140    simulator  30, 470   1, 1      0, 0    0, 0
-                     Verilator  28, 471   1, 1      0, 0    0, 0
-450     5 V   140    simulator  78, 613   1, 3      0, 0    0, 0
-                     Verilator  73, 621   1, 3      0, 0    0, 0
-112     12 V  140    simulator  35, 422   1, 1      0, 0    0, 0
-                     Verilator  31, 432   1, 1      0, 0    0, 0
-112     5 V   140    simulator  77, 784   1, 1      1, 0    0, 0
-                     Verilator  81, 769   1, 1      1, 0    0, 0
-1500    12 V  0      simulator  59, 671   1, 1      0, 0    0, 0
-                     Verilator  95, 800   1, 1      0, 0    0, 0
-1500    5 V   0      simulator  267, 870  2, 2      1, 0    0, 0
-                     Verilator  240, 861  2, 2      1, 0    0, 0
-450     12 V  0      simulator  30, 476   1, 1      1, 0    0, 0
-                     Verilator  27, 510   1, 1      1, 0    0, 0
-450     5 V   0      simulator  83, 636   2, 3      1, 0    0, 0
-                     Verilator  80, 664   2, 3      1, 0    0, 0
-112     12 V  0      simulator  35, 495   1, 1      1, 0    0, 0
-                     Verilator  37, 504   1, 1      1, 0    0, 0
-112     5 V   0      simulator  82, 855   2, 2      1, 1    0, 0
-                     Verilator  83, 857   2, 2      1, 1    0, 0
+1500    12 V  140    simulator  128, 751  1, 1      0, 0    0, 0
+                     Verilator  64, 696   1, 1      0, 0    0, 0
+1500    5 V   140    simulator  149, 611  2, 2      0, 0    0, 0
+                     Verilator  225, 990  2, 2      0, 0    0, 0
+450     12 V  140    simulator  44, 476   1, 1      0, 0    0, 0
+                     Verilator  26, 498   1, 1      0, 0    0, 0
+450     5 V   140    simulator  81, 644   1, 1      0, 0    0, 0
+                     Verilator  66, 603   1, 1      0, 0    0, 0
+112     12 V  140    simulator  32, 462   1, 1      0, 0    0, 0
+                     Verilator  31, 468   1, 1      0, 0    0, 0
+112     5 V   140    simulator  81, 793   1, 1      1, 0    0, 0
+                     Verilator  77, 816   1, 1      1, 0    0, 0
+1500    12 V  0      simulator  78, 738   1, 1      0, 0    0, 0
+                     Verilator  184, 973  1, 1      0, 0    0, 0
+1500    5 V   0      simulator  253, 945  2, 2      1, 0    0, 0
+                     Verilator  187, 720  2, 2      1, 0    0, 0
+450     12 V  0      simulator  26, 526   1, 1      1, 0    0, 0
+                     Verilator  30, 550   1, 1      1, 0    0, 0
+450     5 V   0      simulator  87, 661   2, 2      1, 0    0, 0
+                     Verilator  94, 652   2, 2      1, 0    0, 0
+112     12 V  0      simulator  35, 522   1, 1      1, 0    0, 0
+                     Verilator  30, 530   1, 1      1, 0    0, 0
+112     5 V   0      simulator  82, 923   2, 2      1, 1    0, 0
+                     Verilator  86, 861   2, 2      1, 1    0, 0
 ======  ====  =====  =========  ========  ========  ======  ==================
 
-No pulse reached the limit uncut in any line, and only one cut landed after the crossing: under Verilator, at 300 kHz and 5 V with DIODE 140, one of 958 cuts with Vout more than 10 mV below the reference came a clock late, which the specification's budget allows for a rail up to PG_WIN below its reference at a 135-clock rise. With DIODE 140 every 12 V leg lands each cut in the crossing clock or one clock before it, and so does every 5 V leg at 4 MHz. At 5 V the target is missed in two ways. Out of the specification's window (Vout more than PG_WIN, 32 mV, below the reference) the rule counts no fall by design, and cuts land up to three clocks early at 1 MHz and 300 kHz. At 300 kHz, with Vout within 10 mV of the reference, some cuts land two clocks early (25 of 232 in the simulator, 11 of 235 under Verilator), because over the 135-clock rise the plant's resistive drop makes the real rise about half a percent slower than R, which the budget of the specification counts only on the fall. With DIODE at its reset value every 5 V leg has cuts two clocks early, as the specification says. The failing lines are in the known issues.
+No pulse reached the limit uncut and no cut landed after the crossing in any line, in either simulator. With DIODE 140 every 12 V leg and the 5 V legs at 1 MHz and 4 MHz land each cut in the crossing clock or one clock before it, so ``precheck_position_1m`` and ``precheck_position_4m`` pass. At 300 kHz and 5 V some cuts land two clocks early, with Vout within 10 mV of the reference (11 of 149 in the simulator, 12 of 225 under Verilator) and below it (7 of 611 and 14 of 990). Over the 135-clock rise the plant's resistive drop makes the real rise about half a percent slower than R, and the budget of the specification counts that drop only on the fall. With DIODE 0 every 5 V leg has cuts two clocks early, as the specification says, at 4 MHz as well (25 of 82 within 10 mV and 38 of 923 below it in the simulator, 32 of 86 and 31 of 861 under Verilator). The failing lines are in the known issues.
 
-The sweep spends most of its cuts at its top, where the rail sags, so the lines have 27 to 277 cuts with Vout within 10 mV of the reference and 422 to 927 below it. Each line takes 30 to 55 s in the simulator and two to three minutes under Verilator.
+The sweep spends most of its cuts at its top, where the rail sags, so the lines have 26 to 253 cuts with Vout within 10 mV of the reference and 462 to 990 below it.
 
 Regulation through cuts
 ~~~~~~~~~~~~~~~~~~~~~~~
