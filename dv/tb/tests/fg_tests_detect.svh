@@ -290,7 +290,10 @@
       real isat = 6.0;
       max_hold_rail(12.0, 0.9, 450, 24, 150e-9);
       cfg.min_on = 24;
-      cfg.blank = 4;
+      // BLANK 8 leaves at most three useful strobes in a 24-clock pulse, so every
+      // cycle stays in peak mode at PERSIST 1, where the peak rule below applies.
+      // BLANK 4 can leave four, which make a slope-mode cycle.
+      cfg.blank = 8;
       cfg.adc_lat = 1;
       cfg.base_bound = 0;
       knee_code = current_code(isat, sample_width);
@@ -1019,7 +1022,8 @@
   // at DUTY_MAX so MAX_ON sets every on-time, and BLANK 127 leaves no
   // post-blanking sample in the pulse, so only the pre-check can cut. A
   // resistive load sweeps each phase's peak current from 1.5 A below the limit
-  // to 0.6 A above it and back. DIODE comes from the test line. Every cut or cancelled pulse is replayed
+  // to 0.6 A above it and back. DIODE comes from the test line and ERR_SCALE
+  // keeps its recommended setting. Every cut or cancelled pulse is replayed
   // uncut from the plant's current before its rise, with the plant's own L(i),
   // resistance, Vin and Vout, and its position is the clock in which the
   // replay first reaches the limit minus the first clock with hs_on low (the
@@ -1201,12 +1205,15 @@
       int clocks = (240 * period > 150000) ? 240 * period : 150000;
       int earliest, latest, no_crossing, regulated;
       int sag_earliest, sag_latest, sag_none, sagged;
-      string label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d", period, vin, diode);
+      string label;
       string spread, sag_spread;
 
       max_hold_rail(vin, vout, period, ton, 150e-9);
       cfg.blank = 127;
       cfg.auto_phase = 0;
+      cfg.diode = diode;
+      label = $sformatf("PERIOD %0d, %0.0f V in, DIODE %0d, ERR_SCALE 0x%02h", period, vin, diode,
+                        cfg.err_scale);
       limit = real'(knee_code) * lsb;
       for (int p = 0; p < num_phases; p++) begin
         cfg.knee_init[p] = knee_code;
@@ -1216,7 +1223,6 @@
       env.plant.iload = 0.0;
       env.plant.gload = real'(num_phases) * (limit - ripple / 2.0 - 2.0) / vout;
       reset_dut();
-      regs.write_addr(ADDR_PRECHECK, 32'(diode));
       apply_settings();
       start_up(vout, 0.0, 60000, ok);
       if (!ok) return;
@@ -1600,10 +1606,12 @@
   // A deferred start 20 clocks after a 4-clock pulse at PERIOD 112, DT_LH 4
   // and ADC_LAT 12. The command sits at DUTY_MAX with MAX_ON 8, and the
   // pre-check holds every phase at its knee, which ends most pulses after 4
-  // clocks. Commits that take the highest phase from rank 5 of six to rank 0
-  // alone move its start from offset 93 to 0, so the start comes 19 clocks
-  // after the one before and, behind a 4-clock pulse, is deferred by one
-  // clock. When the newest sample on the lane by s + 2 was strobed in the
+  // clocks. A commit that leaves the highest phase alone would only move its
+  // offset by STEP per frame, so a second commit that changes PERIOD is written
+  // before the next wrap edge. The mask then changes with that activation,
+  // which loads the targets at once and takes the phase from offset 93 of
+  // rank 5 of six to 0. The start comes 19 clocks after the one before and,
+  // behind a 4-clock pulse, is deferred by one clock. When the newest sample on the lane by s + 2 was strobed in the
   // previous cycle's DT_LH, it is off-time and carries the previous id, but
   // it shows the current before that pulse, and the rule of the strobe
   // against the newest fall of hs_on refuses it. The cycle then makes no
@@ -1759,9 +1767,11 @@
         cfg.phase_en = (1 << num_phases) - 1;
         apply_settings();
         wait_clocks(cfg.period * (20 + $urandom_range(9, 0)) + $urandom_range(cfg.period, 0));
-        cfg.period = 112;
         cfg.phase_en = 1 << phase;
         program_settings();
+        regs.commit();
+        cfg.period = 112 + (trial + 1) % 3;
+        regs.write("PERIOD", cfg.word("PERIOD"));
         regs.write("COMMIT", 1);
         stop = env.clock + 600;
         while (env.clock < stop) begin
