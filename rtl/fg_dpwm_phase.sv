@@ -222,7 +222,7 @@ module fg_dpwm_phase
 
   always_comb begin
     // A held cycle meets a discharging kill outside the mask as the low-side time does
-    drop_held = hold && killed && !in_mask;
+    drop_held  = hold && killed && !in_mask;
     lead_load  = TIMER_W'(dt_lh_c) - 1'b1;
     tail_load  = TIMER_W'(dt_hl_l) - 1'b1;
     low_load   = (min_off_l == '0) ? '0 : TIMER_W'(min_off_l) - 1'b1;
@@ -284,7 +284,7 @@ module fg_dpwm_phase
 
   always_comb begin
     hold_start = state == S_LOW && sum_c <= 0;
-    hold_late = from_low_l && state == S_DEAD_LH && ton_valid && ton == '0 && !killed;
+    hold_late  = from_low_l && state == S_DEAD_LH && ton_valid && ton == '0 && !killed;
     if (start) begin
       hold_next = hold_start;
     end else if (state_next == S_DEAD_LH || state_next == S_DEAD_HL) begin

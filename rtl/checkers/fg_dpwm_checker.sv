@@ -137,8 +137,9 @@ module fg_dpwm_checker
 
   // Only a start from the low-side time with D + T <= 0 keeps ls_on
   a_start_low_side :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start |=> !hs_on && ls_on == ($past(ls_on) && sum_l <= 0))
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> !hs_on && ls_on == ($past(
+      ls_on
+  ) && sum_l <= 0))
   else failed("a_start_low_side");
 
   a_held_no_high :

@@ -302,6 +302,7 @@ package dpwm_ref_pkg;
         bit enable;
         bit was_ready;
         bit trunc_hit;
+        bit lead;
         hit = master == in_offset[p];
         enable = in_mask[p] && in_run && in_ready;
         killed = in_kill != KILL_NONE;
@@ -319,8 +320,9 @@ package dpwm_ref_pkg;
         n_drop += int'(drop_q[p]);
 
         // Late hold: TON zero in clock s + 3, still in the DT_LH time and no kill
-        if (started[p] && !idle[p] && from_low[p] && !held[p] && t == s[p] + 3 &&
-            pulse_open(p) && t < r[p] && ton[p] == 0 && !killed) begin
+        lead = pulse_open(p) && t < r[p];
+        if (started[p] && from_low[p] && !held[p] && t == s[p] + 3 && lead && ton[p] == 0 &&
+            !killed) begin
           held[p] = 1;
           n_held_late++;
         end

@@ -1029,7 +1029,9 @@ module tb_dpwm;
       begin : commands
         forever begin
           clocks_wait($urandom_range(1, 150));
-          case ($urandom_range(0, 3))
+          case ($urandom_range(
+              0, 3
+          ))
             0: duty = '0;
             1: duty = DUTY_W'($urandom_range(1, 600));
             2: duty = DUTY_W'($urandom_range(0, 200));
@@ -1043,8 +1045,8 @@ module tb_dpwm;
           logic [NUM_PHASES-1:0] m;
           cfg_t c;
           m = ($urandom_range(0, 1) == 0) ? NUM_PHASES'($urandom_range(1, 63)) : '1;
-          c = ($urandom_range(0, 3) == 0) ? random_cfg($urandom_range(112, 300))
-                                          : make_cfg(112, 4, 4, 4, 8, 112);
+          c = ($urandom_range(0, 3) == 0) ? random_cfg($urandom_range(112, 300)) :
+              make_cfg(112, 4, 4, 4, 8, 112);
           stage_frame(c, m);
           frames_wait($urandom_range(1, 8));
         end
@@ -1053,7 +1055,7 @@ module tb_dpwm;
     join_none
     kill_driver(200);
     disable fork;
-    run = 1'b1;
+    run   = 1'b1;
     ready = 1'b1;
     held_leave_mask(60);
     if (model.n_held_start < 200 || model.n_held_late < 200 || model.n_held_trunc < 20 ||
