@@ -443,7 +443,7 @@ Phase p starts in the clock in which the master counter equals its offset, the p
 
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
-1. ``y = floor((D + T) * P / 4096)``, a Q.4 count of clocks, with P the latched PERIOD, or ``floor(PERIOD / 2) - floor(PERIOD / 32)`` for a first pulse and ``PERIOD + floor(PERIOD / 8)`` for a second pulse (see below). When ``D + T <= 0`` the pulse is skipped.
+1. ``y = floor((D + T) * P / 4096)``, a Q.4 count of clocks, with P the latched PERIOD, or ``floor(PERIOD / 2) - floor(PERIOD / 32)`` for a first pulse and ``PERIOD + floor(PERIOD / 32)`` for a second pulse (see below). When ``D + T <= 0`` the pulse is skipped.
 2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
 3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
 4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
@@ -452,7 +452,7 @@ A start in clock s gives a first pulse when the sequencer is in SOFT_START in cl
 
 A phase is idle from reset, and from the clock after the edge on which it parks (see Inactive phases) or on which a kill ends its cycle with both enables low (see Kill), up to and including the clock of its next start. A phase in any part of a cycle, its low-side time included, is not idle.
 
-An idle phase starts from zero inductor current, so a full first pulse would leave its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 it is half of the 15 A ripple of each phase. A half pulse ends at the peak of the steady waveform and leaves no offset, but the output still takes the charge of each phase's first half ripple while the phases after it have not started. The first pulse is therefore a thirty-second of the full pulse shorter than half, which gives the current a small negative offset for one period, and the second pulse, an eighth longer than the full pulse, takes the offset away again. On the reference board at 12 V in and PERIOD 1500, unloaded from a 0.72 V precharge, the lowest Vout in soft start was 0.687 V with a full first pulse, 0.699 V with a half pulse and 0.708 V with this pair.
+An idle phase starts from zero inductor current, so a full first pulse would leave its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 it is half of the 15 A ripple of each phase. A half pulse ends at the peak of the steady waveform and leaves no offset, but the output still takes the charge of each phase's first half ripple while the phases after it have not started. The first pulse is therefore a thirty-second of the full pulse shorter than half, which leaves the current a thirty-second of a full pulse's rise below the steady waveform for one period, and the second pulse, a thirty-second longer than the full pulse, takes that offset away again, so the net offset is zero. On the reference board at 12 V in and PERIOD 1500, unloaded from a 0.72 V precharge, the lowest Vout in soft start was 0.687 V with a full first pulse, 0.699 V with a half pulse and 0.708 V with this pair.
 
 Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
@@ -711,14 +711,18 @@ OVP discharge
 
 An OVP fault that acts in clock f asserts the discharging kill from clock f + 1, so the active phases hold their low sides on and discharge the output. Held for long, the low sides and the output capacitor form a tank that rings the output below 0 V (to -0.515 V after an OVP at 0.75 V and 6 A on the reference board). The discharge therefore ends, and the kill turns to the cutting kind, on the edge that ends the first clock d >= f + 1 in which the state is FAULT_WAIT or LATCHED and either of these holds:
 
-- an accepted error sample whose valid came in clock d - 1 has ``e >= max(-255, -floor(VREF_TARGET / 4))``;
-- a current sample of a phase in the active mask of clock d is on its lane in clock d, is not a drop marker, and has ``x <= NEG_LIMIT``, both as signed numbers.
+- a current sample of a phase in the active mask of clock d is on its lane in clock d, is not a drop marker, and has ``x <= NEG_LIMIT``, both as signed numbers, with the NEG_LIMIT active in clock d;
+- d = f + 512, that is, the discharge has lasted 512 clocks.
 
-The settings are those active in clock d. Every sample counts, blanked, on-time and off-time alike, and a single sample is enough, because an early end only leaves the output higher. The kill is of the cutting kind from clock d + 1, so every phase has both enables low from clock d + 2, and that kind holds until the state leaves FAULT_WAIT or LATCHED. A discharge that has not ended by then stops with the kill, and the phases park as given under Inactive phases.
+Every current sample counts, blanked, on-time and off-time alike, and a single sample is enough, because an early end only leaves the output higher. The kill is of the cutting kind from clock d + 1, so every phase has both enables low from clock d + 2, and that kind holds until the state leaves FAULT_WAIT or LATCHED.
 
-The reference is zero in FAULT_WAIT and LATCHED, so an error sample there reads ``-Vout`` in error LSB, four reference codes each. The first condition says that the output is at or below VREF_TARGET. The lowest code, -256, only says that the output is at 0.511 V or above, so it never ends a discharge, and for a target of 1024 codes or more the error sample ends it only once the output is below about 0.51 V. The current condition normally acts first.
+A discharge that has not ended when the state leaves FAULT_WAIT or LATCHED (to PREBIAS after the wait, or to OFF when EN is cleared) ends on that edge. The kill is of the cutting kind in the first clock of the new state, so every phase has both enables low from the second clock of that state, and it is released in the clock after. For example, with HICCUP_TIME 0 an OVP acting in clock f is followed by FAULT_WAIT in clock f + 1, a cutting kill in clock f + 2 (the first clock of PREBIAS), no kill from clock f + 3, and every phase is idle from clock f + 3. A phase that parks on this kill starts its next cycle from idle.
+
+Error samples do not end a discharge. The reference is zero in FAULT_WAIT and LATCHED, but the error converter's latency is the board's, so a sample converted before the reference settled may read far below the output and would end the discharge well above the target.
 
 NEG_LIMIT is the current at which every low side lets go. With its reset value 0 the discharge ends at the first sample at or below zero, so the low sides only take the inductor currents down to zero, the load takes the rest of an overvoltage down, and the output stays above 0 V. The limit must lie inside the range of the current sense, because a current below the sense floor reads as the floor. The sense of the reference board reads down to -3.2 A (-128 codes), and the recommended -100 (-2.5 A) leaves room for the offset trim. After the latched OVP of the top-level test ``hiccup_latch`` (0.75 V, 6 A, PERIOD 450, 12 V in) the phases then let go at -2.4 A within 300 clocks and the output stays at 0.75 V, where low sides held on rang it to -0.515 V. A phase of that board reaches about -20 A only when the output has rung down to 0 V, so any limit inside the sense range acts well before.
+
+The 512-clock bound serves a sense that never reads NEG_LIMIT, for example a unipolar converter whose trimmed floor is above zero. On the reference board the quarter period of the tank is about 2,400 clocks with eight phases and longer with fewer, so 512 clocks leave the output at about 95 % of its level at the fault whatever the sense reads.
 
 The release brake is not ended by these conditions. It keeps the discharging kind until its own release (see Release brake), and outside FAULT_WAIT and LATCHED no sample ends a discharge. A fault while the brake is engaged takes the kill over with its own kind, and an OVP fault then discharges and ends as above.
 
