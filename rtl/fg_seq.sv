@@ -241,28 +241,17 @@ module fg_seq
   // End of the OVP discharge
   // -------------------------------------------------------------------------
 
-  // The reference is zero while stopped, so a sample reads -Vout in steps of four reference
-  // codes. The lowest code only says the output is above the converter's range, so the level
-  // stops one above it.
-  localparam int ERR_TOP = 2 ** (VERR_W - 1) - 1;
-  localparam int QUARTER_W = VREF_W - 2;
+  // Error samples are left out because one converted before the reference settled at zero
+  // reads far below the output. The time bound keeps a sense that never reads NEG_LIMIT from
+  // ringing the output down through the low sides.
+  localparam int DISCHARGE_MAX = 512;
+  localparam int DISCHARGE_W = $clog2(DISCHARGE_MAX);
 
-  logic        [ QUARTER_W-1:0] target_quarter;
-  logic signed [ ERR_CMP_W-1:0] back_level;
-  logic                         back_at_target;
-  logic signed [     CMP_W-1:0] neg_limit;
-  logic        [NUM_PHASES-1:0] neg_hit;
-  logic                         discharge_end;
-
-  assign target_quarter = cfg.active.vref_target[VREF_W-1:2];
-  always_comb begin
-    if (target_quarter > QUARTER_W'(ERR_TOP)) begin
-      back_level = -$signed(ERR_CMP_W'(ERR_TOP));
-    end else begin
-      back_level = -$signed(ERR_CMP_W'(target_quarter));
-    end
-  end
-  assign back_at_target = loop.err_valid && err >= back_level;
+  logic        [DISCHARGE_W-1:0] discharge_count;
+  logic                          discharge_timeout;
+  logic signed [      CMP_W-1:0] neg_limit;
+  logic        [ NUM_PHASES-1:0] neg_hit;
+  logic                          discharge_end;
 
   assign neg_limit = CMP_W'($signed(cfg.active.neg_limit));
 
@@ -273,7 +262,8 @@ module fg_seq
                      && phases.mask[p] && CMP_W'(lane_current[L]) <= neg_limit;
   end
 
-  assign discharge_end = back_at_target || (|neg_hit);
+  assign discharge_timeout = discharge_count == DISCHARGE_W'(DISCHARGE_MAX - 1);
+  assign discharge_end = discharge_timeout || (|neg_hit);
 
   // -------------------------------------------------------------------------
   // State machine
@@ -355,11 +345,26 @@ module fg_seq
     if (!rst_n) begin
       kill_q <= KILL_NONE;
     end else if (!stopping) begin
-      kill_q <= brake_d ? KILL_LS_TIME : KILL_NONE;
+      // A discharge still running when the stop ends is cut at once, so no low side stays on
+      // into PREBIAS or OFF until its phase parks
+      if (stopped && kill_q == KILL_LS_TIME) begin
+        kill_q <= KILL_LS_OFF;
+      end else begin
+        kill_q <= brake_d ? KILL_LS_TIME : KILL_NONE;
+      end
     end else if (!stopped) begin
       kill_q <= fault_now[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
     end else if (kill_q == KILL_LS_TIME && discharge_end) begin
       kill_q <= KILL_LS_OFF;
+    end
+  end
+
+  // Discharge time
+  always_ff @(posedge clk) begin
+    if (!rst_n || !stopped || kill_q != KILL_LS_TIME) begin
+      discharge_count <= '0;
+    end else begin
+      discharge_count <= discharge_count + 1'b1;
     end
   end
 

@@ -39,14 +39,48 @@ module fg_seq_checker
   assert property (brake |-> state == SEQ_RUN && kill == KILL_LS_TIME)
   else $error("brake in state %0d with kill %0d", state, kill);
 
-  a_idle_no_kill :
-  assert property (state == SEQ_OFF || state == SEQ_PREBIAS |-> kill == KILL_NONE)
-  else $error("kill %0d in state %0d", kill, state);
-
   // An ended OVP discharge stays ended until the state leaves the fault
   logic faulted;
 
   assign faulted = (state == SEQ_FAULT_WAIT) || (state == SEQ_LATCHED);
+
+  // A discharge still running at the end of the stop is cut in the first clock after it
+  a_idle_no_kill :
+  assert property (state == SEQ_OFF || state == SEQ_PREBIAS |-> kill == KILL_NONE || ($past(
+      rst_n
+  ) && $past(
+      faulted
+  ) && $past(
+      kill
+  ) == KILL_LS_TIME && kill == KILL_LS_OFF))
+  else $error("kill %0d in state %0d", kill, state);
+
+  a_stop_end_cut :
+  assert property ($past(
+      rst_n
+  ) && !faulted && $past(
+      faulted
+  ) && $past(
+      kill
+  ) == KILL_LS_TIME |-> kill == KILL_LS_OFF)
+  else $error("discharge runs on into state %0d", state);
+
+  // Discharge time bound
+  localparam int DISCHARGE_MAX = 512;
+
+  int unsigned discharge_clocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !faulted || kill != KILL_LS_TIME) begin
+      discharge_clocks <= 0;
+    end else begin
+      discharge_clocks <= discharge_clocks + 1;
+    end
+  end
+
+  a_discharge_bound :
+  assert property (faulted && kill == KILL_LS_TIME |-> discharge_clocks < DISCHARGE_MAX)
+  else $error("discharge longer than %0d clocks", DISCHARGE_MAX);
 
   a_discharge_ended :
   assert property ($past(

@@ -186,8 +186,10 @@ module tb_seq_env
   int brakes;
   int brake_releases;
   int brake_timeouts;
-  int ends_by_error;
+  int ends_by_time;
   int ends_by_current;
+  int ends_by_stop;
+  int m_discharge_age;
 
   function automatic int debounce(input int count);
     return (count == 0) ? 1 : count;
@@ -218,6 +220,7 @@ module tb_seq_env
     m_armed = 1'b0;
     m_quiet = 0;
     m_age = 0;
+    m_discharge_age = 0;
   endtask
 
   // Taper exponent of a distance from the target, in codes
@@ -258,8 +261,7 @@ module tb_seq_env
   task automatic model_step();
     cfg_t c;
     bit en, protect, in_run, err_valid, ovp_hit, uvp_hit, in_window, start_ok, wait_done;
-    bit release_hit, brake_next, end_by_error, end_by_current;
-    int back_level;
+    bit release_hit, brake_next, end_by_time, end_by_current, was_stopped;
     int taper_next, prebias_top, aim;
     bit [FAULT_KINDS-1:0] faults;
     bit ocp_trip[NUM_PHASES];
@@ -352,11 +354,10 @@ module tb_seq_env
     end
     if (err_valid && (!m_brake || err < m_peak)) m_peak = err;
 
-    // End of an OVP discharge: an error sample at or below the target, read against the zero
-    // reference and never from the lowest code, or a current sample at or below NEG_LIMIT
-    back_level = -(int'(c.vref_target) / 4);
-    if (back_level < -255) back_level = -255;
-    end_by_error   = err_valid && err >= back_level;
+    // End of an OVP discharge: a current sample of an active phase at or below NEG_LIMIT, or
+    // 512 clocks after the clock in which the fault acted
+    was_stopped = m_state == SEQ_FAULT_WAIT || m_state == SEQ_LATCHED;
+    end_by_time = was_stopped && m_kill == KILL_LS_TIME && m_discharge_age >= 512;
     end_by_current = 1'b0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       int l;
@@ -372,14 +373,21 @@ module tb_seq_env
 
     // Kill, retries and hiccup timer
     if (next != SEQ_FAULT_WAIT && next != SEQ_LATCHED) begin
-      m_kill = brake_next ? KILL_LS_TIME : KILL_NONE;
-    end else if (m_state != SEQ_FAULT_WAIT && m_state != SEQ_LATCHED) begin
+      if (was_stopped && m_kill == KILL_LS_TIME) begin
+        m_kill = KILL_LS_OFF;
+        ends_by_stop++;
+      end else begin
+        m_kill = brake_next ? KILL_LS_TIME : KILL_NONE;
+      end
+    end else if (!was_stopped) begin
       m_kill = faults[FAULT_OVP] ? KILL_LS_TIME : KILL_LS_OFF;
-    end else if (m_kill == KILL_LS_TIME && (end_by_error || end_by_current)) begin
+      m_discharge_age = 0;
+    end else if (m_kill == KILL_LS_TIME && (end_by_time || end_by_current)) begin
       m_kill = KILL_LS_OFF;
-      if (end_by_error) ends_by_error++;
+      if (end_by_time) ends_by_time++;
       if (end_by_current) ends_by_current++;
     end
+    m_discharge_age++;
     m_brake = brake_next;
     if (next == SEQ_OFF) m_retry = 0;
     else if (next == SEQ_FAULT_WAIT && m_state != SEQ_FAULT_WAIT) m_retry++;
@@ -1076,7 +1084,7 @@ module tb_seq_env
     t_random_rounds(100);
     expect_true(fault_count[FAULT_OVP] + fault_count[FAULT_UVP] + fault_count[FAULT_OCP] > 0,
                 "no fault raised");
-    expect_true(ends_by_error + ends_by_current > 0, "no OVP discharge ended");
+    expect_true(ends_by_time + ends_by_current + ends_by_stop > 0, "no OVP discharge ended");
   endtask
 
   // Force an OVP from run and wait for the discharge
@@ -1092,11 +1100,12 @@ module tb_seq_env
     track = 1'b0;
   endtask
 
-  // The OVP discharge ends at the target on an error sample, or at NEG_LIMIT on a current
-  // sample of an active phase, and holds otherwise
+  // The OVP discharge ends on a current sample of an active phase at NEG_LIMIT, after 512
+  // clocks, or with the stop, and never on an error sample
   task automatic t_discharge();
     cfg_t c;
     int   first_phase;
+    int   held;
     budget = 400000;
     err_gap = 16;
     first_phase = NUM_PHASES - 1;
@@ -1106,48 +1115,53 @@ module tb_seq_env
     c.hiccup_time = 16'd4;
     c.retry_max = 4'd2;
     c.neg_limit = 14'(-100);
+    c.vref_target = 12'd300;
     set_cfg(c);
     for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
 
-    // A target above the error range: the lowest code never ends it, one above does
-    c.vref_target = 12'd1200;
-    set_cfg(c);
-    track = 1'b1;
-    start_up(1200);
-    ovp_from_run(SEQ_FAULT_WAIT);
-    track = 1'b0;
-    vout  = 1100;
-    clocks(200);
-    expect_true(m_kill == KILL_LS_TIME && ends_by_error == 0, "discharge ended on the lowest code");
-    vout = 255;
-    clocks(40);
-    expect_true(m_kill == KILL_LS_OFF && ends_by_error == 1, "discharge held at -255");
-    cfg.enable = 1'b0;
-    clocks(3);
-
-    // A target inside the range: one code above it holds, the target ends it
-    c.vref_target = 12'd300;
-    set_cfg(c);
+    // Error samples at and below the target hold it, the time bound ends it
     track = 1'b1;
     start_up(300);
     ovp_from_run(SEQ_FAULT_WAIT);
     track = 1'b0;
-    vout  = 76;
-    clocks(200);
-    expect_true(m_kill == KILL_LS_TIME, "discharge ended above the target");
-    vout = 75;
-    clocks(40);
-    expect_true(m_kill == KILL_LS_OFF && ends_by_error == 2, "discharge held at the target");
-
-    // Not ended, it stops with the restart
-    wait_state(SEQ_RUN, 20000);
-    track = 1'b1;
-    ovp_from_run(SEQ_FAULT_WAIT);
-    track = 1'b0;
-    vout  = 1000;
-    wait_state(SEQ_PREBIAS, 1100);
-    expect_true(m_kill == KILL_NONE, "kill held into pre-bias");
+    vout  = 0;
+    held  = 0;
+    while (m_kill == KILL_LS_TIME && held < 600) begin
+      clocks(1);
+      held++;
+    end
+    expect_true(held >= 500 && ends_by_time == 1 && ends_by_current == 0, $sformatf(
+                "discharge of %0d clocks not ended by time", held));
     cfg.enable = 1'b0;
+    clocks(3);
+
+    // Not ended, it is cut on the edge that leaves FAULT_WAIT, with and without a wait
+    for (int wait_units = 0; wait_units < 2; wait_units++) begin
+      c.hiccup_time = 16'(wait_units);
+      set_cfg(c);
+      track = 1'b1;
+      start_up(300);
+      ovp_from_run(SEQ_FAULT_WAIT);
+      wait_state(SEQ_PREBIAS, 300);
+      expect_true(m_kill == KILL_LS_OFF && ends_by_stop == wait_units + 1,
+                  "discharge not cut at the restart");
+      clocks(1);
+      expect_true(m_kill == KILL_NONE, "kill held into pre-bias");
+      cfg.enable = 1'b0;
+      clocks(3);
+    end
+    c.hiccup_time = 16'd4;
+    set_cfg(c);
+
+    // Clearing EN cuts it the same way
+    track = 1'b1;
+    start_up(300);
+    ovp_from_run(SEQ_FAULT_WAIT);
+    clocks(50);
+    cfg.enable = 1'b0;
+    clocks(1);
+    expect_true(m_state == SEQ_OFF && m_kill == KILL_LS_OFF && ends_by_stop == 3,
+                "discharge not cut in OFF");
     clocks(3);
 
     // Current samples: out of the mask and drop markers do not count, an active phase does
@@ -1201,8 +1215,12 @@ module tb_seq_env
     ovp_from_run(SEQ_LATCHED);
     track = 1'b0;
     vout  = 10;
-    clocks(60);
-    expect_true(m_kill == KILL_LS_OFF && ends_by_error == 3, "latched discharge held");
+    clocks(100);
+    expect_true(m_kill == KILL_LS_TIME, "latched discharge ended on an error sample");
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = -300;
+    clocks(20);
+    expect_true(m_kill == KILL_LS_OFF && ends_by_current == 3, "latched discharge held");
+    for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
     cfg.enable = 1'b0;
     clocks(3);
 
@@ -1268,8 +1286,9 @@ module tb_seq_env
     brakes = 0;
     brake_releases = 0;
     brake_timeouts = 0;
-    ends_by_error = 0;
+    ends_by_time = 0;
     ends_by_current = 0;
+    ends_by_stop = 0;
     do_reset(4);
     clocks(5);
 
