@@ -127,7 +127,7 @@ module fg_dpwm_phase
     if (first_start) begin
       scale_c = (period >> 1) - (period >> 5);
     end else if (second_start) begin
-      scale_c = period + (period >> 5);
+      scale_c = period + (period >> 3);
     end else begin
       scale_c = period;
     end

@@ -240,7 +240,7 @@ package dpwm_ref_pkg;
         scale = tm.period / 2 - tm.period / 32;
         n_first++;
       end else if (first[p] && !idle[p]) begin
-        scale = tm.period + tm.period / 32;
+        scale = tm.period + tm.period / 8;
         n_second++;
       end
       first[p] = in_soft_start && idle[p];
