@@ -443,7 +443,7 @@ Phase p starts in the clock in which the master counter equals its offset, the p
 
 The on-time is computed from the duty command D and the phase's trim T in clock s, and the latched PERIOD:
 
-1. ``y = floor((D + T) * P / 4096)``, a Q.4 count of clocks, with P the latched PERIOD, or ``floor(PERIOD / 2) - floor(PERIOD / 32)`` for a first pulse and ``PERIOD + floor(PERIOD / 32)`` for a second pulse (see below). When ``D + T <= 0`` the pulse is skipped.
+1. ``y = floor((D + T) * P / 4096)``, a Q.4 count of clocks, with P the latched PERIOD, or ``floor(PERIOD / 2) - floor(PERIOD / 32)`` for a first pulse and ``PERIOD + floor(PERIOD / 8)`` for a second pulse (see below). When ``D + T <= 0`` the pulse is skipped.
 2. With ``UB = min(MAX_ON, PERIOD - DT_LH - DT_HL - MIN_OFF)``, TON is UB when ``y >= 16 UB`` or when MIN_ON exceeds UB.
 3. When ``y < 16 MIN_ON``, the phase adds y to its low-duty accumulator L, zero after reset. If L then reaches ``16 MIN_ON``, TON is MIN_ON and L drops by ``16 MIN_ON``, and otherwise the pulse is skipped.
 4. Otherwise a four-bit accumulator per phase, zero after reset, adds ``y mod 16``, and TON is ``floor(y / 16)`` plus its carry. Cycles under steps 1 to 3 leave it unchanged, and cycles outside step 3 leave L unchanged.
@@ -452,7 +452,7 @@ A start in clock s gives a first pulse when the sequencer is in SOFT_START in cl
 
 A phase is idle from reset, and from the clock after the edge on which it parks (see Inactive phases) or on which a kill ends its cycle with both enables low (see Kill), up to and including the clock of its next start. A phase in any part of a cycle, its low-side time included, is not idle.
 
-An idle phase starts from zero inductor current, so a full first pulse would leave its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 it is half of the 15 A ripple of each phase. A half pulse ends at the peak of the steady waveform and leaves no offset, but the output still takes the charge of each phase's first half ripple while the phases after it have not started. The first pulse is therefore a thirty-second of the full pulse shorter than half, which leaves the current a thirty-second of a full pulse's rise below the steady waveform for one period, and the second pulse, a thirty-second longer than the full pulse, takes that offset away again, so the net offset is zero. On the reference board at 12 V in and PERIOD 1500, unloaded from a 0.72 V precharge, the lowest Vout in soft start was 0.687 V with a full first pulse, 0.699 V with a half pulse and 0.708 V with this pair.
+An idle phase starts from zero inductor current, so a full first pulse would leave its current centred half a ripple above the steady waveform, and on an unloaded rail that surplus charges the output. At 12 V in and PERIOD 1500 it is half of the 15 A ripple of each phase. A half pulse ends at the peak of the steady waveform and leaves no offset, but the output still takes the charge of each phase's first half ripple while the phases after it have not started. The first pulse is therefore a thirty-second of the full pulse shorter than half, and the second pulse is an eighth longer than the full pulse. The pair leaves an intended net offset. In an ideal unloaded phase at 12 V in and PERIOD 1500 the first pulse ends its period 1.0 A below the steady waveform and the second pulse adds 2.0 A (an eighth of the 16 A that Vin drives through the inductor in a full on-time), so the phase runs on 1.0 A above the steady waveform, about 6 A over six phases. That charge makes up for the first half ripples that the output has given while the later phases had not started, and the loop takes the offset out in soft start. On the reference board at 12 V in and PERIOD 1500, unloaded from a 0.72 V precharge, the lowest Vout in soft start was 0.687 V with a full first pulse, 0.699 V with a half pulse, and with this first pulse 0.6985 V, 0.7021 V and 0.7075 V with second pulses a thirty-second, a sixteenth and an eighth longer than the full pulse, against a bound of 0.705 V.
 
 Over 16 consecutive cycles with one command in the range of step 4, the average of TON equals ``y / 16`` exactly. Below MIN_ON the phase gives MIN_ON pulses at the density that averages ``y / 16``, within one pulse over any run. For example, at PERIOD 112 and MIN_ON 4 a command of 1 % (y = 17) gives a 4-clock pulse in about one cycle of four instead of in every cycle, which would be 3.6 % and lift a soft start from 0 V into OVP.
 
