@@ -191,7 +191,7 @@ The start and release cases at the edges of the input and switching range found 
    * - DR-65
      - After the latched OVP of ``hiccup_latch`` the output rings to -0.515 V, and with the recommended NL_EN the restart under 6 A kicks the command from e = +255 in soft start and latches on OVP.
      - low
-     - The OVP discharge ends on the first error sample that shows the output at or below VREF_TARGET against the zero reference, or on the first current sample of an active phase at or below NEG_LIMIT (interface specification, OVP discharge). With the recommended NEG_LIMIT of -100 the phases let go about 300 clocks after the fault at -2.4 A, and with the reset value 0 sooner. In both cases the output stays near 0.75 V and every restart of the test reaches RUN. The release brake keeps its own ends.
+     - The OVP discharge ends on the first current sample of an active phase at or below NEG_LIMIT, after 512 clocks, or when the state leaves the stop (interface specification, OVP discharge, and DR-89 to DR-91). With the recommended NEG_LIMIT of -100 the phases let go about 300 clocks after the fault at -2.4 A, and with the reset value 0 sooner. In both cases the output stays near 0.75 V and every restart of the test reaches RUN. The release brake keeps its own ends.
      - Top-level ``hiccup_latch`` (figures in both simulators, scoreboard pending the reference model), sequencer unit tests ``discharge``, ``discharge_eight``, ``discharge_one`` and ``random``.
 
 Review of the later changes
@@ -466,11 +466,31 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
-   * - DR-81
+   * - DR-88
      - A skipped pulse still dropped the low side for both dead times. In a light-load DVFS ramp down at 12 V in and PERIOD 112 the command sits at zero, the inductor current is negative, and the high side's body diode then holds the switch node at Vin for about 8 of 112 clocks, about 0.86 V of average, which is above the rail. With the loop's ramp lift alone the ramp down left Vout 36.8 mV above the reference with ``pgood`` low for 16,513 clocks.
      - medium
      - A skipped cycle that starts from the low-side time is held (interface specification, PWM, Held cycles). With D + T <= 0 at the start ``ls_on`` never falls, and with a TON of zero found in clock s + 3 it is low in s + 1 to s + 3 only. No ``hs_on`` edge occurs in a held cycle, so no dead time applies, and its state, reports, deferral, parking and MIN_OFF are those of the same cycle without the hold. With the ramp lift, the four legs of ``dvfs_light`` stay within 27.9 mV of the reference with ``pgood`` held on seeds 1 to 3 in both simulators, and the 12 V ramp down within 21.5 to 23.6 mV (simulator) and 21.9 to 27.9 mV (Verilator).
      - PWM unit test ``held`` against the unit reference (held starts, late holds, truncations, and kills of both kinds on a phase leaving the mask), the formal proof of the PWM (``make formal``) with the dead-time property restated for held cycles, top-level test ``dvfs_light``.
+   * - DR-89
+     - With HICCUP_TIME 0 or 1, as after an OVP at 0.75 V and 24 A at PERIOD 1500, FAULT_WAIT ends before the discharge. The kill was then released, and each low side stayed on until its phase parked at its next would-be start, up to 1499 clocks into PREBIAS with no NEG_LIMIT test, and each phase reached about -19 A. Clearing EN during a discharge did the same in OFF. The text also read as if the discharge stopped with the kill.
+     - high
+     - A discharge still running when the state leaves FAULT_WAIT or LATCHED ends on that edge. The kill is of the cutting kind in the first clock of PREBIAS or OFF, so every low side is off from the second clock, and it is released in the clock after. The sequencer checker asserts the cut and allows that one kill outside the stop.
+     - Sequencer unit test ``discharge`` (HICCUP_TIME 0 and 1, and EN cleared during a discharge) and ``random``.
+   * - DR-90
+     - The first error sample after an OVP may have been converted before the reference settled at zero, because the error converter's latency is the board's. It then reads about -65 and passes the error condition of the discharge, which ends at once about 130 mV above the target.
+     - medium
+     - Error samples no longer end a discharge. It ends on NEG_LIMIT, on the time bound of DR-91 or with the stop, because a settle time for the reference would depend on the board.
+     - Sequencer unit test ``discharge`` (error samples at zero during the whole discharge).
+   * - DR-91
+     - A sense whose floor reads above zero after trim, for example a unipolar converter with OFFSET -2 that reads 2 or more, never meets NEG_LIMIT at its reset value 0, and the error condition held only below about 0.51 V. Nothing bounded the discharge in time, so the low sides could ring the output below 0 V.
+     - medium
+     - A discharge ends 512 clocks after the clock in which the OVP acted. On the reference board the quarter period of the tank is about 2,400 clocks at eight phases, so the output is still at about 95 % of its level when the low sides let go, whatever the sense reads. The sequencer checker bounds the discharge at 512 clocks.
+     - Sequencer unit test ``discharge`` (currents above NEG_LIMIT throughout, ended in exactly the 512th clock), ``random``.
+   * - DR-92
+     - The first pulse from idle (15/32 of a full pulse) leaves -1/32 of a full pulse's rise and the second pulse (9/8) adds +1/8, a net +3/32. An ideal unloaded phase at 12 V in and PERIOD 1500 then keeps a standing +1.0 A, about 6 A over six phases, while the text said the second pulse took the offset away.
+     - medium
+     - The offset is intended, and the interface specification (PWM, Cycle) now gives it with its figures. Second pulses a thirty-second and a sixteenth over the full pulse left the lowest Vout of ``start_1500_072`` in soft start at 0.6985 V and 0.7021 V against 0.705 V, so the eighth stays. With it ``start_1500_072`` reaches 0.7075 V, ``start_900_072`` 0.7130 V and ``start_1500_high`` 0.8439 V before RUN against 0.8600 V (simulator, seed 1), and 0.7083 V, 0.7134 V and 0.8439 V under Verilator.
+     - PWM unit test ``first_pulse`` against the unit reference, top-level ``start_*`` tests.
 
 Decision bound at 8-bit samples
 -------------------------------
