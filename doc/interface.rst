@@ -938,7 +938,6 @@ PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
 KNEE_MARGIN     2 (±2 LSB of sense noise)               2
-PERSIST         1                                       1
 NEG_LIMIT       -100 (-2.5 A)                           -100
 ==============  ======================================  ======================================
 
@@ -948,7 +947,7 @@ ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on 
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW, SLOPE_MARGIN and FIT, which follow the sense scale, all three as given under Tests and confirmation, and PERSIST, which is 1. RATIO is placed for a knee confirmed on the second sample after it, and with PERSIST 2 that sample would also need the first sample after the knee to pass. A noiseless knee of 1.6 gives a fit of only 1.18, 1.12, 1.09, 1.06 and 1.05 times the baseline there for WINDOW 4 to 8, which is below RATIO at WINDOW 4, 5 and 8 and below RATIO plus the margin at every WINDOW. The false-truncation figure rests on SLOPE_MARGIN instead. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW, and SLOPE_MARGIN and FIT, which follow the sense scale, all three as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
 

@@ -232,7 +232,7 @@ latency                 truncation latency on every phase at 300 kHz, 1 MHz and 
 commit_every_pos        a commit at every position of the frame activates on the right wrap
 max_duty_4mhz           maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
 blank_knee              a knee inside blanking is cut by the peak backstop
-sat_min_on              truncation against MIN_ON 24, with BLANK 8 so that every cycle is in peak mode at PERSIST 1
+sat_min_on              truncation against MIN_ON 24
 sample_gaps             dropped and spurious current samples on a saturating rail
 ovp_random              OVP at random points of the cycle under the dead-time monitor
 uvp_ocp_random          UVP and OCP at random points, every gate low, retry after a short hiccup
@@ -592,7 +592,7 @@ The pre-check should end a pulse in the clock in which it would have crossed the
 
 Every cut or cancelled pulse is replayed uncut from the plant's current before its rise, with the plant's own L(i), resistance, Vin and Vout, and over the clocks that were high the replay must equal the plant to 1 nA. The position of a cut is the clock in which the replay first reaches the limit minus the first clock with ``hs_on`` low (the rise for a cancelled pulse). Zero ends the pulse in the clock in which it would have crossed, one is a clock early and a negative position is late. A pulse left whole that reaches the limit counts as uncut at the limit. The top of the sweep asks more than the cut phases deliver, so the rail sags there, as it does in overload. Cuts are therefore counted apart by Vout before the rise: within 10 mV of the reference (or above it) and more than 10 mV below it. Each cell below gives both, in that order.
 
-A line passes when no cut is more than one clock early, none is late, no pulse reaches the limit uncut, every cut is one that the model gives to the pre-check, and the leg has at least 20 cuts per phase. The lines without a suffix set DIODE to the board's 0.7 V (140), and the ``_diode0`` lines set it to 0. Every line keeps the recommended ERR_SCALE 0x40 and PERSIST 1. The figures were measured with ``make test TESTS=top.precheck_position`` (simulator) and ``make coverage TESTS=top.precheck_position`` (Verilator), seed 1.
+A line passes when no cut is more than one clock early, none is late, no pulse reaches the limit uncut, every cut is one that the model gives to the pre-check, and the leg has at least 20 cuts per phase. The lines without a suffix set DIODE to the board's 0.7 V (140), and the ``_diode0`` lines set it to 0. Every line keeps the recommended ERR_SCALE 0x40. The figures were measured with ``make test TESTS=top.precheck_position`` (simulator) and ``make coverage TESTS=top.precheck_position`` (Verilator), seed 1.
 
 ======  ====  =====  =========  ========  ========  ======  ==================
 PERIOD  Vin   DIODE  run in     cuts      earliest  latest  uncut at the limit
@@ -922,7 +922,7 @@ Two more switches make the top model follow the rules that the phase management 
 Loop over the input and switching range
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step section over the whole input and switching range, with the recommended settings of the specification (section "Recommended settings"), MIN_PHASES half the built phases, RELEASE_TH 18, PRE_TRACK, DIODE 140 and PERSIST 1 included. ``rail_defaults`` in the testbench applies them by input range, so every top-level rail runs on them unless a test sets a field of its own, which it then says in a comment. The one exception is the start ramp. The recommended SS_INTERVAL 192 with SS_TAPER takes 386,000 clocks from 0 V to 0.75 V, so ``rail_defaults`` keeps SS_INTERVAL 48 without the taper, and the range tests add the recommended ramp (``recommended_ramp``). The scoreboard follows every run clock by clock, including the soft-start taper and the release brake.
+The tests of ``dv/tb/tests_range.txt`` run the reference board of the load-step section over the whole input and switching range, with the recommended settings of the specification (section "Recommended settings"), MIN_PHASES half the built phases, RELEASE_TH 18, PRE_TRACK and DIODE 140 included. ``rail_defaults`` in the testbench applies them by input range, so every top-level rail runs on them unless a test sets a field of its own, which it then says in a comment. The one exception is the start ramp. The recommended SS_INTERVAL 192 with SS_TAPER takes 386,000 clocks from 0 V to 0.75 V, so ``rail_defaults`` keeps SS_INTERVAL 48 without the taper, and the range tests add the recommended ramp (``recommended_ramp``). The scoreboard follows every run clock by clock, including the soft-start taper and the release brake.
 
 ``step_*`` starts from 0.3 V with the light load on, regulates for 60,000 clocks at 3 A (MIN_PHASES phases left, which the test checks), and then steps the constant load to 21 A and back, each for 60,000 clocks. It measures undershoot, overshoot and recovery as the load-step section defines them and checks them against its table, at 5 V, 7.2 V and 12 V in and at PERIOD 1500, 450 and 112. The step up must also leave every phase active. The 300 kHz case at 12 V runs with seeds 1, 2 and 3.
 

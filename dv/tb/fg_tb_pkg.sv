@@ -1572,7 +1572,6 @@ package fg_tb_pkg;
       cfg.blank = (period >= 225) ? 12 : 4;
       cfg.adc_lat = (period >= 225) ? 4 : 1;
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
-      cfg.persist = 1;
       cfg.diode = round_real(env.plant.vdiode / VIN_LSB);
       cfg.err_scale = round_real(16.0 * VERR_LSB / DAC_LSB);
 

@@ -290,10 +290,7 @@
       real isat = 6.0;
       max_hold_rail(12.0, 0.9, 450, 24, 150e-9);
       cfg.min_on = 24;
-      // BLANK 8 leaves at most three useful strobes in a 24-clock pulse, so every
-      // cycle stays in peak mode at PERSIST 1, where the peak rule below applies.
-      // BLANK 4 can leave four, which make a slope-mode cycle.
-      cfg.blank = 8;
+      cfg.blank = 4;
       cfg.adc_lat = 1;
       cfg.base_bound = 0;
       knee_code = current_code(isat, sample_width);
