@@ -75,10 +75,12 @@ def run(row, build, timeout):
     path.write_text("".join(lines))
 
     rtl = [str(copy / "rtl" / name) for name in (copy / "rtl" / "fg_top.f").read_text().split()]
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "fg_top"] + rtl,
-                          capture_output=True, text=True)
-    if lint.returncode != 0:
-        return ident, "does not build", lint.stderr[-400:]
+    # Both linters of make lint must accept the copy, as they accept the product
+    for command in (["verilator", "--lint-only", "-Wno-fatal", "--top-module", "fg_top"],
+                    ["slang", "--top", "fg_top", "--quiet"]):
+        lint = subprocess.run(command + rtl, capture_output=True, text=True)
+        if lint.returncode != 0:
+            return ident, "does not build", (lint.stderr + lint.stdout)[-400:]
     try:
         result = subprocess.run(["python3", "dv/scripts/run_tests.py", "--build", str(copy / "build" / "test"),
                                  "--jobs", "2", test], cwd=copy, capture_output=True, text=True,
