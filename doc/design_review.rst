@@ -187,12 +187,12 @@ The start and release cases at the edges of the input and switching range found 
      - From 0.72 V unloaded at 12 V in the soft start dips to 0.7003 V at PERIOD 900 and 0.6902 V at PERIOD 1500, against 0.705 V. Each phase starts its first pulse from zero current, and at 300 kHz half of its 15 A ripple is left as a surplus that the loop then overcorrects.
      - medium
      - The first pulse of a phase that starts from idle in soft start uses ``floor(PERIOD / 2) - floor(PERIOD / 32)`` in its on-time product and the second pulse ``PERIOD + floor(PERIOD / 8)``, so the phase starts without the surplus and the short negative offset between the two takes back the charge of its first half ripple. A half first pulse alone left 0.699 V at PERIOD 1500. With the pair the lowest Vout in soft start is 0.7118 V to 0.7130 V at PERIOD 900 and 0.7075 V to 0.7085 V at PERIOD 1500 over seeds 1 to 3 in the simulator, and 0.7126 V and 0.7083 V under Verilator (seed 1).
-     - PWM unit test ``first_pulse`` and the random PWM tests, which toggle soft start. The two precharge starts ran through the top-level range test (``start_range`` at 0.72 V, 12 V in, unloaded), which no list carries yet.
+     - PWM unit test ``first_pulse`` and the random PWM tests, which toggle soft start, and top-level tests ``start_900_072`` and ``start_1500_072`` (0.72 V at 12 V in, unloaded, lowest Vout in soft start against 0.705 V), with ``start_1500_high`` and the other ``start_*`` tests (``make test``, ``make coverage``).
    * - DR-65
      - After the latched OVP of ``hiccup_latch`` the output rings to -0.515 V, and with the recommended NL_EN the restart under 6 A kicks the command from e = +255 in soft start and latches on OVP.
      - low
      - The OVP discharge ends on the first current sample of an active phase at or below NEG_LIMIT, after 512 clocks, or when the state leaves the stop (interface specification, OVP discharge, and DR-89 to DR-91). With the recommended NEG_LIMIT of -100 the phases let go about 300 clocks after the fault at -2.4 A, and with the reset value 0 sooner. In both cases the output stays near 0.75 V and every restart of the test reaches RUN. The release brake keeps its own ends.
-     - Top-level ``hiccup_latch`` (figures in both simulators, scoreboard pending the reference model), sequencer unit tests ``discharge``, ``discharge_eight``, ``discharge_one`` and ``random``.
+     - Top-level tests ``hiccup_latch``, ``ovp_discharge_5v`` and ``ovp_discharge_12v`` (Vout never below 0 V, every gate low before FAULT_WAIT ends, the restart reaches RUN), sequencer unit tests ``discharge``, ``discharge_eight``, ``discharge_one`` and ``random``.
 
 Review of the later changes
 ---------------------------
@@ -420,12 +420,12 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - Out of the window the prediction is high by the whole fall, 4.3 to 5.6 LSB per phase at the recommended settings, so the limited phases carry 0.65 to 0.85 A less over six phases. A load step to a load inside that band undershoots past PG_WIN, and from then on every pulse is cut at the lower limit, so the rail cannot return to the window and falls to UVP.
      - medium
      - With ERR_SCALE set (0x40 on the reference board), a cycle counts the fall out of the window too, and its rise and fall take Vout from the error sample, lowered from the reference by ``e * ERR_SCALE``. Three stages in front of the slope multipliers bring V in step with the reference, so E_p, PRECHECK_LAT and TRUNC_LAT keep their latencies. ERR_SCALE zero keeps the old rule, and a checker asserts it. At PERIOD 450 and 5 V in, cuts with the rail sagging now land 0 or 1 clock early instead of up to three. A step from 3 A to 36.5 A on 7 A knees at PERIOD 112 returns to PG_WIN in 17,263 to 17,470 clocks over three seeds in the simulator and in 14,034 under Verilator, against 75,634 to 77,801 with ERR_SCALE zero. Out of the window the cycle no longer has the missing fall as a margin for sense noise, so ERR_SCALE needs a KNEE_MARGIN that covers the noise (``peak_fallback`` with ±2 LSB: 491 pulses saturate uncut at KNEE_MARGIN 0, none at 2). A step to 37 A instead holds the rail at 0.709 to 0.711 V for 160,000 clocks. A trace of that run shows every pulse ending at the pre-check's allowance of 7 or 8 clocks. At 25,000 clocks after the step the command asks for 15 to 17 clocks, and at 130,000 clocks it asks for 8 after balance trims at -1023, so the pulses that count as uncut are those whose command met the allowance. The knees stay at 280, so the rail sits where the capacity of the limit meets the load, and the loop is not the cause. With ERR_SCALE zero the same step returned in about 39,000 clocks, but there one knee had been learned up to 321 (8.0 A) and the mean peak reached 7.09 A, past the inductors' 7 A knee.
-     - Detector tests ``precheck_err``, ``precheck_err_fall``, ``precheck_err_stale`` and ``precheck_err_max`` against the testbench model. The recovery bound in the interface specification, section Mode, has no top-level test yet.
+     - Detector tests ``precheck_err``, ``precheck_err_fall``, ``precheck_err_stale``, ``precheck_err_max``, ``precheck_err_ramp`` and ``precheck_err_ceil`` against the testbench model, top-level tests ``precheck_band`` (a step from 3 A to 36.5 A on 7 A knees at PERIOD 112, back in PG_WIN with ``pgood`` within the bound of the interface specification, section Mode, and no protection trip) and ``precheck_crossing_err``.
    * - DR-72
      - PERIOD 112, DT_LH 4, ADC_LAT 12. A deferred start 20 clocks after a 4-clock pulse found as its newest sample one strobed in the previous cycle's DT_LH, off-time and with the right id, so the prediction started from the current before that pulse and cut about 4 clocks late.
      - medium
      - A sample is accepted only when its strobe is not before the newest fall of ``hs_on`` up to clock s + 2.
-     - Detector tests ``precheck_sample`` and ``precheck_cut`` against the model.
+     - Detector tests ``precheck_sample`` and ``precheck_cut`` against the model, and top-level test ``precheck_before_pulse``, whose starts are deferred behind a 4-clock pulse by a commit that changes PERIOD and which fails when no such case happens.
    * - DR-73
      - The budget table counted the inductance tolerance on the fall only (on the rise it is 0.2 J clocks, 5.6 at J = 28), the window at 10 mV instead of PG_WIN, the 5 V rise at 2.7 LSB per clock instead of 2.52, and took DIODE at the nominal drop, so the claim of never late did not hold for a spread inductor.
      - medium
@@ -454,8 +454,8 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-78
      - A DVFS ramp in run at PERIOD 112 and light load has the same end-of-ramp fault as soft start, with four times the charging current at DVFS_INTERVAL 48, so the rail can sit 36 to 60 mV above the target after a step, pgood falls and the brake may engage.
      - medium
-     - Partly fixed. The ramp lift (LIFT_EN, recommended on) moves the history at the first sample of a ramp in run by the gap between the ideal duty of the reference and the history, at most the duty of DT_LH, up for a rising ramp and down for a falling one, and takes the same amount back at the first sample after the ramp. At light load that gap is the body diode's share, and under 12 A it is zero except at PERIOD 1500, where the inductor ripple exceeds each phase's load. ``dvfs_light`` now stays within 21.0 mV (up) and 25.0 mV (down) at 5 V in and 22.8 mV (up) at 12 V in, against 45 mV before. The ramp down at 12 V in still lags by 35.5 mV with ``pgood`` low for 15,551 clocks (Verilator 35.4 mV, 15,682 clocks). The command is zero there, and the dead times of the skipped pulses hold the switch node at Vin for 8 of 112 clocks (0.86 V on average), so the rail cannot fall faster. A PWM that keeps the low side on through a skipped pulse, or a slower ramp at light load, would be needed. ``dvfs_track`` stays within 17.2 mV (13.9 mV before, at 12 V in and PERIOD 1500) and keeps 11.9 mV at PERIOD 112. Two other rules were tried first. Putting the whole history back to its value before the ramp plus FF cured the overshoot after the ramp but also dropped what the integrator had learned about FF under load (24.4 mV in ``dvfs_track`` at 5 V and PERIOD 1500), and an extra integral gain during ramps started to ring before it helped.
-     - Top-level tests ``dvfs_light`` and ``dvfs_track`` (``make test`` and ``make coverage``), voltage loop unit test ``ramp_lift``.
+     - Fixed by two changes. The ramp lift (LIFT_EN, recommended on) moves the history at the first sample of a ramp in run by the gap between the ideal duty of the reference and the history, at most the duty of DT_LH, up for a rising ramp and down for a falling one, and takes the same amount back at the first sample after the ramp. At light load that gap is the body diode's share, and under 12 A it is zero except at PERIOD 1500, where the inductor ripple exceeds each phase's load. With the lift alone the ramp down at 12 V in still lagged by 35.5 mV with ``pgood`` low, because the command sits at zero there and the dead times of the skipped pulses held the switch node at Vin for 8 of 112 clocks. Held cycles (DR-88) keep the low side on through a skipped pulse, and every leg of ``dvfs_light`` then stays inside 32 mV with ``pgood`` held in both simulators (figures in the test plan). Two other loop rules were tried first. Putting the whole history back to its value before the ramp plus FF cured the overshoot after the ramp but also dropped what the integrator had learned about FF under load (24.4 mV in ``dvfs_track`` at 5 V and PERIOD 1500), and an extra integral gain during ramps started to ring before it helped.
+     - Top-level tests ``dvfs_light`` and ``dvfs_track`` (``make test`` and ``make coverage``), voltage loop unit tests ``ramp_lift`` and ``lift_hold``, PWM unit test ``held``.
    * - DR-79
      - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step missed it. Each phase that AUTO_PHASE drops after the step moved the interleave offsets of the others later in one frame, their longer low-side times took about 5.5 A out of the inductors, and Vout dipped by about 20 mV from about 36,000 clocks on.
      - medium
@@ -466,6 +466,36 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - low
      - Both sets were run at 8.5 V to 11 V. The vin12 set missed there (at 8.5 V the step down at PERIOD 450 recovered in 25,777 clocks, and at 9.8 V the step up at PERIOD 1500 took 16,687), while the vin5 set met every bound up to 10.2 V apart from the phase-management cases of DR-79, and missed by only 197 clocks at 11 V. The boundary moved to 10.6 V with a switch band from 10.4 V to 10.8 V. ADC_LAT is now the converter's own latency and a board setting. The reset-value claim excludes a large load release.
      - Compensator design script (phase margin 52.7 to 60.8 degrees from 5 V to 11.2 V for vin5 and 10 V to 12 V for vin12), top-level test ``step_range`` at 8.5 V, 9.3 V, 9.7 V, 9.8 V, 10.2 V and 11 V with either set (``make test``).
+
+Review of the changes at the edges of the operating range
+---------------------------------------------------------
+
+The interleave offset moves, the pre-check's error rule, the ramp lift, the end of the OVP discharge with the shaped first pulses, and the fit cap were reviewed once by a reviewer who had no part in them and had only the requirements and the plan. Its findings are DR-82 to DR-86 and DR-89 to DR-93. DR-81, DR-87 and DR-88 were found while the changes were built and measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-81
+     - At PERIOD 450 below 12 V one of six phases was dropped eight frames after the step from 3 A to 21 A, so the mask read 0x1f at 21 A. The mean still held the three joining phases' averages from their last time in the mask (0.3, 0.15 and 0.05 A at 7.2 V in), and the drop run had kept counting through the frames of the nonlinear-path requests.
+     - medium
+     - A phase that joins while the sequencer runs, and every phase after a nonlinear-path request, takes its next cycle average whole. Both runs restart in a frame that takes a request and are held at zero while an active phase waits for that average.
+     - Phase unit tests ``rejoin`` and ``rejoin_five`` (every average within 2 codes of the new load after the step, no drop in 12 frames), top-level tests ``step_5v_1m``, ``step_7v_1m`` and ``step_8v5_1m`` (every phase active at 21 A).
+   * - DR-82
+     - At PERIOD 1500 with six phases in RUN, phase 5 was dropped and the phase of rank 4 began to move from 1000 to 1199. A commit two frames later that changed only VREF_TARGET loaded every target on its activating edge, so rank 4 went from 1036 to 1199 in one frame (a period of 1663 clocks) and ranks 1 to 3 jumped by 13 to 113 clocks. A drop or shed that waited for a commit landed on the activating edge and jumped in the same way. Every DVFS step is such a commit, so the bound of PERIOD + STEP and the slow release of current were lost wherever software was writing settings.
+     - medium
+     - An activating edge loads the targets only when the commit changes PERIOD. An activation that keeps PERIOD is treated like any other wrap edge, so a move goes on across it, and drops, sheds and PHASE_EN changes that land with it move as well.
+     - Phase unit tests ``offset_commit`` and ``offset_commit_eight`` (every edge against the step bound, activating edges included, a reference change two frames into a move, drops that land on activations, a PHASE_EN change, and a change to PERIOD 1000 that loads the even spread), and the checker's ``a_offset_step``, which now also holds on activations that keep PERIOD.
+   * - DR-83
+     - At PERIOD 1500 a shed of phase 0 out of eight moved every remaining phase earlier by up to 12 clocks a frame. Their cycles of 1488 clocks held 372 samples with their id, while a cycle average needed 375, so no average completed during a move. Phase 1 completed none in 14 frames on its way from 187 to 0. Y_p and A stood still with R_p set, the balance and the add and drop mean worked on stale values, and a reseed mark set during the move stayed set. Every PERIOD of 384 and above was affected.
+     - medium
+     - A cycle that starts while its phase is moving sums ``floor((PERIOD - STEP) / 4)`` samples, and a phase at its target keeps ``floor(PERIOD / 4)``. Only the cycle that is running when a move begins gives no average. Shortening every cycle was tried first, but leaving out the samples near each phase's current minimum raised its average by a share of its own ripple. The worst ``balance_step`` figure went from 3.16 % to 3.58 % on seed 1, and the 12 V step up at PERIOD 1500 on seed 3 took 13,936 clocks against 12,000 (10,445 before).
+     - Phase unit tests ``avg_move``, ``avg_move_eight`` and ``avg_move_two`` (at least 12 cycle averages in 14 frames of moves for every remaining phase, 13 for phase 1, every reseed mark clear, each average within one code of its current). Top-level tests ``balance_step`` and its five variants stay within 3.26 % in the simulator and 3.53 % under Verilator, and ``balance_mask`` and ``shed_hold`` on two seeds keep their figures.
    * - DR-84
      - 5 V in, PERIOD 450, VREF_TARGET 1800, a soft start into a load above the capacity of the limit (UVP is masked in soft start) with the rail near 0.25 V. The 9-bit error code stops at 255, so the error rule took V = 0.39 V although Vout was lower. With J + k about 36 the prediction came out about 3 LSB low and the cut about a clock late, and a deeper sag made it worse without limit. The rule took e as an upper bound on Vout's sag, which a sample at the ceiling is not, and the budget had no term for it.
      - medium
@@ -486,22 +516,6 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - medium
      - Not fixed. The overshoot was first put down to windup of the compensator while the nonlinear path is engaged, and two rules against it were built. Holding the whole history on every engaged sample, as above DH, gave 45.0 mV and a recovery of 20,941 clocks at PERIOD 1500 and 37.1 mV at PERIOD 450, because the first sample after the hold pairs a new mean with the old error history and the zeros answer that with a kick. Passing the compensator the error stopped at ±NL_THRESH on engaged samples gave 43.4 to 50.3 mV and 9,713 to 16,948 clocks over the three seeds in both simulators, and 22.2 mV (22.6 mV under Verilator) at PERIOD 450. A third rule that held only the duty history and kept the error history moving left the loop without an integrator while engaged and ran into a limit cycle. None was kept. A trace of seed 1 then showed that the compensator had not wound up. When the nonlinear path lets go, u is 3,802 in Q0.16, below the 3,950 or so that holds 21 A, and it stays at or below 3,961 until the overshoot peaks. The charge comes from the engaged pulses themselves. At PERIOD 1500 each of the three active phases takes the command at its own start and keeps it for a whole period, so an engaged command of up to 7,026 gives an on-time of 160 clocks and raises that inductor's current by about 25 A. The three phases then carry 31 to 44 A against the 21.7 A load for about 900 clocks, and the added phases only start after the rise has begun. Lowering NL_GAIN to 120 made it worse (57.8 mV), because the path stays engaged longer. A fix has to take the extra volt-seconds of the engaged pulses back once the path lets go, or size the nonlinear term in on-time clocks rather than duty, and either needs a new rule in the specification and the reference model.
      - Top-level tests ``step_12v_300k``, ``step_12v_300k_s2``, ``step_12v_300k_s3`` and ``nl_step_1m`` (``make test`` and ``make coverage``), listed as known issues.
-   * - DR-81
-     - At PERIOD 450 below 12 V one of six phases was dropped eight frames after the step from 3 A to 21 A, so the mask read 0x1f at 21 A. The mean still held the three joining phases' averages from their last time in the mask (0.3, 0.15 and 0.05 A at 7.2 V in), and the drop run had kept counting through the frames of the nonlinear-path requests.
-     - medium
-     - A phase that joins while the sequencer runs, and every phase after a nonlinear-path request, takes its next cycle average whole. Both runs restart in a frame that takes a request and are held at zero while an active phase waits for that average.
-     - Phase unit tests ``rejoin`` and ``rejoin_five`` (every average within 2 codes of the new load after the step, no drop in 12 frames), top-level tests ``step_5v_1m``, ``step_7v_1m`` and ``step_8v5_1m`` (every phase active at 21 A).
-   * - DR-82
-     - At PERIOD 1500 with six phases in RUN, phase 5 was dropped and the phase of rank 4 began to move from 1000 to 1199. A commit two frames later that changed only VREF_TARGET loaded every target on its activating edge, so rank 4 went from 1036 to 1199 in one frame (a period of 1663 clocks) and ranks 1 to 3 jumped by 13 to 113 clocks. A drop or shed that waited for a commit landed on the activating edge and jumped in the same way. Every DVFS step is such a commit, so the bound of PERIOD + STEP and the slow release of current were lost wherever software was writing settings.
-     - medium
-     - An activating edge loads the targets only when the commit changes PERIOD. An activation that keeps PERIOD is treated like any other wrap edge, so a move goes on across it, and drops, sheds and PHASE_EN changes that land with it move as well.
-     - Phase unit tests ``offset_commit`` and ``offset_commit_eight`` (every edge against the step bound, activating edges included, a reference change two frames into a move, drops that land on activations, a PHASE_EN change, and a change to PERIOD 1000 that loads the even spread), and the checker's ``a_offset_step``, which now also holds on activations that keep PERIOD.
-   * - DR-83
-     - At PERIOD 1500 a shed of phase 0 out of eight moved every remaining phase earlier by up to 12 clocks a frame. Their cycles of 1488 clocks held 372 samples with their id, while a cycle average needed 375, so no average completed during a move. Phase 1 completed none in 14 frames on its way from 187 to 0. Y_p and A stood still with R_p set, the balance and the add and drop mean worked on stale values, and a reseed mark set during the move stayed set. Every PERIOD of 384 and above was affected.
-     - medium
-     - A cycle that starts while its phase is moving sums ``floor((PERIOD - STEP) / 4)`` samples, and a phase at its target keeps ``floor(PERIOD / 4)``. Only the cycle that is running when a move begins gives no average. Shortening every cycle was tried first, but leaving out the samples near each phase's current minimum raised its average by a share of its own ripple. The worst ``balance_step`` figure went from 3.16 % to 3.58 % on seed 1, and the 12 V step up at PERIOD 1500 on seed 3 took 13,936 clocks against 12,000 (10,445 before).
-     - Phase unit tests ``avg_move``, ``avg_move_eight`` and ``avg_move_two`` (at least 12 cycle averages in 14 frames of moves for every remaining phase, 13 for phase 1, every reseed mark clear, each average within one code of its current). Top-level tests ``balance_step`` and its five variants stay within 3.26 % in the simulator and 3.53 % under Verilator, and ``balance_mask`` and ``shed_hold`` on two seeds keep their figures.
-   * - DR-81
    * - DR-88
      - A skipped pulse still dropped the low side for both dead times. In a light-load DVFS ramp down at 12 V in and PERIOD 112 the command sits at zero, the inductor current is negative, and the high side's body diode then holds the switch node at Vin for about 8 of 112 clocks, about 0.86 V of average, which is above the rail. With the loop's ramp lift alone the ramp down left Vout 36.8 mV above the reference with ``pgood`` low for 16,513 clocks.
      - medium
@@ -527,6 +541,11 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
      - medium
      - The offset is intended, and the interface specification (PWM, Cycle) now gives it with its figures. Second pulses a thirty-second and a sixteenth over the full pulse left the lowest Vout of ``start_1500_072`` in soft start at 0.6985 V and 0.7021 V against 0.705 V, so the eighth stays. With it ``start_1500_072`` reaches 0.7075 V, ``start_900_072`` 0.7130 V and ``start_1500_high`` 0.8439 V before RUN against 0.8600 V (simulator, seed 1), and 0.7083 V, 0.7134 V and 0.8439 V under Verilator.
      - PWM unit test ``first_pulse`` against the unit reference, top-level ``start_*`` tests.
+   * - DR-93
+     - With PERSIST 2, its reset value and the one the recommended settings keep, a knee of exactly 1.6 times the baseline is confirmed on the second sample after it only when the first sample after it passes the ratio test too. A noiseless fit there reaches 1.18, 1.12, 1.09, 1.06 and 1.05 times the baseline for WINDOW 4 to 8, which is below RATIO at WINDOW 4, 5 and 8 and below RATIO plus the margin at every WINDOW, so at that ratio such a knee is found one sample late.
+     - medium
+     - Not fixed in the recommended settings. The detection target is measured at PERSIST 1, the setting that the detection tests state (test plan, section on detection), and the RATIO rule is placed for it. PERSIST 1 at every top-level rail was tried and made ``sf_gap_all`` fall into UVP after its gap, a case that was not explained in the time, so the recommended settings keep the reset value and a board that needs the two-sample figure at the weakest knees must set PERSIST 1.
+     - Top-level ``detection*`` tests at PERSIST 1 (``make test``, ``make coverage``). No test runs a knee of exactly 1.6 at PERSIST 2.
 
 Decision bound at 8-bit samples
 -------------------------------
@@ -557,15 +576,15 @@ The false-truncation figure, by contrast, can be met. With RATIO 0x11 and SLOPE_
 
 The rule now in the specification (section "Tests and confirmation") keeps the same test for a coarse scale, and there caps the fit at the newest four samples with the FIT field and sets SLOPE_MARGIN to about 3 standard deviations of the four-sample slope, 0x1E for ±2 LSB, with RATIO left at its value by WINDOW. We chose it on a fresh set of uncut recordings, ``detection_s8`` and ``detection_p2s8w4`` each at the test's own seed and at seeds 1 to 12 (Vin 7.14 V to 11.41 V), with the replay's ``settings`` mode, which gives the worst run's figures for every RATIO and SLOPE_MARGIN of one rule:
 
-=========================================  ===================  ======================  ===================
-rule at WINDOW 6, 8-bit samples            worst of 13 runs     at 7.17 V (seed 48)     worst false cuts
-=========================================  ===================  ======================  ===================
-whole window, RATIO 0x11, 0x24 (old rule)  61.43 %              66.12 %                 0 %
-whole window, best single setting          70.93 % (0x0F, 0x2C)  75.47 %                 0.081 %
-FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1E       80.01 % (7.14 V)     82.82 %                 0.081 % (5 of 6,190)
-FIT 4, RATIO 0x13, SLOPE_MARGIN 0x18       76.78 %              80.05 %                 0.065 %
-FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1D       81.65 %              84.81 %                 0.210 %
-=========================================  ===================  ======================  ===================
+=========================================  =====================  ======================  ===================
+rule at WINDOW 6, 8-bit samples            worst of 13 runs       at 7.17 V (seed 48)     worst false cuts
+=========================================  =====================  ======================  ===================
+whole window, RATIO 0x11, 0x24 (old rule)  61.43 %                66.12 %                 0 %
+whole window, best single setting          70.93 % (0x0F, 0x2C)   75.47 %                 0.081 %
+FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1E       80.01 % (7.14 V)       82.82 %                 0.081 % (5 of 6,190)
+FIT 4, RATIO 0x13, SLOPE_MARGIN 0x18       76.78 %                80.05 %                 0.065 %
+FIT 4, RATIO 0x11, SLOPE_MARGIN 0x1D       81.65 %                84.81 %                 0.210 %
+=========================================  =====================  ======================  ===================
 
 FIT 4 with RATIO 0x11 and 0x1E is the best single setting of the fit over four on this set. One step less margin crosses the false limit, and RATIO 0x13, the window rule's value for four samples, loses knees at high Vin. CURV_MIN from 0 to 8 and a curvature span of ``PERSIST + 3`` instead of ``PERSIST + WINDOW - 1`` moved no figure by more than 0.2 points, so the curvature test and its span were left as they were. At WINDOW 4 the scale is not coarse by the rule (RATIO 0x13 adds 0.66 LSB per sample), and RATIO 0x13 with 0x18 keeps its false cuts at or below 0.097% over the 14 recorded p2s8w4 runs, where 0x11 with 0x1E would find more knees but put three runs at 0.096% to 0.097% false. That build therefore keeps FIT 0 and 0x18.
 
