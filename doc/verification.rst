@@ -47,6 +47,8 @@ reset_mid        40 resets at random points of full traffic
 random_init      normal operation after a reset from a random start state
 early_end        a truncation or either kill one or two clocks after the start gives one report in s + 3 with no delivered on-time
 ready_gate       no start while the loop is not ready, first starts at their offsets once it is, deferred starts held
+first_pulse      shaped first and second pulses of phases that start from idle in soft start, with soft start toggled at random
+held             held cycles: low commands and trims, early truncation requests, kills of both kinds and a phase leaving the mask during a held cycle
 ===============  ===========================================================================
 
 fg_sense
@@ -74,45 +76,51 @@ fg_satdet
 
 The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
 
-=================  ===========================================================================
-test               checks
-=================  ===========================================================================
-knee_sweep         a knee at every post-blanking position, from 1 to 22 samples per pulse
-four_samples       exactly four post-blanking samples per pulse, the least that can confirm
-long_adc           ADC_LAT 31 with long pulses
-mode_lat1/31       short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
-vref_ramp          a moving reference and Vin, which move the expected slope
-persist4           PERSIST 4
-detect_w4/6/8      detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
-detect_s8w4        the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
-detect_s8w6        the same at 8 bits and window 6 with the coarse-scale settings (FIT 4, SLOPE_MARGIN 0x1E)
-fit_w6             FIT 4 at window 6, every request and slope readout against the model, at least 1,000 decisions on the capped fit
-fit_random         FIT moved at random from 0 to 15 every 1,500 clocks at window 8, so cycles in flight keep the value of their start
-learn              knee learning and the load of learned knees
-learn_round        with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
-learn_round_s5     the same at BASE_SHIFT 5
-learn_steep        cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
-steep_run          the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
-lock_in            knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
-first_drop         a cycle that loses its first post-blanking sample does not teach the correction
-drops              dropped samples inside the fit window
-reset_mid          resets in mid-traffic with the peak backstop on
-random_init        normal operation after a reset from a random start state
-limit_older        peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
-id_reuse           fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
-precheck_cut       pre-check cancels, cuts and untouched pulses at 4 MHz, DT_LH 8 and ADC_LAT 31
-precheck_lead      the same at DT_LH 2, where the earliest request leaves more on-time than allowed
-precheck_dt0/6     the same at DT_LH 0 and 6
-precheck_lat1      the pre-check at ADC_LAT 1
-precheck_lat9      ADC_LAT 9 at PERIOD 450, with ``pgood`` low half the time
-precheck_fall      a large off-time slope (reference 1500) with DIODE 140, ``pgood`` low 30 % of the time
-precheck_dt40      DT_LH 40 at PERIOD 450
-precheck_s8        8-bit build at window 4, reference 900 and DIODE 60
-precheck_stale     a commit activation every 1,000 clocks that moves KNEE_MARGIN and DIODE; cycles after it must make no pre-check
-precheck_sample    long pulses at ADC_LAT 31 and 70-clock gaps in the samples before some starts, so the newest sample is on-time or too old
-precheck_negative  off-time samples of -260 to -1 LSB against a limit of -20, so the pre-check cancels and cuts from a negative current
-precheck_light     MIN_ON pulses from off-time samples of -200 to -1 LSB at 12 V in, with the reference ramping from 0.9 V to 0.55 V and the knee at 2047: no pre-check request and no peak request
-=================  ===========================================================================
+===================  ===========================================================================
+test                 checks
+===================  ===========================================================================
+knee_sweep           a knee at every post-blanking position, from 1 to 22 samples per pulse
+four_samples         exactly four post-blanking samples per pulse, the least that can confirm
+long_adc             ADC_LAT 31 with long pulses
+mode_lat1/31         short periods where the peak pre-check and the slope path meet, at ADC_LAT 1 and 31
+vref_ramp            a moving reference and Vin, which move the expected slope
+persist4             PERSIST 4
+detect_w4/6/8        detection rate and false cuts at each window with RATIO by the window rule, the slope fit checked offline
+detect_s8w4          the same at 8 bits and window 4, with a healthy slope of 6 LSB per sample
+detect_s8w6          the same at 8 bits and window 6 with the coarse-scale settings (FIT 4, SLOPE_MARGIN 0x1E)
+fit_w6               FIT 4 at window 6, every request and slope readout against the model, at least 1,000 decisions on the capped fit
+fit_random           FIT moved at random from 0 to 15 every 1,500 clocks at window 8, so cycles in flight keep the value of their start
+learn                knee learning and the load of learned knees
+learn_round          with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
+learn_round_s5       the same at BASE_SHIFT 5
+learn_steep          cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
+steep_run            the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
+lock_in              knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
+first_drop           a cycle that loses its first post-blanking sample does not teach the correction
+drops                dropped samples inside the fit window
+reset_mid            resets in mid-traffic with the peak backstop on
+random_init          normal operation after a reset from a random start state
+limit_older          peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
+id_reuse             fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
+precheck_cut         pre-check cancels, cuts and untouched pulses at 4 MHz, DT_LH 8 and ADC_LAT 31
+precheck_lead        the same at DT_LH 2, where the earliest request leaves more on-time than allowed
+precheck_dt0/6       the same at DT_LH 0 and 6
+precheck_lat1        the pre-check at ADC_LAT 1
+precheck_lat9        ADC_LAT 9 at PERIOD 450, with ``pgood`` low half the time
+precheck_fall        a large off-time slope (reference 1500) with DIODE 140, ``pgood`` low 30 % of the time
+precheck_dt40        DT_LH 40 at PERIOD 450
+precheck_s8          8-bit build at window 4, reference 900 and DIODE 60
+precheck_stale       a commit activation every 1,000 clocks that moves KNEE_MARGIN and DIODE; cycles after it must make no pre-check
+precheck_sample      long pulses at ADC_LAT 31 and 70-clock gaps in the samples before some starts, so the newest sample is on-time or too old
+precheck_negative    off-time samples of -260 to -1 LSB against a limit of -20, so the pre-check cancels and cuts from a negative current
+precheck_light       MIN_ON pulses from off-time samples of -200 to -1 LSB at 12 V in, with the reference ramping from 0.9 V to 0.55 V and the knee at 2047: no pre-check request and no peak request
+precheck_err         the error rule at ERR_SCALE 0x40 with half the error samples more than PG_WIN low, every rise, fall and fall flag against the model
+precheck_err_fall    the same at VREF 1500 with DIODE 140
+precheck_err_stale   the error rule with commit activations that move KNEE_MARGIN and DIODE
+precheck_err_max     ERR_SCALE 0xFF, so Vout clamps at zero
+precheck_err_ramp    the error rule while the reference ramps from 1500 to 1000 codes
+precheck_err_ceil    half of the low error samples at the code ceiling 255, which must give Vout zero
+===================  ===========================================================================
 
 fg_vloop
 ~~~~~~~~
@@ -134,6 +142,8 @@ comp_const       integrator response to a constant error, checked offline
 sf_type3         one truncation shortfall with a type-3 set lowers the settled command by the shortfall
 nl_shortfall     a sample with the nonlinear path engaged discards the pending shortfall, and the next sample starts from zero
 preload          soft-start preload with Vin, DUTY_MAX and VREF_SCALE changing, stops, restarts and resets
+ramp_lift        the ramp lift against the reference, up and down, with targets moved in mid-ramp
+lift_hold        short ramps with frequent setting changes, so samples that hold the history come right after a lift and must keep it pending
 ===============  ===========================================================================
 
 fg_phase
@@ -141,34 +151,43 @@ fg_phase
 
 Most tests run at six phases, and ``+PHASES`` selects the one, two, five or eight phase copy of the testbench. The model predicts the mask, offsets, trims and shed bits at every wrap.
 
-==================  ===========================================================================
-test                checks
-==================  ===========================================================================
-ema, mean           average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
-balance             balance trims bring every phase within 5 % of the mean
-balance_add_drop    adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
-balance_drift       20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
-trunc_hold          a phase truncating every cycle below the mean keeps its integrator at or below zero
-restart             stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
-add_drop            phases dropped at low load down to MIN_PHASES and added back, with DWELL
-fast_add            the voltage loop's add-all request brings every phase back at once
-shed                a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
-shed_sat            a shed that would empty the set gives a saturation fault and keeps the mask
-shed_drop           a shed and a drop in one frame
-shed_clear          a new shed beats a clear on the same edge
-commit              mask changes that wait for a commit activation
-offsets             interleave offsets for every mask size at PERIOD 112, 1500 and random
-reset               resets in mid-traffic return the reset mask
-random              random settings, loads and truncations
-rand_init           known outputs after a reset from a random start state
-ripple              balance trims stay within the sampling bias when the phase currents carry ripple
-ripple_five         the same on a five-phase build
-ripple_eight        the same on an eight-phase build
-avg_drops           1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
-avg_drops_eight     the same on an eight-phase build
-avg_parked          a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
-avg_parked_two      the same on a two-phase build
-==================  ===========================================================================
+===================  ===========================================================================
+test                 checks
+===================  ===========================================================================
+ema,                 mean           average currents for every AVG_SHIFT, a constant current at PERIOD 115 against its true mean, and the balance law with random gains, Vin codes (zero among them) and periods
+balance              balance trims bring every phase within 5 % of the mean
+balance_add_drop     adds and drops with the balance on, where an added phase keeps trim zero until its first cycle average and a dropped one loses trim and integrator (six, eight and two phases)
+balance_drift        20,000 frames at PERIOD 112 and a 5 V code with noisy, equal currents, where the sum of the trims stays within four per phase
+trunc_hold           a phase truncating every cycle below the mean keeps its integrator at or below zero
+restart              stops of one to four clocks shortly after a wrap leave every trim zero after the restart (six and eight phases)
+add_drop             phases dropped at low load down to MIN_PHASES and added back, with DWELL
+fast_add             the voltage loop's add-all request brings every phase back at once
+shed                 a phase truncated SHED_COUNT cycles in a row is shed and returns after its clear
+shed_sat             a shed that would empty the set gives a saturation fault and keeps the mask
+shed_drop            a shed and a drop in one frame
+shed_clear           a new shed beats a clear on the same edge
+commit               mask changes that wait for a commit activation
+offsets              interleave offsets for every mask size at PERIOD 112, 1500 and random
+reset                resets in mid-traffic return the reset mask
+random               random settings, loads and truncations
+rand_init            known outputs after a reset from a random start state
+ripple               balance trims stay within the sampling bias when the phase currents carry ripple
+ripple_five          the same on a five-phase build
+ripple_eight         the same on an eight-phase build
+avg_drops            1% dropped samples at PERIOD 1500 still give an average for nearly every cycle, with the marker counted as a repeat
+avg_drops_eight      the same on an eight-phase build
+avg_parked           a phase dropped in mid-cycle gives no average from its parked samples and averages again once it returns
+avg_parked_two       the same on a two-phase build
+offset_move          bounded offset moves after drops and sheds, every wrap edge against the step bound, the even spread after the moves, and a join that loads the targets
+offset_move_eight    the same on an eight-phase build
+offset_commit        activations that keep PERIOD during a move, which must not load the targets, and ones that change it
+offset_commit_eight  the same on an eight-phase build
+avg_move             cycle averages of moving phases, which count floor((PERIOD - STEP) / 4) samples
+avg_move_eight       the same on an eight-phase build
+avg_move_two         the same on a two-phase build
+rejoin               reseed marks after a load step: every average within 2 codes of the new load and no drop in 12 frames
+rejoin_five          the same on a five-phase build
+===================  ===========================================================================
 
 fg_seq
 ~~~~~~
@@ -190,6 +209,9 @@ reset            resets in mid-traffic
 random           random settings and stimuli
 rand_init        known outputs after a reset from a random start state
 brake            engagement from the ``pgood`` window, release two codes past the peak and after the time limits, hand-over to OVP and EN, and a release inside the window that leaves the brake disarmed
+discharge        the end of the OVP discharge at NEG_LIMIT, at 512 clocks and when the stop ends (HICCUP_TIME 0 and 1, EN cleared), with error samples that must not end it
+discharge_eight  the same on an eight-phase build
+discharge_one    the same on a one-phase build
 ===============  ===========================================================================
 
 fg_regs
@@ -668,6 +690,7 @@ cover point                                   written in                        
 ``fg_dpwm_checker.c_report_trunc``            rtl/checkers/fg_dpwm_checker.sv   a pulse report marked truncated
 ``fg_dpwm_checker.c_deferred_start``          rtl/checkers/fg_dpwm_checker.sv   a deferred start taken after its wrap
 ``fg_dpwm_checker.c_skip_cycle``              rtl/checkers/fg_dpwm_checker.sv   a cycle with zero on-time
+``fg_dpwm_checker.c_held_late``               rtl/checkers/fg_dpwm_checker.sv   a cycle held from s + 4 after a TON of zero
 ``fg_dpwm_checker.c_on_bound``                rtl/checkers/fg_dpwm_checker.sv   an on-time at its upper bound
 ``fg_dpwm_checker.c_kill_high``               rtl/checkers/fg_dpwm_checker.sv   a kill while ``hs_on`` is high
 ``fg_dpwm_checker.c_kill_low_timed``          rtl/checkers/fg_dpwm_checker.sv   the OVP kill letting the low side finish its time
@@ -696,6 +719,7 @@ cover point                                   written in                        
 ``fg_seq_checker.c_pgood``                    rtl/checkers/fg_seq_checker.sv    pgood rising
 ``fg_seq_checker.c_vref_down_in_run``         rtl/checkers/fg_seq_checker.sv    the reference stepping down in run
 ``fg_seq_checker.c_brake_release``            rtl/checkers/fg_seq_checker.sv    the release brake letting go in run
+``fg_seq_checker.c_discharge_end``            rtl/checkers/fg_seq_checker.sv    an OVP discharge ended before its stop
 ``fg_regs_checker.c_slave_error``             rtl/checkers/fg_regs_checker.sv   an access answered with ``pslverr``
 ``fg_regs_checker.c_commit``                  rtl/checkers/fg_regs_checker.sv   a commit copied into the pending set
 ``fg_regs_checker.c_wrap_before_ready``       rtl/checkers/fg_regs_checker.sv   a wrap inside PREP_CLOCKS that does not activate
