@@ -71,7 +71,7 @@ Edge 4 only has room for an add and a compare. We get there by making every deci
 Saturation detection
 --------------------
 
-The window grows from four samples to WINDOW inside each on-time and then slides. A sample confirms a knee when the ratio test has passed on PERSIST consecutive samples and the curvature test has passed at least once within the run or the window before it. The ratio test compares the fitted slope with the baseline, and the curvature test shows that the ramp bends upward inside the window rather than being steep from the start. We ask for curvature only once because a bend stays inside a four-sample window for at most three samples, and asking for it on every sample of a four-sample run would never confirm. The ratio threshold also carries a margin in LSB per sample that shrinks with the noise of the fit as the window grows. A four-sample fit is about three times noisier than an eight-sample one, and a ratio alone that suits the long window lets noise confirm on the first decision samples of every on-time. The two settings split the work. A long window lags a fresh knee, so RATIO is set lower for a longer WINDOW to keep detection within two samples, and SLOPE_MARGIN is set from the sense noise. The interface specification gives the rule for both.
+The window grows from four samples to WINDOW inside each on-time and then slides. A sample confirms a knee when the ratio test has passed on PERSIST consecutive samples and the curvature test has passed at least once within the run or the window before it. The ratio test compares the fitted slope with the baseline, and the curvature test shows that the ramp bends upward inside the window rather than being steep from the start. We ask for curvature only once because a bend stays inside a four-sample window for at most three samples, and asking for it on every sample of a four-sample run would never confirm. The ratio threshold also carries a margin in LSB per sample that shrinks with the noise of the fit as the window grows. A four-sample fit is about three times noisier than an eight-sample one, and a ratio alone that suits the long window lets noise confirm on the first decision samples of every on-time. The two settings split the work. A long window lags a fresh knee, so RATIO is set lower for a longer WINDOW to keep detection within two samples, and SLOPE_MARGIN is set from the sense noise. The interface specification gives the rule for both. At a coarse sense scale RATIO lifts the threshold too little above the noise, and a long fit then lags the knee by more than the margin can allow for. FIT caps the fit at the newest samples (four on such a board) while the window still slides over WINDOW samples, so the curvature rule and the readouts keep their meaning. The cap is looked up from the cycle's record in the first stage after the lane and only changes which constants the precompute uses, so the decision stays an add and a compare at edge 4.
 
 The baseline is the slope that a healthy inductor should show. It is computed from the Vin telemetry, the reference code scaled into Vin units and a programmed 1/L per phase, so a DVFS step moves it within four clocks. A learned correction per phase follows the early slope of clean cycles, which absorbs inductor tolerance. A cycle teaches the correction only when its early window shows no bend and its early slope lies within a quarter of the present baseline. We keep the window symmetric on purpose. A one-sided test, or one that leaves out cycles by their current, keeps only the cycles whose noise happened to pull the slope down, and the baseline then sinks until noise confirms. A cycle that is saturated from its first sample has an early slope at least 1.6 times the healthy one, so it falls outside the window and cannot drag the baseline up.
 
@@ -79,7 +79,7 @@ Each slope confirmation also moves the phase's learned knee a step towards the c
 
 At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the peak before the pulse starts. The request is raised in the clock that drops ``hs_on`` after the last clock whose predicted current is still below the limit, and the pulse is cancelled only when the current at the rise already reaches the limit or a single clock would. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
 
-The prediction starts from the current at the rise, not from the off-time sample itself. The newest off-time sample was taken at least ADC_LAT + DT_LH + 1 clocks before the rise, and the current keeps falling until the high side turns on, so starting from the sample put the peak high by that fall and cut the pulse early. On the regulation board that is about 6 LSB, one clock of on-time at 12 V in and more at 5 V. We move the sample down by the off-time slope over the clocks from its strobe to the rise. The slope is the reference in Vin codes times 1/L, which fg_satdet works out next to the expected slope on the same pipeline, and the clock count comes from the sample's age on the lane, ADC_LAT and DT_LH. The reference stands for Vout only while the rail is near it. A rail that sags under the peak limit (0.33 V against 0.55 V in the peak-fallback test) falls far more slowly and rises faster, and a prediction from the reference would cut late. So when the newest error sample puts Vout more than PG_WIN below the reference, the cycle takes the sample itself as the current at the rise, and the real fall then covers the sag's error in the rise. We use the raw error sample rather than ``pgood``, whose debounce would keep the pre-check cautious for hundreds of clocks after a dipped rail has come back, and which also falls for a rail above its reference, where the prediction is safe. We also tried predicting such a cycle as if Vout were zero, which can never cut late, but it cut three clocks early and held a dipped rail out of its window. During DT_LH the low side's body diode carries the current and it falls faster, so an optional DIODE setting adds the diode's share. Left at zero it makes the prediction high by a few LSB, which cuts early rather than late. The whole gap is formed in 1/64 LSB with no rounding. The pipeline runs alongside the correction update. In the clock after the start the rise is rounded up and the half LSB taken off the diode term. Two clocks after the start the sample is taken with its clock count and its gap to the limit. In the third the off-time slope is multiplied by the clock count while the scaled gap and the diode term are added, and the rise takes the correction. In the fourth the gap G and the first multiple of the rise are formed, so the first compare, against the rise of one to seven clocks that a request from that clock would leave, is made five clocks after the start and requests in the sixth. Later compares step the rise by R once per clock, so a pulse of J clocks with DT_LH 4 and J of two or less is requested in clock s + 6 as the timing rules ask.
+The prediction starts from the current at the rise, not from the off-time sample itself. The newest off-time sample was taken at least ADC_LAT + DT_LH + 1 clocks before the rise, and the current keeps falling until the high side turns on, so starting from the sample put the peak high by that fall and cut the pulse early. On the regulation board that is about 6 LSB, one clock of on-time at 12 V in and more at 5 V. We move the sample down by the off-time slope over the clocks from its strobe to the rise. The slope is the reference in Vin codes times 1/L, which fg_satdet works out next to the expected slope on the same pipeline, and the clock count comes from the sample's age on the lane, ADC_LAT and DT_LH. The reference stands for Vout only while the rail is near it. A rail that sags under the peak limit (0.33 V against 0.55 V in the peak-fallback test) falls far more slowly and rises faster, and a prediction from the reference would cut late. So when the newest error sample puts Vout more than PG_WIN below the reference, the cycle takes the sample itself as the current at the rise, and the real fall then covers the sag's error in the rise. That rule only cuts early, but it costs a knee-limited rail most of a clock of on-time per pulse, and a load step into that band could hold the rail below its window until UVP. With ERR_SCALE set, fg_satdet instead works Vout out of the error sample, the reference less the error scaled into reference codes, and uses it for both the rise and the fall. Three stages in front of the slope multipliers form it (a small product, a subtract with a floor at zero and the Vin scaling), so none of the stated latencies moves. A sample at the top of the error code only says that Vout is at least that far down, so it counts as Vout zero, which again can only cut early. We use the raw error sample rather than ``pgood``, whose debounce would keep the pre-check cautious for hundreds of clocks after a dipped rail has come back, and which also falls for a rail above its reference, where the prediction is safe. We also tried predicting such a cycle as if Vout were zero, which can never cut late, but it cut three clocks early and held a dipped rail out of its window. During DT_LH the low side's body diode carries the current and it falls faster, so an optional DIODE setting adds the diode's share. Left at zero it makes the prediction high by a few LSB, which cuts early rather than late. The whole gap is formed in 1/64 LSB with no rounding. The pipeline runs alongside the correction update. In the clock after the start the rise is rounded up and the half LSB taken off the diode term. Two clocks after the start the sample is taken with its clock count and its gap to the limit. In the third the off-time slope is multiplied by the clock count while the scaled gap and the diode term are added, and the rise takes the correction. In the fourth the gap G and the first multiple of the rise are formed, so the first compare, against the rise of one to seven clocks that a request from that clock would leave, is made five clocks after the start and requests in the sixth. Later compares step the rise by R once per clock, so a pulse of J clocks with DT_LH 4 and J of two or less is requested in clock s + 6 as the timing rules ask.
 
 A prediction is only as good as its sample, so the pre-check stays silent when the newest sample is not an off-time sample of the previous cycle, when it was taken before the phase's last pulse fell, or when it is more than about 60 clocks old. The peak test during the pulse still runs in those cycles. In the first cycle after a commit activation the sample may have been taken under the old period, ADC_LAT or knee, so that cycle counts no fall and can only cut early. We first withheld the pre-check there, but at 4 MHz that left every phase's first pulse after a commit, a DVFS step included, without any protection.
 
@@ -93,18 +93,22 @@ A truncation request carries the cycle id of its sample, and fg_dpwm acts on it 
 Voltage loop
 ------------
 
-fg_vloop accepts one error sample every 16 clocks and runs a fixed-point IIR in units of duty, so a commit that changes the switching frequency does not disturb the output voltage. One pipelined multiplier works on a fixed schedule. The history terms are summed during the 16 clocks before a sample arrives, so only the newest error's product and the nonlinear term follow the valid. The history holds the delivered duty, the clamped output minus the mean shortfall of truncated pulses, and each shortfall is used once. We lower all three history values by it rather than only the newest, because with a type III set the two faster poles would otherwise multiply the drop by about five. Truncation therefore never winds up the integrator, and one cut pulse moves the command by its own shortfall only.
+fg_vloop accepts one error sample every 16 clocks and runs a fixed-point IIR in units of duty (``fg_vloop``, with the multiplier in ``fg_vloop_mul``, the loss accounting in ``fg_vloop_loss``, the error mean in ``fg_vloop_window``, the reference feed-forward in ``fg_vloop_ff``, the ramp lift in ``fg_vloop_lift`` and the soft-start preload in ``fg_vloop_preload``), so a commit that changes the switching frequency does not disturb the output voltage. One pipelined multiplier works on a fixed schedule. The history terms are summed during the 16 clocks before a sample arrives, so only the newest error's product and the nonlinear term follow the valid. The history holds the delivered duty, the clamped output minus the mean shortfall of truncated pulses, and each shortfall is used once. We lower all three history values by it rather than only the newest, because with a type III set the two faster poles would otherwise multiply the drop by about five. Truncation therefore never winds up the integrator, and one cut pulse moves the command by its own shortfall only.
 
 Each phase remembers the period reciprocal and the balance trim of the cycle it is running, so a pulse that ends after a period commit is converted into duty with the period it was timed with, and the part of the pulse that its own positive trim asked for is taken off. Its loss is multiplied at once on a small multiplier of its own and kept as the phase's newest loss. A three-level compare tree finds the least newest loss over the active phases, and each report takes that least value into a pending register per phase, where a newer report of the phase replaces it. We take the least value because a higher command still helps while any phase delivers it in full. Counting the cuts of a few phases made the history lose what the integral gain wins back only through a standing error, and one cut pulse in 30 left the rail 37 mV low. At the next sample an adder tree sums the pending losses in three clocks, and the shared multiplier scales the sum by the active-count reciprocal. We replace rather than add because the history stands for the duty delivered now, and a stalled error ADC would otherwise pile up every cycle of the stall into one step. AW_SHIFT divides each loss before the sum, and its reset value is 3. A set with a slow integrator needs it, because a round of cuts on every phase moves the command at once while the integrator takes hundreds of samples to win it back. The b terms can also run on the mean of the last 2^ERR_AVG errors. The output ripple moves the error by about an LSB within a switching period, and since every phase latches the command at its own start, an unfiltered b0 term hands each phase a different command and works against the current balance. A sample whose sum is above the on-time bound in duty holds the whole history, so the integrator cannot wind above what the PWM can deliver when MIN_OFF is large. The bound is worked out from the sample's settings on two small multipliers in the first steps of the schedule. We hold instead of clamping because a direct-form type III does not take a clamp well. Clamping the newest value alone excites the fast poles, and clamping all three turns every kick of the lead network into a permanent step down.
+
+A DVFS ramp at light load has the problem that the soft-start taper solves at start. Its charging current keeps the valley current positive, so the body diode's help in DT_LH is gone while the ramp runs and comes back when it stops, and the slow integrator would follow that step for tens of thousands of clocks. With LIFT_EN the loop moves its history at the first sample of a ramp by the gap between the ideal duty of the reference and the duty it holds, at most the duty of DT_LH, and takes the same amount back once the ramp is over. Under a load that keeps the valley positive the gap is zero, so the lift only acts where the diode's share is real.
 
 Phase management and sequencing
 -------------------------------
 
-fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle sums exactly ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together.
+fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle sums exactly ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together. When phases leave the mask, the others do not jump to their new offsets. Each moves towards its target by at most ``floor(PERIOD / 128) + 1`` clocks a frame, so no period stretches by a large share of a slot and the longer low-side times do not pull several amperes out of the inductors at once. Only a join, a new PERIOD or a stopped sequencer loads the targets at once. A moving phase has cycles a little shorter than PERIOD, so its cycle averages count ``floor((PERIOD - STEP) / 4)`` samples. A phase that joins, and every phase after a load step, takes its next cycle average whole rather than filtering it into a stale value, and the add and drop counts wait until every active phase has a fresh average, because the old averages of joining phases once dropped a phase right after a step up.
 
 fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code, takes off the share of DT_LH in the period when LEAD_EN is set, and writes that duty into its history, and no phase starts until the loop has its first command. The DT_LH share is there because soft start normally runs unloaded. The valley current is then negative, and the high side's body diode conducts through DT_LH, so the rail would otherwise climb by about Vin * DT_LH / PERIOD above the reference (55 mV in our 0.72 V start) before the slow integrator could pull it back. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
 
-Two parts of fg_seq are there for the edges of the range. At PERIOD 112 the four clocks of DT_LH are a large share of the period, and the ramp's own charging current is enough to keep the valley current near zero, so the loop ends soft start at a duty well above the one that holds an unloaded rail. With SS_TAPER the ramp interval doubles at 128, 64, 32 and 16 codes from the target, and the loop follows the current down instead of meeting the whole step at once. The second part is the release brake. A large load release at 300 kHz leaves every phase firing for several samples, because the type III set answers a steady error only through its integrator. When the error crosses RELEASE_TH, fg_seq raises the OVP kind of kill without leaving run, and it drops it again two codes past the lowest error, near the peak. A running minimum and one compare per sample are all it needs. The taper's exponent is registered from the previous clock's reference, so the distance subtract stays off the ramp's compare.
+Two parts of fg_seq are there for the edges of the range. At PERIOD 112 the four clocks of DT_LH are a large share of the period, and the ramp's own charging current is enough to keep the valley current near zero, so the loop ends soft start at a duty well above the one that holds an unloaded rail. With SS_TAPER the ramp interval doubles at 128, 64, 32 and 16 codes from the target, and the loop follows the current down instead of meeting the whole step at once. The second part is the release brake. A large load release at 300 kHz leaves every phase firing for several samples, because the type III set answers a steady error only through its integrator. When the error crosses RELEASE_TH, fg_seq raises the OVP kind of kill without leaving run, and it drops it again two codes past the lowest error, near the peak. A running minimum and one compare per sample are all it needs.
+
+An OVP fault holds the low sides on to discharge the output. Held for long, the low sides and the output capacitor ring the output below 0 V, so the discharge ends at the first current sample at or below NEG_LIMIT, after 512 clocks at most, or when the stop ends, whichever comes first, and every gate is off from then on. Error samples take no part, because the first one after the fault may have been converted before the reference settled at zero. In soft start a phase that starts from idle begins from zero current, and a full first pulse would leave its current half a ripple high. Its first pulse is therefore a little under half and its second a little over a whole one, which keeps a precharged rail from dipping or rising at the start at 300 kHz. The taper's exponent is registered from the previous clock's reference, so the distance subtract stays off the ramp's compare.
 
 Current balance
 ---------------
