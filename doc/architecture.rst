@@ -102,7 +102,7 @@ A DVFS ramp at light load has the problem that the soft-start taper solves at st
 Phase management and sequencing
 -------------------------------
 
-fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle sums exactly ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together. When phases leave the mask, the others do not jump to their new offsets. Each moves towards its target by at most ``floor(PERIOD / 128) + 1`` clocks a frame, so no period stretches by a large share of a slot and the longer low-side times do not pull several amperes out of the inductors at once. Only a join, a new PERIOD or a stopped sequencer loads the targets at once. A moving phase has cycles a little shorter than PERIOD, so its cycle averages count ``floor((PERIOD - STEP) / 4)`` samples. A phase that joins, and every phase after a load step, takes its next cycle average whole rather than filtering it into a stale value, and the add and drop counts wait until every active phase has a fresh average, because the old averages of joining phases once dropped a phase right after a step up.
+fg_phase averages each phase's current over whole switching cycles, adds and drops phases with load, trims each phase's duty toward the mean and sheds a phase that keeps truncating. A per-sample average would have picked up each phase's position on its ripple at the frame evaluation, which at 300 kHz biased the balance by more than the 5% it has to reach. A cycle normally sums ``floor(PERIOD / 4)`` samples and is divided by that count through a reciprocal table in ``fg_pkg``, because dividing by PERIOD / 4 read 2.6 % low at PERIOD 115. Mask and offsets change only at a master wrap, and while a commit is in flight they wait for its activation, so a new period and its offsets always arrive together. When phases leave the mask, the others do not jump to their new offsets. Each moves towards its target by at most ``floor(PERIOD / 128) + 1`` clocks a frame, so no period stretches by a large share of a slot and the longer low-side times do not pull several amperes out of the inductors at once. Only a join, a new PERIOD or a stopped sequencer loads the targets at once. A moving phase has cycles a little shorter than PERIOD, so its cycle averages count ``floor((PERIOD - STEP) / 4)`` samples. A phase that joins, and every phase after a load step, takes its next cycle average whole rather than filtering it into a stale value, and the add and drop counts wait until every active phase has a fresh average, because the old averages of joining phases once dropped a phase right after a step up.
 
 fg_seq ramps the reference from zero at enable. It keeps the gates off while the reference is still below a precharged output, so re-enabling a charged rail does not trip OVP. Soft start then begins from a preload: fg_vloop divides the reference by the Vin code, takes off the share of DT_LH in the period when LEAD_EN is set, and writes that duty into its history, and no phase starts until the loop has its first command. The DT_LH share is there because soft start normally runs unloaded. The valley current is then negative, and the high side's body diode conducts through DT_LH, so the rail would otherwise climb by about Vin * DT_LH / PERIOD above the reference (55 mV in our 0.72 V start) before the slow integrator could pull it back. A precharged output is therefore neither discharged through the low sides by skipped pulses nor pushed up. We tried holding the low sides off during soft start instead, but the change from discontinuous to continuous conduction at the start of run overshot into OVP. It then soft-starts, follows DVFS targets at a programmed slew, and handles OVP, UVP, OCP and the saturation fault with a kill, a log entry and either a hiccup restart or a latch.
 
