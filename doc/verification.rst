@@ -100,6 +100,7 @@ reset_mid          resets in mid-traffic with the peak backstop on
 random_init        normal operation after a reset from a random start state
 limit_older        peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
 id_reuse           fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
+reuse_drop         at BLANK 0, a cycle with a drop marker among its first four samples, fifteen cancelled pulses, then its id again with four clean samples, which must start a new window and teach (at least 20 such cycles)
 precheck_cut       pre-check cancels, cuts and untouched pulses at 4 MHz, DT_LH 8 and ADC_LAT 31
 precheck_lead      the same at DT_LH 2, where the earliest request leaves more on-time than allowed
 precheck_dt0/6     the same at DT_LH 0 and 6

@@ -129,6 +129,7 @@ module tb_satdet_env
   int steep_percent;
   int steep_from;
   int short_block;
+  int drop_block;
   int first_drop_percent;
   int learn_from;
   string dump_name;
@@ -189,6 +190,7 @@ module tb_satdet_env
     steep_percent = 0;
     steep_from = 0;
     short_block = 0;
+    drop_block = 0;
     first_drop_percent = 0;
     learn_from = NEVER;
   endfunction
@@ -333,6 +335,7 @@ module tb_satdet_env
   int corr_worst[NUM_PHASES];
   int cycles_after[NUM_PHASES];
   int reuse_taught;
+  int reuse_drops;
   int knee_low[NUM_PHASES];
 
   // Expected outputs for the next clock
@@ -665,6 +668,8 @@ module tb_satdet_env
         rec[p][idx].early = early;
         if (ratio_ok && now_clock >= learn_from) steep_kept[p]++;
         if (short_block != 0 && ph_serial_of_cyc[p][ev.tag.cyc] % 32 == 15) reuse_taught++;
+        if (drop_block != 0 && ph_serial_of_cyc[p][ev.tag.cyc] % 32 == 16
+            && ph_serial_of_cyc[p][ev.tag.cyc] > 32) reuse_taught++;
       end
     end
 
@@ -1102,6 +1107,10 @@ module tb_satdet_env
 
     // Fifteen pulses inside blanking, so the next cycle reuses the id of the last one sampled
     if (short_block != 0 && ph_serial[p] % 32 < 15) ph_ton[p] = 2;
+
+    // Cycle 0 of a block loses a post-blanking sample, cycles 1 to 15 are cancelled and
+    // leave only off-time samples, and cycle 16 comes back with the id of cycle 0
+    if (drop_block != 0 && ph_serial[p] % 32 >= 1 && ph_serial[p] % 32 <= 15) ph_ton[p] = 0;
     ph_tv[p] = t + $urandom_range(tv_min, tv_max);
     ph_trunc_at[p] = NEVER;
     ph_blank[p] = blank;
@@ -1220,6 +1229,10 @@ module tb_satdet_env
           if (ph_first_drop[p] && sample.pb_index == 0) begin
             sample.drop = 1;
             first_drops++;
+          end
+          if (drop_block != 0 && ph_serial[p] % 32 == 0 && sample.pb_index == 1) begin
+            sample.drop = 1;
+            reuse_drops++;
           end
           // No sample reaches the lane in the last 70 clocks before the next start
           if (ph_gap[p] && t + adc_lat + 3 >= ph_next_start[p] - 70) sample.drop = 1;
@@ -1562,6 +1575,7 @@ module tb_satdet_env
     errors = 0;
     older_exact_hits = 0;
     reuse_taught = 0;
+    reuse_drops = 0;
     first_drops = 0;
     for (int p = 0; p < NUM_PHASES; p++) begin
       ph_first_drop[p] = 0;
@@ -1918,6 +1932,21 @@ module tb_satdet_env
         learn_from = 40_000;
         run_clocks = 200_000;
         budget = 210_000;
+      end
+      "reuse_drop": begin
+        // A cycle id that comes back after a cycle with a drop marker and fifteen cancelled
+        // pulses. BLANK 0 keeps blanked samples out, so only the off-time samples end the
+        // window, and the raised CURV_MIN lets every clean reused cycle teach.
+        period = 300;
+        blank = 0;
+        ton_min = 40;
+        ton_max = 140;
+        curv_min = 'h80;
+        sat_percent = 0;
+        drop_block = 1;
+        slope_mismatch = 0.06;
+        run_clocks = 120_000;
+        budget = 130_000;
       end
       "lock_in": begin
         // Early knees confirm at low currents, with a seed inside the ramps
@@ -2289,6 +2318,16 @@ module tb_satdet_env
             reason = $sformatf("phase %0d correction left the healthy slope by more than 1 LSB", p);
         end
         if (reason == "" && reuse_taught < 20) reason = "too few cycles with a reused id taught";
+      end
+      "reuse_drop": begin
+        $display("%s: %0d drop markers in cycles whose id comes back, %0d reused cycles taught",
+                 test_name, reuse_drops, reuse_taught);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          $display("%s: phase %0d correction %0d, target %0d", test_name, p, m_corr[p],
+                   mismatch_target(p));
+        end
+        if (reuse_drops < 20) reason = "too few drop markers before a reused id";
+        else if (reuse_taught < 20) reason = "too few cycles with a reused id taught";
       end
       "lock_in": begin
         int floor_value;
