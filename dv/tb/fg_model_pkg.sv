@@ -979,6 +979,8 @@ package fg_model_pkg;
     bit run_clock;
     bit neg_seen;
     longint discharge_ends;
+    longint discharge_from;
+    bit kill_after_stop;
 
     // Sequencer and PWM of the previous revision, for runs against it: no
     // shaped first and second pulse, no held cycle, and an OVP discharge
@@ -1164,6 +1166,8 @@ package fg_model_pkg;
       pgood_q = 0;
       pg_count = 0;
       kill_kind = KILL_NONE;
+      kill_after_stop = 0;
+      discharge_from = 0;
       fault_at_q.delete();
       fault_kind_q.delete();
       seq_e_pending = 0;
@@ -1248,7 +1252,7 @@ package fg_model_pkg;
     endfunction
 
     function bit kill_on();
-      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED || brake;
+      return seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED || brake || kill_after_stop;
     endfunction
 
     function void bump(int which);
@@ -2816,32 +2820,40 @@ package fg_model_pkg;
     endfunction
 
     // An OVP discharge in FAULT_WAIT or LATCHED ends on the edge of a clock
-    // with an error sample at or below the target or a current sample at or
-    // below NEG_LIMIT. The kill is of the cutting kind from the next clock.
-    function void discharge_end(int state_before, bit sampled, longint e);
-      longint floor_e;
-      bit ends;
-      floor_e = -(act.vref_target / 4);
-      if (floor_e < -255) floor_e = -255;
-      ends = (sampled && e >= floor_e) || neg_seen;
+    // with a current sample at or below NEG_LIMIT, of its 512th clock, or on
+    // which the state leaves the stop. The kill is of the cutting kind from
+    // the next clock.
+    function void discharge_end(int state_before, int kind_before);
+      bit at_limit;
+      bit timed_out;
+      bit leaving;
+      at_limit = neg_seen;
       neg_seen = 0;
       if (!(state_before == SEQ_FAULT_WAIT || state_before == SEQ_LATCHED) || old_seq) return;
-      if (!(seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED) || kill_kind != KILL_LS_TIME || !ends) return;
-      note($sformatf("OVP discharge ends, error sample %0d (%0d), current at the limit %0d",
-                     sampled, e, ends && !(sampled && e >= floor_e) ? 1 : 0));
+      if (kind_before != KILL_LS_TIME) return;
+      timed_out = now == discharge_from + 512;
+      leaving = !(seq == SEQ_FAULT_WAIT || seq == SEQ_LATCHED);
+      if (!at_limit && !timed_out && !leaving) return;
+      note($sformatf("OVP discharge ends, current at the limit %0d, 512 clocks %0d, state %0d",
+                     at_limit, timed_out, seq));
       discharge_ends++;
       kill_kind = KILL_LS_OFF;
+
+      // Leaving the stop, the cut is held for the first clock of the new state only
+      kill_after_stop = leaving;
     endfunction
 
     function void seq_step();
       int state_before;
+      int kind_before;
       int taper_next;
       longint distance;
-      bit sampled;
-      longint sample_e;
       state_before = seq;
-      sampled = seq_e_delayed;
-      sample_e = seq_e_d;
+      if (kill_after_stop) begin
+        kill_after_stop = 0;
+        kill_kind = KILL_NONE;
+      end
+      kind_before = kill_kind;
 
       // Taper of this clock, used for the interval of the next one
       distance = act.vref_target - vref;
@@ -2850,7 +2862,7 @@ package fg_model_pkg;
           distance <= 64 ? 2 : distance <= 128 ? 1 : 0;
       brake_pending = 0;
       seq_update();
-      discharge_end(state_before, sampled, sample_e);
+      discharge_end(state_before, kind_before);
       taper = taper_next;
       brake_step(state_before);
       if (seq != state_before)
@@ -2948,6 +2960,7 @@ package fg_model_pkg;
       if (any && running()) begin
         first = f[FAULT_OVP] ? FAULT_OVP : f[FAULT_UVP] ? FAULT_UVP : f[FAULT_OCP] ? FAULT_OCP : FAULT_SAT;
         kill_kind = (first == FAULT_OVP) ? KILL_LS_TIME : KILL_LS_OFF;
+        discharge_from = now;
         for (int k = 0; k < 4; k++) if (f[k]) status |= (1 << (ST_OVP + k));
         if (retries < act.retry_max) begin
           retries++;
