@@ -431,21 +431,21 @@ The figures below are the worst phase's distance from the mean, in percent, meas
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 test             phases  seed  run in     300k 10-40  300k 30-80  1M 10-40  1M 30-80  4M 10-40  4M 30-80
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
-balance_step     6       1     simulator  2.82        0.27        0.25      0.12      0.15      0.05
-                               Verilator  2.76        0.24        0.31      0.05      0.18      0.10
-balance_step_s2  6       2     simulator  3.25        0.30        0.09      0.17      0.13      0.04
-                               Verilator  3.07        0.27        0.13      0.15      0.23      0.14
-balance_step_s3  6       3     simulator  2.79        0.29        0.18      0.09      0.13      0.06
-                               Verilator  3.01        0.33        0.20      0.14      0.14      0.08
-balance_step_p2  2       4     simulator  1.83        0.01        0.13      0.06      0.05      0.02
-                               Verilator  1.10        0.04        0.04      0.01      0.11      0.10
-balance_step_p4  4       5     simulator  2.68        0.56        0.16      0.07      0.13      0.03
-                               Verilator  2.85        0.26        0.05      0.18      0.09      0.09
-balance_step_p8  8       6     simulator  3.38        0.34        0.18      0.12      0.19      0.07
-                               Verilator  2.81        0.44        0.21      0.28      0.17      0.09
+balance_step     6       1     simulator  3.10        0.30        0.14      0.07      0.07      0.08
+                               Verilator  3.22        0.09        0.18      0.11      0.14      0.07
+balance_step_s2  6       2     simulator  3.67        0.13        0.19      0.09      0.14      0.07
+                               Verilator  2.78        0.25        0.27      0.07      0.14      0.07
+balance_step_s3  6       3     simulator  2.70        0.25        0.22      0.05      0.09      0.04
+                               Verilator  3.24        0.13        0.28      0.10      0.15      0.04
+balance_step_p2  2       4     simulator  1.86        0.03        0.04      0.09      0.06      0.08
+                               Verilator  1.49        0.11        0.10      0.04      0.12      0.03
+balance_step_p4  4       5     simulator  2.18        0.62        0.16      0.03      0.16      0.04
+                               Verilator  2.74        0.31        0.12      0.08      0.07      0.05
+balance_step_p8  8       6     simulator  3.50        0.58        0.28      0.13      0.14      0.05
+                               Verilator  2.88        0.32        0.27      0.06      0.14      0.12
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 
-Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.38 % at eight phases in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.31 % and at 4 MHz 0.23 %.
+Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.67 % at seed 2 in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.31 % and at 4 MHz 0.23 %.
 
 The balance law is also checked apart from the reference model. With ``+BAL_DUMP`` the model writes one line per frame with the inputs that the specification names (the Y_p, R_p and mask of the wrap clock, the truncated flags of the frame, the Vin code, the settings active after the wrap edge and the integrators and trims of clock W + 6 + p) and the integrators and trims that it holds after the edge that ends W + 20. ``check_balance.py`` works the frame update out again from the interface specification ("Current balance"), with its own count reciprocal, and a frame that differs in any integrator or trim fails the test. With ``make test`` each ``balance_step`` test compared 2,691 frames (2,677 to 2,683 of them with a balancing set), ``balance_mask`` 413 and each ``shed_hold`` test 567, and no frame differed. ``make coverage`` runs the same check under Verilator, with the same frame counts and no difference. The check takes a sequencer in soft start as running, as the model does, because the specification does not say which states "the sequencer runs" covers. That reading decides the 35 to 147 frames of each test whose wrap clock falls in soft start. No frame of these tests stops the sequencer or clears BAL_EN between W and W + 20, so the rule that drops the later writes of such a frame is checked by the scoreboard alone. The Y_p, R_p and truncated flags come from the model's own averaging and reports, so this check does not cover them.
 
@@ -542,29 +542,29 @@ The figures below come from the detection list (``dv/tb/tests_detect.txt``), run
 test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
 =================  ====  ====================  =================  ====================  =================
 detection          1     1667/1667 (100.00 %)  0/6173 (0.000 %)   1672/1672 (100.00 %)  0/6144 (0.000 %)
-detection_seed2    2     1671/1671 (100.00 %)  0/6161 (0.000 %)   1689/1693 (99.76 %)   0/6137 (0.000 %)
-detection_seed3    3     1596/1596 (100.00 %)  0/6152 (0.000 %)   1709/1709 (100.00 %)  0/6127 (0.000 %)
-detection_p1       41    325/325 (100.00 %)    0/2006 (0.000 %)   331/331 (100.00 %)    0/2000 (0.000 %)
-detection_p2       42    457/457 (100.00 %)    1/2079 (0.048 %)   556/556 (100.00 %)    0/2015 (0.000 %)
-detection_p3       43    866/866 (100.00 %)    0/3054 (0.000 %)   831/831 (100.00 %)    0/3085 (0.000 %)
-detection_p4       44    1105/1105 (100.00 %)  0/4110 (0.000 %)   1136/1136 (100.00 %)  0/4083 (0.000 %)
-detection_p5       45    1380/1380 (100.00 %)  0/5147 (0.000 %)   1395/1398 (99.79 %)   0/5129 (0.000 %)
-detection_p7       46    1933/1933 (100.00 %)  0/7172 (0.000 %)   1968/1968 (100.00 %)  0/7172 (0.000 %)
-detection_p8       47    2243/2243 (100.00 %)  0/8207 (0.000 %)   2222/2227 (99.78 %)   0/8196 (0.000 %)
-detection_s8       48    1113/1636 (68.03 %)   0/6181 (0.000 %)   1418/1711 (82.88 %)   0/6129 (0.000 %)
-detection_s9       49    1623/1624 (99.94 %)   1/6195 (0.016 %)   1637/1637 (100.00 %)  1/6203 (0.016 %)
-detection_s11      50    1669/1669 (100.00 %)  0/6118 (0.000 %)   1662/1662 (100.00 %)  0/6172 (0.000 %)
-detection_s12      51    1715/1715 (100.00 %)  0/6125 (0.000 %)   1692/1692 (100.00 %)  0/6148 (0.000 %)
-detection_w4       52    1699/1699 (100.00 %)  0/6128 (0.000 %)   1710/1710 (100.00 %)  0/6130 (0.000 %)
-detection_w5       53    1727/1727 (100.00 %)  0/6113 (0.000 %)   1680/1690 (99.41 %)   1/6121 (0.016 %)
-detection_w7       54    1699/1699 (100.00 %)  0/6141 (0.000 %)   1687/1687 (100.00 %)  0/6146 (0.000 %)
-detection_w8       55    1546/1546 (100.00 %)  0/6190 (0.000 %)   1712/1712 (100.00 %)  0/6127 (0.000 %)
-detection_p2s8w4   56    487/534 (91.20 %)     0/2070 (0.000 %)   549/567 (96.83 %)     0/2046 (0.000 %)
-detection_p8s12w8  57    2111/2111 (100.00 %)  1/8149 (0.012 %)   2142/2142 (100.00 %)  0/8167 (0.000 %)
-detection_p1s10w5  4     301/301 (100.00 %)    0/2029 (0.000 %)   307/311 (98.71 %)     1/2011 (0.050 %)
+detection_seed2    2     1671/1671 (100.00 %)  0/6161 (0.000 %)   1523/1523 (100.00 %)  0/6174 (0.000 %)
+detection_seed3    3     1602/1602 (100.00 %)  0/6152 (0.000 %)   1622/1622 (100.00 %)  0/6162 (0.000 %)
+detection_p1       41    325/325 (100.00 %)    0/2006 (0.000 %)   310/310 (100.00 %)    0/2018 (0.000 %)
+detection_p2       42    460/460 (100.00 %)    0/2079 (0.000 %)   566/566 (100.00 %)    0/2029 (0.000 %)
+detection_p3       43    866/866 (100.00 %)    0/3054 (0.000 %)   818/818 (100.00 %)    0/3066 (0.000 %)
+detection_p4       44    1105/1105 (100.00 %)  0/4110 (0.000 %)   1137/1137 (100.00 %)  0/4085 (0.000 %)
+detection_p5       45    1380/1380 (100.00 %)  0/5147 (0.000 %)   1286/1286 (100.00 %)  0/5115 (0.000 %)
+detection_p7       46    1932/1932 (100.00 %)  0/7172 (0.000 %)   1956/1956 (100.00 %)  0/7188 (0.000 %)
+detection_p8       47    2242/2242 (100.00 %)  0/8207 (0.000 %)   2108/2108 (100.00 %)  0/8233 (0.000 %)
+detection_s8       48    1328/1602 (82.90 %)   2/6181 (0.032 %)   1543/1642 (93.97 %)   0/6183 (0.000 %)
+detection_s9       49    1627/1627 (100.00 %)  1/6195 (0.016 %)   1662/1662 (100.00 %)  0/6176 (0.000 %)
+detection_s11      50    1670/1670 (100.00 %)  0/6118 (0.000 %)   1535/1535 (100.00 %)  0/6228 (0.000 %)
+detection_s12      51    1715/1715 (100.00 %)  0/6125 (0.000 %)   1686/1686 (100.00 %)  0/6154 (0.000 %)
+detection_w4       52    1699/1699 (100.00 %)  0/6128 (0.000 %)   1658/1658 (100.00 %)  0/6182 (0.000 %)
+detection_w5       53    1727/1727 (100.00 %)  0/6113 (0.000 %)   1523/1523 (100.00 %)  0/6161 (0.000 %)
+detection_w7       54    1699/1699 (100.00 %)  0/6141 (0.000 %)   1567/1567 (100.00 %)  0/6175 (0.000 %)
+detection_w8       55    1553/1553 (100.00 %)  0/6190 (0.000 %)   1638/1638 (100.00 %)  0/6182 (0.000 %)
+detection_p2s8w4   56    487/534 (91.20 %)     0/2070 (0.000 %)   542/563 (96.27 %)     0/2050 (0.000 %)
+detection_p8s12w8  57    2086/2086 (100.00 %)  1/8149 (0.012 %)   2126/2126 (100.00 %)  0/8167 (0.000 %)
+detection_p1s10w5  4     301/301 (100.00 %)    0/2029 (0.000 %)   322/322 (100.00 %)    0/2049 (0.000 %)
 =================  ====  ====================  =================  ====================  =================
 
-The simulator columns were measured with the band rule of "Stimulus and scoring". Under Verilator, ``detection``, ``detection_p2`` and ``detection_p8s12w8`` were run with it too, and the other rows are from the run before it, which scored every pulse with a knee sample.
+Both columns were measured on this revision, with ``make test TESTS=top.detection`` in the simulator and ``make coverage TESTS=top.detection`` under Verilator (the runs of ``make check``), with the band rule of "Stimulus and scoring" and the coarse-scale settings (FIT 4, SLOPE_MARGIN 0x1E) at ``detection_s8``.
 
 The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection figure in both simulators and are listed in the known issues. Both meet the false-truncation figure. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the runs' Vin range. Every other run meets both figures on its seed in both simulators.
 
@@ -794,7 +794,7 @@ Both jobs also hold helper assertions that make the induction go through. They t
 
 The cover task of fg_dpwm reaches all six cover statements of each phase within 30 clocks: a rise of hs_on, a rise of ls_on exactly DT_HL after hs_on fell and one later than that, a cut by a truncation request, ls_on rising under the timed kill, and an on-time that reaches a bound above four clocks. The cover task of fg_shadow reaches a COMMIT write, its copy into the pending set, its activation on a wrap at least PREP_CLOCKS after the copy, and an activation that changes the active set. The first activation cannot come before the first wrap, at master count 449 of the reset PERIOD, so each event sets a flag that stays set and the task looks for the four flags only in steps 465 to 469. To keep so deep a search short, the task lets the bus act only in the first 16 clocks and holds the other units' inputs at zero. Those assumptions belong to the cover task alone. The proof itself assumes only the first reset, and an unreached cover fails ``make formal``. In simulation the same events are the cover points ``c_commit``, ``c_activate`` and ``c_activate_new_set``.
 
-We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
+We checked that the proofs and the assertions can fail by planting one fault at a time in a copy of the RTL outside the repository. The table was measured before held cycles and the shaped first pulses were added to the PWM, and it was not run again on this revision. Every fault below made ``make formal`` fail, in the base case where 8 clocks from reset reach it and otherwise in the induction step. The same fault made the named assertion fire in the named test, in the simulator and under Verilator. Where a testbench stops on its own check first, Verilator was run again with a higher error limit to see the assertion.
 
 =======================================================  =========================  ======================================================  ==================
 planted fault                                            make formal                assertion that fired                                    test
@@ -846,39 +846,41 @@ Verilator checks neither ``or``, ``within`` nor ``[->N]`` in SVA, so any asserti
 Results
 -------
 
-The figures below were measured with ``make coverage`` on a clean checkout of this revision, on 8 cores shared with the layout run (1,562 s for the tests). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (22 of them under Verilator), so they are reported and not counted. Both targets were met and all 41 planned cover points were hit. In that run ``top.start_offsets`` failed, and two waivers of the sequencer no longer matched their lines, which had moved. The waivers were moved to the lines of this revision and the test keeps the release brake off, after which ``top.start_offsets`` passes under Verilator. The table counts the moved lines as missed.
+The figures below were measured with ``make coverage`` in the one run of ``make check`` on a clean checkout of this revision, on 8 cores (1,904 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (14 of them under Verilator), so they are reported and not counted. Both targets were met and all 43 planned cover points were hit.
 
 =======================  ============  =====  ===========  =====
 file                     lines         %      branch arms  %
 =======================  ============  =====  ===========  =====
 fg_dpwm.sv               8/8           100.0  4/4          100.0
-fg_dpwm_phase.sv         163/163       100.0  44/44        100.0
-fg_phase.sv              261/261       100.0  82/82        100.0
-fg_phase_avg.sv          85/85         100.0  30/30        100.0
+fg_dpwm_phase.sv         192/192       100.0  46/46        100.0
+fg_phase.sv              303/303       100.0  88/88        100.0
+fg_phase_avg.sv          86/86         100.0  36/36        100.0
 fg_phase_mean.sv         12/12         100.0  2/2          100.0
-fg_regs.sv               372/372       100.0  42/48        87.5
+fg_regs.sv               382/382       100.0  43/43        100.0
 fg_regs_commit.sv        116/116       100.0  36/36        100.0
 fg_regs_log.sv           41/41         100.0  20/20        100.0
 fg_regs_recip.sv         17/17         100.0  4/4          100.0
-fg_satdet.sv             81/81         100.0  22/22        100.0
-fg_satdet_lane.sv        231/234       98.7   63/64        98.4
-fg_satdet_phase.sv       209/211       99.1   93/96        96.9
+fg_satdet.sv             135/135       100.0  34/34        100.0
+fg_satdet_lane.sv        237/240       98.8   69/70        98.6
+fg_satdet_phase.sv       210/212       99.1   94/96        97.9
 fg_sense.sv              117/117       100.0  40/40        100.0
-fg_seq.sv                142/143       99.3   77/78        98.7
+fg_seq.sv                152/152       100.0  81/81        100.0
 fg_top.sv                no statement
-fg_vloop.sv              330/330       100.0  106/108      98.1
+fg_vloop.sv              235/235       100.0  72/74        97.3
 fg_vloop_ff.sv           48/48         100.0  18/18        100.0
+fg_vloop_lift.sv         50/50         100.0  24/24        100.0
+fg_vloop_loss.sv         78/78         100.0  28/28        100.0
 fg_vloop_mul.sv          16/16         100.0  no branch
 fg_vloop_preload.sv      72/72         100.0  44/44        100.0
-total                    2321/2327     99.7   727/740      98.2
+fg_vloop_window.sv       19/19         100.0  6/6          100.0
+total                    2526/2531     99.8   789/794      99.4
 =======================  ============  =====  ===========  =====
 
 The waivers of ``dv/coverage_waivers.txt`` take out the points that their reasons give, for fg_phase.sv, fg_regs.sv and fg_seq.sv. The missed points need tests that do not exist yet:
 
-- ``fg_regs.sv`` lines 114 to 117, early returns of the address-map function for the counters, both coefficient sets and BAL_KI. The register tests access those addresses, so why Verilator records these arms as never taken was not found. Lines 112 and 113 (SAT_MARGIN and PRECHECK) are of the same kind and now fall under the waiver of the lines above them.
-- ``fg_satdet_lane.sv`` lines 633 to 636, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
-- ``fg_satdet_phase.sv`` line 148, the clamp of BASE_BOUND above 32767, and lines 259 and 260, a teaching mark for the older cycle record, which needs an early slope that arrives after the phase's next start.
-- ``fg_vloop.sv`` lines 723 and 724, the bare returns of a function, which Verilator counts as branch arms.
+- ``fg_satdet_lane.sv`` lines 647 to 650, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
+- ``fg_satdet_phase.sv`` lines 260 and 261, a teaching mark for the older cycle record, which needs an early slope that arrives after the phase's next start.
+- ``fg_vloop.sv`` lines 558 and 559, the bare returns of a function, which Verilator counts as branch arms.
 
 Voltage loop and sequencing results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
