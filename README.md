@@ -89,7 +89,7 @@ Figures come from the make target named with them, on the default build unless a
 | the same ramps at PERIOD 112 with a 1 S load only | within 32 mV, `pgood` held | 22.5, 26.8, 24.0 and 30.0 mV (5 V up and down, 12 V up and down), `pgood` never low | `make test`, `make coverage` (`top.dvfs_light`) |
 | invariants 1, 2 and 4 at two phases | proved | fg_dpwm alone (held cycles and the shaped first pulses included) and fg_regs with fg_dpwm, k-induction at depth 8 (unbounded); the cover tasks reach every cover statement | `make formal` |
 | line and branch coverage of the RTL | 90% with every cover point | 99.8% of lines (2,526 of 2,531), 99.4% of branch arms (789 of 794), all 43 cover points hit | `make coverage` |
-| planted faults (deliberate test bugs, applied to copies) | at most 2 survivors waived | 44 rows (15 drawn in the blocks added since the last draw, two rows dropped because slang refuses to build them), 42 caught, 2 proved equivalent with eqy and waived, MUTANT_RERUN | `make mutants` |
+| planted faults (deliberate test bugs, applied to copies) | at most 2 survivors waived | 44 rows (15 drawn in the blocks added since the last draw, two rows dropped because slang refuses to build them), 42 caught, 2 proved equivalent with eqy and waived (44 passed, 0 failed in `make mutants` run alone on the final table) | `make mutants` |
 | synthesis at 450 MHz, ASAP7 slow corner | no negative slack | 118,578 cells, met with 20 ps to spare by the layout estimate | `make synth` |
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
