@@ -459,7 +459,7 @@ The pre-check prediction, the loss rule with the recommended settings, and the s
    * - DR-79
      - The specification bounds the recovery after the step from 21 A to 3 A at PERIOD 1500 by 25,000 clocks, yet every such step missed it. Each phase that AUTO_PHASE drops after the step moved the interleave offsets of the others later in one frame, their longer low-side times took about 5.5 A out of the inductors, and Vout dipped by about 20 mV from about 36,000 clocks on.
      - medium
-     - Partly fixed. When phases only leave the mask, a phase that stays moves towards its new offset by at most floor(PERIOD / 128) + 1 clocks per frame (12 at PERIOD 1500), so its period stays within that many clocks of PERIOD and the current leaves over about 17 frames. An edge where a phase joins still loads every offset, because there the shorter periods help the step up, and slow moves after an add from three phases to six lengthened the 300 kHz step-up recovery to about 21,000 clocks. The dip at a drop fell from about 21 mV to about 10 mV (12 V, seed 1), which still leaves some runs just outside 10 mV, mostly from the gap of two slots that the dropped phase leaves until the others arrive and from the phase currents, which drift apart by up to 2 A while their periods differ. Two other rules were tried and were no better: keeping the dropped phase switching until the others stood at their targets (47,797 and 56,195 clocks at steps of PERIOD / 32 and / 64, because the kept phase left with 2.8 to 3.4 A), and holding the balance trims during a move. The bound stays, and the misses are listed with their figures. The step down now recovers within 25,000 clocks in three of ten runs (12 V seeds 2 and 3 in the simulator, 3,682 and 6,025 clocks, and seed 1 under Verilator, 3,701), and the others take 48,472 to 58,963 clocks. The 300 kHz step up recovers in 8,591 to 11,205 clocks except 12 V seed 2 under Verilator (12,950).
+     - Partly fixed. When phases only leave the mask, a phase that stays moves towards its new offset by at most floor(PERIOD / 128) + 1 clocks per frame (12 at PERIOD 1500), so its period stays within that many clocks of PERIOD and the current leaves over about 17 frames. An edge where a phase joins still loads every offset, because there the shorter periods help the step up, and slow moves after an add from three phases to six lengthened the 300 kHz step-up recovery to about 21,000 clocks. The dip at a drop fell from about 21 mV to about 10 mV (12 V, seed 1), which still leaves some runs just outside 10 mV, mostly from the gap of two slots that the dropped phase leaves until the others arrive and from the phase currents, which drift apart by up to 2 A while their periods differ. Two other rules were tried and were no better: keeping the dropped phase switching until the others stood at their targets (47,797 and 56,195 clocks at steps of PERIOD / 32 and / 64, because the kept phase left with 2.8 to 3.4 A), and holding the balance trims during a move. The bound stays, and the misses are listed with their figures. With the averages of DR-83 the step down recovers within 25,000 clocks in three of ten runs (12 V seeds 1 to 3 in the simulator, 5,780, 6,032 and 3,689 clocks), and the others take 46,944 to 59,012 clocks. The 300 kHz step up recovers in 8,707 to 10,467 clocks except 12 V seed 2 in the simulator (12,936). At 5 V the drops after the step down now come two frames later and the rail dips by 32.6 mV in the simulator and 30.1 mV under Verilator, against 30 mV (10.6 and 10.2 mV before).
      - Phase unit tests ``offset_move`` and ``offset_move_eight`` (every edge against the step bound, the even spread after the moves, a join), the checker's ``a_offset_step``, and top-level tests ``step_5v_300k``, ``step_7v_300k`` and ``step_12v_300k`` on three seeds in both simulators.
    * - DR-80
      - The two input ranges leave cases out. Neither set was measured at the 8.5 V boundary. No hysteresis is given for the switch, so a drifting Vin would make software toggle COEF_SEL with a commit each time. ADC_LAT was given as following PERIOD, although it is the converter's latency. The claim that the reset values are safe does not hold for a large load release with the brake off.
