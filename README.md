@@ -94,7 +94,7 @@ Figures come from the make target named with them, on the default build unless a
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
 | synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7505 V after the step), `sat_min_on` and `detection` (1,667 of 1,667 knees within 2 samples, no false cut) pass | `make gls` |
-| the whole check on 8 cores | near half an hour | 1,904 s as one run on this revision: lint on 18 builds, elab, formal, `make test` (341 passed, 0 failed, 13 listed known issues), `make coverage` (385 passed, 0 failed, 14 known issues under Verilator) and `make mutants` (44 passed, 1 failed: M15 did not build under slang, which the runner had just started to use, so it left the table, and `make mutants` was run again alone on the final table) | `make check` |
+| the whole check on 8 cores | near half an hour | 1,904 s as one run on this revision: lint on 18 builds, elab, formal, `make test` (341 passed, 0 failed, 13 listed known issues), `make coverage` (385 passed, 0 failed, 14 known issues under Verilator) and `make mutants` (44 passed, 1 failed: M15 did not build under slang, which the runner had just started to use, so it left the table, and `make mutants` was run again alone on the final table); `.ci/run` on a clean clone of the final tree then gave 790 passed, 0 failed, with `make check` taking 1,866 s | `make check` |
 The routed top from `make pnr`, on the RTL of this revision (slack in ps against the 2,222 ps clock, with the parasitics extracted from the layout; WC is the slow corner, BC the fast one; cells and area without tap and filler cells). Hold is timed with 20 ps of clock uncertainty and setup with 50 ps, for the reason `syn/fg_top.sdc` gives.
 
 | cells | of them hold buffers | area (um2) | utilization | setup WC | hold WC | setup BC | hold BC |
