@@ -16,7 +16,7 @@ SAMPLE_WIDTH  8 to 12  10       current ADC code width
 WINDOW        4 to 8   6        longest slope window, in samples
 ============  =======  =======  ==================================================
 
-The trimmed current is a signed number of ``CUR_W = SAMPLE_WIDTH + 2`` bits. Fields of the register map that hold a current are 14 bits wide and are read and written sign-extended from CUR_W bits.
+The trimmed current is a signed number of ``CUR_W = SAMPLE_WIDTH + 2`` bits. Fields of the register map that hold a current are 14 bits wide and are read and written sign-extended from CUR_W bits. A write that strobes neither byte 0 nor byte 1 leaves such a field as it is.
 
 Ports
 -----
@@ -193,7 +193,7 @@ offset   name               counts
 Per-phase registers
 ~~~~~~~~~~~~~~~~~~~
 
-Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed. A current field merges the strobed bytes, keeps bits ``[CUR_W-1:0]`` and reads them sign-extended to 14 bits. The reset values 0x1FFF are the exception and read as written.
+Phase p has a block at 0x100 + 0x20 p. GAIN, OFFSET, INV_L and KNEE_INIT are shadowed. A current field merges the strobed bytes, keeps bits ``[CUR_W-1:0]`` and reads them sign-extended to 14 bits. The reset values 0x1FFF are the exception and read as written until a write strobes byte 0 or 1 of the field.
 
 =======  ==========  ====  ===================================================================  =======
 offset   name        type  contents                                                             reset
@@ -367,6 +367,8 @@ With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in cl
 
 In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. The prediction starts from the current at the rise of ``hs_on``, which is worked out from the newest off-time sample and the slope at which the current falls until the high side turns on.
 
+A slope-mode cycle makes the same check, but its request acts only when the pulse it leaves would be in peak mode, that is when an on-time of ``c + 1 - r`` clocks (c the request clock below) would have fewer than ``3 + PERSIST`` useful strobes. Such a cycle reaches the limit before its slope tests could confirm a knee. This happens when a phase that has been cut at its limit starts its pulse near the knee, so that the current crosses it inside the blanking time, where no post-blanking sample can show the bend. Without the check such a pulse would run its whole on-time into saturation whenever PEAK_BACKSTOP is clear, and with PEAK_BACKSTOP set the sampled peak test would end it only a latency after the crossing. A slope-mode cycle whose predicted crossing leaves enough useful strobes is left to its slope tests, so its pre-check raises nothing.
+
 The pre-check works in 1/256 LSB, two bits finer than the baseline, because at long on-times the floor of E_p alone would move a cut by most of a clock. Alongside E_p, each phase has a rise R_p, an off-time fall F_p, both in 1/256 LSB per clock (Q.6 LSB per sample), and a dead-time fall D_p in 1/256 LSB. With ``REF = floor(VREF * VREF_SCALE / 1024)`` and ``P = max(0, VIN - REF) * INV_L_p``,
 
 - ``R_p = min(131071, ceil(P / 1024))``;
@@ -421,7 +423,7 @@ The pre-check request carries the new cycle's id and is raised in clock
 
 ``c = max(start + PRECHECK_LAT, r - 1 + J)``, with ``r = start + 1 + DT_LH`` the rise of ``hs_on``.
 
-It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``R * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most R, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
+It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``, and in slope mode only when, in addition, an on-time of ``c + 1 - r`` clocks would have fewer than ``3 + PERSIST`` useful strobes. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``R * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most R, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
 The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
@@ -446,7 +448,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode and makes no pre-check. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -719,7 +721,7 @@ Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap 
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
-A phase is marked for shedding by the report that completes SHED_COUNT consecutive truncated pulses while the sequencer runs, with the SHED_COUNT active in the report clock (zero disables it), and the frame at W takes the phases marked by clock W. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An actual add cancels a drop in the same frame, and so does a nonlinear-path request even when it finds no phase to add, because it marks a load step. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+Each phase counts its run of consecutive truncated pulses, and a report changes the run on the edge that ends the report clock. A phase is marked for shedding in every clock in which its run is at least SHED_COUNT and SHED_COUNT is not zero, with the SHED_COUNT active in that clock. The run also counts while SHED_COUNT is zero. A mark stays until a frame takes it, and the frame at W takes the phases marked in clock W or before, so a report in clock W itself reaches only the next frame. Runs and marks are cleared in every clock in which the sequencer does not run, and a frame that takes a mark restarts that phase's run. A phase that is shed, or whose shed waits for its wrap edge, counts no truncated pulses. A phase dropped by AUTO_PHASE keeps its run. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An actual add cancels a drop in the same frame, and so does a nonlinear-path request even when it finds no phase to add, because it marks a load step. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
 Current balance
 ~~~~~~~~~~~~~~~
@@ -746,7 +748,7 @@ For the phase with index p, I_p is written on the edge that ends clock W + 10 + 
 
 In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
-While the sequencer does not run, the mask is ``PHASE_EN and not SHED``, loaded at wrap edges from the values of clock W - 4, so a change must come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set and logged on that edge, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
+On each wrap edge W the mask takes the newer of ``PHASE_EN and not SHED`` of the last clock up to W - 4 in which the sequencer did not run, and the resolution of the last frame evaluated while it ran. A set that is empty leaves the mask as it is. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set and logged on that edge, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
 
 Interleave offsets
 ~~~~~~~~~~~~~~~~~~
@@ -823,7 +825,7 @@ Protections act in soft start and run:
 - OCP: OCP_DEB consecutive post-blanking samples of one phase with ``x >= OCP_LIMIT``, acting at the end of the clock in which the last sample is on the lane;
 - saturation fault: requested by phase management.
 
-A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED, except that an OVP discharge ends as given below. FAULT_WAIT lasts exactly HICCUP_TIME x 256 clocks (one clock for zero).
+A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED, except that an OVP discharge ends as given below. FAULT_WAIT ends on the edge that ends the first clock in which it has lasted at least HICCUP_TIME x 256 clocks (one clock for zero), with the HICCUP_TIME active in that clock. A commit that lowers HICCUP_TIME below the clocks already waited therefore ends the wait in the first clock of the new value.
 
 ``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
 
