@@ -119,7 +119,10 @@ offset   name         type  contents
 0x008    COMMIT       RW    [0] write 1 to commit, reads 1 while a commit is in flight
 0x00C    STATUS       W1C   sticky event bits, see below
 0x010    IRQ_EN       RW    live. [15:0] one enable per STATUS bit
-0x014    STATE        RO    [2:0] sequencer state, [3] release brake engaged, [15:8] active phase mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear path engaged, [30] Vin seen, [31] commit in flight
+0x014    STATE        RO    [2:0] sequencer state, [3] release brake engaged, [15:8] active phase
+                            mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear
+                            path engaged for the sample whose command is on the duty output (zero
+                            while the loop does not run), [30] Vin seen, [31] commit in flight
 0x018    FAULT_LOG    POP   oldest log entry, zero when the log is empty
 0x01C    LOG_STATUS   RO    [3:0] entries held
 0x020    SHED         W1C   [7:0] shed bits; writing one re-enables that phase
@@ -177,7 +180,7 @@ offset   name          fields                                                   
 Counters
 ~~~~~~~~
 
-Counters are 16 bits and stop at 0xFFFF. A write with ``pstrb[0]`` or ``pstrb[1]`` set clears one. An event in the same clock as the clearing write is counted, so the counter then holds the events of that clock. Events of several phases in one clock all count. Each event is counted on the edge that ends the clock of its event pulse, one clock after the event itself for the PWM's stale, late, defer and dropped-start events.
+Counters are 16 bits and stop at 0xFFFF. A write with ``pstrb[0]`` or ``pstrb[1]`` set clears one. An event in the same clock as the clearing write is counted, so the counter then holds the events of that clock. Events of several phases in one clock all count. Each event is counted on the edge that ends the clock of its event pulse, one clock after the event itself for the PWM's stale, late, defer and dropped-start events and for early error samples.
 
 =======  =================  =====================================================
 offset   name               counts
@@ -233,6 +236,8 @@ bit  name          set by
 15   PGOOD_FALL    ``pgood`` fell
 ===  ============  ========================================================
 
+A bit is set on the edge that ends the clock of its event. For a counted event that is the clock in which its counter counts. It is the report clock for TRUNC, the first clock of the kill for OVP, UVP, OCP and SAT_FAULT, the first clock of the SHED bit for SHED, the first clock with ``pgood`` low for PGOOD_FALL and the push clock for LOG_OVF.
+
 A hardware set and a software clear of the same bit in one clock leave the bit set. ``irq`` is the OR of ``STATUS and IRQ_EN``, registered, so it follows a change of either by one clock.
 
 Fault log
@@ -240,7 +245,7 @@ Fault log
 
 The log holds eight entries. An entry is [31:28] cause, [27:24] phase (0xF when the cause has none), [23:0] bits [31:8] of a free-running clock counter that reads zero in the first clock after reset, taken in the clock of the push. Causes are 1 OVP, 2 UVP, 3 OCP, 4 saturation fault and 5 shed.
 
-Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. An event in clock t is pushed in clock t + 1 at the earliest. A pending bit that is raised again before it is pushed is pushed once, and an OCP entry keeps the phase of its first raise. A source raised again in its own push clock gives a second entry. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
+Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. An event in clock t is pushed in clock t + 1 at the earliest. The clock of a fault is the first clock of its kill, and that of a shed the first clock of its SHED bit. A pending bit that is raised again before it is pushed is pushed once, and an OCP entry keeps the phase of its first raise. A source raised again in its own push clock gives a second entry. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
 
 Shed bits and knee registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
