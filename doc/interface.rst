@@ -453,7 +453,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most ``ceil(410 / R)`` clocks early (one clock where R is 410 or more) and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -479,7 +479,7 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. The update is made in the clock after the sample is on the lane, which is the clock of its request. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
 
 For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
@@ -945,6 +945,8 @@ PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
 KNEE_MARGIN     2 (±2 LSB of sense noise)               2
+BASE_BOUND      0x100 (samples of up to 10 bits),       as in the low range
+                0x200 (11 bits), 0x400 (12 bits)
 NEG_LIMIT       -100 (-2.5 A)                           -100
 ==============  ======================================  ======================================
 
@@ -954,7 +956,7 @@ ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on 
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW, and SLOPE_MARGIN and FIT, which follow the sense scale, all three as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values with four exceptions. RATIO follows WINDOW, and SLOPE_MARGIN and FIT follow the sense scale, all three as given under Tests and confirmation. BASE_BOUND is at least a third of the board's largest E_p, which on the reference board gives the values of the table by sample width. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
 
