@@ -528,7 +528,7 @@ Over 16 consecutive cycles with one command in the range of step 4, the average 
 
 A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL, unless the cycle is held.
 
-In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and a kill clears it without counting a drop.
+In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A start that comes in the clock in which the deferred start goes ahead is that same start and is not dropped. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and otherwise the phase parks when it is done. A kill clears a deferred start without counting a drop.
 
 Held cycles
 ~~~~~~~~~~~
@@ -560,7 +560,7 @@ In the first clock in which ``hs_on`` is low again (r + TON for a full pulse, c 
 Inactive phases
 ~~~~~~~~~~~~~~~
 
-A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock after its next would-be start, when the master counter meets its offset. Inactive phases have offset zero. If the phase is still busy then, it parks as soon as it is done, and a start that comes while the parking is pending counts as a dropped start.
+A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock after its next would-be start, when the master counter meets its offset. Inactive phases have offset zero. If the phase is still busy then, it parks as soon as it is done, and a start that comes while the parking is pending counts as a dropped start. A phase that is back in the active mask when it is done starts its next cycle then instead of parking, as a deferred start does.
 
 Voltage loop
 ------------
