@@ -814,14 +814,15 @@ interval                                 Vout
 =======================================  ======================================================
 EN to the first clock of RUN             below max(P, VREF_TARGET) + 40 mV
 SOFT_START                               above min(V_S, VREF_TARGET) - 15 mV (unloaded and
-                                         loaded in run) or - 30 mV (loaded)
+                                         loaded in run) or - 30 mV (loaded, - 40 mV at
+                                         PERIOD 112)
 clocks 0 to 59,999 of RUN                below max(P, VREF_TARGET) + 40 mV,
                                          above VREF_TARGET - 30 mV (unloaded and loaded) or
                                          VREF_TARGET - 60 mV (loaded in run)
 clocks 55,000 to 59,999 of RUN           mean within VREF_TARGET ± 10 mV
 =======================================  ======================================================
 
-No protection trips. The preload is the duty of an unloaded rail (LEAD_EN), and at PERIOD 112 a rail that carries its load through soft start needs about twice that, so it falls until the loop has caught up. That is the reason for the 30 mV of the loaded start. With LEAD_EN clear the same start stays within 15 mV, but an unloaded output precharged to 0.77 V then rises to 0.811 V at 12 V in. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target is brought down in soft start along the ramp (PRE_TRACK), so it reaches run at the target.
+No protection trips. The preload is the duty of an unloaded rail (LEAD_EN), and at PERIOD 112 a rail that carries its load through soft start needs about twice that, so it falls until the loop has caught up. That is the reason for the wider bound of the loaded start. With LEAD_EN clear the same start stays within 15 mV, but an unloaded output precharged to 0.77 V then rises to 0.811 V at 12 V in. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target is brought down in soft start along the ramp (PRE_TRACK), so it reaches run at the target.
 
 Protections act in soft start and run:
 
@@ -832,7 +833,7 @@ Protections act in soft start and run:
 
 A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED, except that an OVP discharge ends as given below. FAULT_WAIT ends on the edge that ends the first clock in which it has lasted at least HICCUP_TIME x 256 clocks (one clock for zero), with the HICCUP_TIME active in that clock. A commit that lowers HICCUP_TIME below the clocks already waited therefore ends the wait in the first clock of the new value.
 
-``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+``pgood`` is high in run after PG_DEB (zero acts as one) consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
 
 OVP discharge
 ~~~~~~~~~~~~~
