@@ -119,7 +119,10 @@ offset   name         type  contents
 0x008    COMMIT       RW    [0] write 1 to commit, reads 1 while a commit is in flight
 0x00C    STATUS       W1C   sticky event bits, see below
 0x010    IRQ_EN       RW    live. [15:0] one enable per STATUS bit
-0x014    STATE        RO    [2:0] sequencer state, [3] release brake engaged, [15:8] active phase mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear path engaged, [30] Vin seen, [31] commit in flight
+0x014    STATE        RO    [2:0] sequencer state, [3] release brake engaged, [15:8] active phase
+                            mask, [23:16] shed mask, [27:24] retries used, [28] pgood, [29] nonlinear
+                            path engaged for the sample whose command is on the duty output (zero
+                            while the loop does not run), [30] Vin seen, [31] commit in flight
 0x018    FAULT_LOG    POP   oldest log entry, zero when the log is empty
 0x01C    LOG_STATUS   RO    [3:0] entries held
 0x020    SHED         W1C   [7:0] shed bits; writing one re-enables that phase
@@ -177,7 +180,7 @@ offset   name          fields                                                   
 Counters
 ~~~~~~~~
 
-Counters are 16 bits and stop at 0xFFFF. A write with ``pstrb[0]`` or ``pstrb[1]`` set clears one. An event in the same clock as the clearing write is counted, so the counter then holds the events of that clock. Events of several phases in one clock all count. Each event is counted on the edge that ends the clock of its event pulse, one clock after the event itself for the PWM's stale, late, defer and dropped-start events.
+Counters are 16 bits and stop at 0xFFFF. A write with ``pstrb[0]`` or ``pstrb[1]`` set clears one. An event in the same clock as the clearing write is counted, so the counter then holds the events of that clock. Events of several phases in one clock all count. Each event is counted on the edge that ends the clock of its event pulse, one clock after the event itself for the PWM's stale, late, defer and dropped-start events and for early error samples.
 
 =======  =================  =====================================================
 offset   name               counts
@@ -233,6 +236,8 @@ bit  name          set by
 15   PGOOD_FALL    ``pgood`` fell
 ===  ============  ========================================================
 
+A bit is set on the edge that ends the clock of its event. For a counted event that is the clock in which its counter counts. It is the report clock for TRUNC, the first clock of the kill for OVP, UVP, OCP and SAT_FAULT, the first clock of the SHED bit for SHED, the first clock with ``pgood`` low for PGOOD_FALL and the push clock for LOG_OVF.
+
 A hardware set and a software clear of the same bit in one clock leave the bit set. ``irq`` is the OR of ``STATUS and IRQ_EN``, registered, so it follows a change of either by one clock.
 
 Fault log
@@ -240,7 +245,7 @@ Fault log
 
 The log holds eight entries. An entry is [31:28] cause, [27:24] phase (0xF when the cause has none), [23:0] bits [31:8] of a free-running clock counter that reads zero in the first clock after reset, taken in the clock of the push. Causes are 1 OVP, 2 UVP, 3 OCP, 4 saturation fault and 5 shed.
 
-Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. An event in clock t is pushed in clock t + 1 at the earliest. A pending bit that is raised again before it is pushed is pushed once, and an OCP entry keeps the phase of its first raise. A source raised again in its own push clock gives a second entry. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
+Events raise pending bits, and one pending bit is pushed per clock in the order OVP, UVP, OCP, saturation fault, then shed of phase 0 to 7, so events of one clock are all logged over the following clocks. An event in clock t is pushed in clock t + 1 at the earliest. The clock of a fault is the first clock of its kill, and that of a shed the first clock of its SHED bit. A pending bit that is raised again before it is pushed is pushed once, and an OCP entry keeps the phase of its first raise. A source raised again in its own push clock gives a second entry. A push and a pop in the same clock both happen. A push into a full log drops the new entry and sets ``STATUS.LOG_OVF``. Reading ``FAULT_LOG`` returns the oldest entry and removes it, and a read of an empty log returns zero and changes nothing.
 
 Shed bits and knee registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,7 +453,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most one clock early and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most ``ceil(410 / R)`` clocks early (one clock where R is 410 or more) and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -474,7 +479,7 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. The update is made in the clock after the sample is on the lane, which is the clock of its request. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
 
 For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
@@ -523,7 +528,7 @@ Over 16 consecutive cycles with one command in the range of step 4, the average 
 
 A skipped pulse keeps ``hs_on`` low and raises ``ls_on`` at clock r + DT_HL, unless the cycle is held.
 
-In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and a kill clears it without counting a drop.
+In steady state no start comes early. After a period or offset change a start may come while the phase is still in its on-time, its DT_HL time or fewer than MIN_OFF clocks into its ``ls_on`` time (counting the start clock, with the previous cycle's MIN_OFF). That start is deferred to the first clock in which they are all done, and ``CNT_DEFER`` counts it. A start that comes while another is deferred is dropped and counted in ``CNT_START_DROP``. A start that comes in the clock in which the deferred start goes ahead is that same start and is not dropped. A deferred start goes ahead only if the phase is still active, the sequencer runs and no kill is asserted, and otherwise the phase parks when it is done. A kill clears a deferred start without counting a drop.
 
 Held cycles
 ~~~~~~~~~~~
@@ -555,7 +560,7 @@ In the first clock in which ``hs_on`` is low again (r + TON for a full pulse, c 
 Inactive phases
 ~~~~~~~~~~~~~~~
 
-A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock after its next would-be start, when the master counter meets its offset. Inactive phases have offset zero. If the phase is still busy then, it parks as soon as it is done, and a start that comes while the parking is pending counts as a dropped start.
+A phase that leaves the active mask, or any phase when the sequencer stops running, finishes its current cycle and then holds both enables low from the clock after its next would-be start, when the master counter meets its offset. Inactive phases have offset zero. If the phase is still busy then, it parks as soon as it is done, and a start that comes while the parking is pending counts as a dropped start. A phase that is back in the active mask when it is done starts its next cycle then instead of parking, as a deferred start does.
 
 Voltage loop
 ------------
@@ -674,7 +679,7 @@ The history, the error samples and the pending losses are cleared in every clock
 
 ``D0 = min(DUTY_MAX, max(Q - LEAD, floor(Q / 2)))`` with ``Q = floor(65536 * R / VIN)``,
 
-where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. The recommended settings set LEAD_EN for every start, loaded ones included. Under load a preload low by LEAD makes the loop catch up from below. With SS_INTERVAL 48, no feed-forward and no taper a start from 0.4 V with 6 A on during pre-bias overshot into OVP that way, and with the recommended ramp and FF_EN the catch-up is a dip that the start bounds allow for. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n after that clock that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame that takes it is given under "Phase management". For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
+where ``LEAD = floor(DT_LH * RECIP / 65536)`` when LEAD_EN is set and zero otherwise, with LEAD_EN, DT_LH and RECIP of clock S. With LEAD_EN set, D0 is the duty that holds the reference on an unloaded rail, and without it the duty that holds it under load. An unloaded rail in continuous conduction has a negative inductor current when the low side opens, so the high side's body diode holds the switch node at Vin during DT_LH until the current is back at zero. That takes all of DT_LH at 1 MHz, and LEAD takes its share off. At short periods the current returns to zero within about one on-time, so at most half of Q is taken off. For example, at 12 V in, PERIOD 450 and DT_LH 8, a 0.72 V reference gives Q = 3904 and LEAD = 1165, so D0 is 2739. At PERIOD 112 LEAD is 4681 and D0 is 1952. The recommended settings set LEAD_EN for every start, loaded ones included. Under load a preload low by LEAD makes the loop catch up from below. With SS_INTERVAL 48, no feed-forward and no taper a start from 0.4 V with 6 A on during pre-bias overshot into OVP that way, and with the recommended ramp and FF_EN the catch-up is a dip that the start bounds allow for. D0 is zero while no Vin valid has come, and when R is zero or VIN is not above R, because a buck cannot hold such a reference and the telemetry is then not trusted. In clock ``S + PRELOAD_LAT`` the three history values become ``65536 * D0``. The first accepted sample n whose valid comes in that clock or later and that does not hold the history takes its own mean as the two older ones, ``m[n-1] = m[n-2] = m[n]``, so its history part is ``sum_{k=1..3} floor(a_k * 65536 * D0 / 2^22) + (b_1 + b_2) * m[n]`` with the coefficients active in clock S of the set that sample n selects, and the history that it leaves for sample n + 1 also uses ``m[n-1] = m[n]``. A zero error history would turn the error at the handover into a step, and the zeros of a type III set answer a step with a kick. For example, a start into 0.78 V with a 0.75 V target hands over at e = -14, and with a zero error history the command rose to 0.1 within 200 clocks and tripped OVP. Samples accepted before that clock feed the protection but not the compensator, and do not take the pending losses, which hold only reports from clock S on. D0 is clamped with the DUTY_MAX of clock S, and the preloaded history sums use the coefficients of both sets active in clock S. The first command is then ``(a1 + a2 + a3) D0`` plus the error terms, which is D0 for a set with its integrator pole at one. The preload and its gating follow clock S even if the state moves on to RUN before S + PRELOAD_LAT, and gated samples raise no nonlinear-path request. A sample produces a command only if the loop runs in all of clocks t to t + 5. Each sample on which the nonlinear path is engaged also asks phase management to add every enabled phase. The request is raised in clock t + VLOOP_LAT, together with the command, and the frame that takes it is given under "Phase management". For example, a sample engaged at clock 69765 raises its request at 69771, so a frame at 69769 does not see it and the next one does.
 
 
 Load steps with the nonlinear path
@@ -713,15 +718,15 @@ The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first N samples on the lane whose tag carries that cycle's id, blanked and off-time samples included. N is taken at the cycle's start with the phase's latched PERIOD. It is ``N = floor(PERIOD / 4)`` when the phase's move flag is clear in the start clock and ``N = floor((PERIOD - STEP) / 4)`` when it is set, with ``STEP = floor(PERIOD / 128) + 1``. The move flag of a phase is updated on every wrap edge where offsets may change (see Interleave offsets below). It is set when the phase takes its new offset from the last row of that table and the offset differs from its target G_p, and cleared otherwise. Reset clears it. A phase whose offset moves earlier has cycles of PERIOD - STEP clocks, which hold only floor((PERIOD - STEP) / 4) samples with their id, so the whole count would let no average complete during a move. A phase at its target keeps the whole count, because the samples left out lie near the current's minimum and would raise each phase's average by a share of its own ripple. The cycle that is running when a move begins was started with the whole count and gives no average. At PERIOD 1500 N is 375 (RN 2863311) or 372 (RN 2886402). When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first N samples on the lane whose tag carries that cycle's id, blanked and off-time samples included. N is taken at the cycle's start with the phase's latched PERIOD. It is ``N = floor(PERIOD / 4)`` when the phase's move flag is clear in the start clock and ``N = floor((PERIOD - STEP) / 4)`` when it is set, with ``STEP = floor(PERIOD / 128) + 1``. The move flag of a phase is updated on every wrap edge where offsets may change (see Interleave offsets below). It is set when the phase takes its new offset from the last row of that table and the offset differs from its target G_p, and cleared otherwise. Reset clears it. A phase whose offset moves earlier has cycles of PERIOD - STEP clocks, which hold only floor((PERIOD - STEP) / 4) samples with their id, so the whole count would let no average complete during a move. A phase at its target keeps the whole count, because the samples left out lie near the current's minimum and would raise each phase's average by a share of its own ripple. The cycle that is running when a move begins was started with the whole count and gives no average. At PERIOD 1500 N is 375 (RN 2863311) or 372 (RN 2886402). When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. A phase that returns to the mask begins its next sum at its first start after the return. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
 Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
 - balance (BAL_EN): the trims are updated from the newest cycle averages, as given under Current balance below;
-- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add in the same frame cancels a drop. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
+- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add in the same frame cancels a drop, even when it finds no phase to add. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
-Each phase counts its run of consecutive truncated pulses, and a report changes the run on the edge that ends the report clock. A phase is marked for shedding in every clock in which its run is at least SHED_COUNT and SHED_COUNT is not zero, with the SHED_COUNT active in that clock. The run also counts while SHED_COUNT is zero. A mark stays until a frame takes it, and the frame at W takes the phases marked in clock W or before, so a report in clock W itself reaches only the next frame. Runs and marks are cleared in every clock in which the sequencer does not run, and a frame that takes a mark restarts that phase's run. A phase that is shed, or whose shed waits for its wrap edge, counts no truncated pulses. A phase dropped by AUTO_PHASE keeps its run. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An actual add cancels a drop in the same frame, and so does a nonlinear-path request even when it finds no phase to add, because it marks a load step. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set and their shed events logged on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+Each phase counts its run of consecutive truncated pulses, and a report changes the run on the edge that ends the report clock. A phase is marked for shedding in every clock in which its run is at least SHED_COUNT and SHED_COUNT is not zero, with the SHED_COUNT active in that clock. The run also counts while SHED_COUNT is zero. A mark stays until a frame takes it, and the frame at W takes the phases marked in clock W or before, so a report in clock W itself reaches only the next frame. Runs and marks are cleared in every clock in which the sequencer does not run, and a frame that takes a mark restarts that phase's run. A phase that is shed, or whose shed waits for its wrap edge, counts no truncated pulses. A phase dropped by AUTO_PHASE keeps its run. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An add whose run reaches DWELL cancels a drop in the same frame, even when it finds no phase to add, and so does a nonlinear-path request. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
 Current balance
 ~~~~~~~~~~~~~~~
@@ -748,7 +753,7 @@ For the phase with index p, I_p is written on the edge that ends clock W + 10 + 
 
 In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
-On each wrap edge W the mask takes the newer of ``PHASE_EN and not SHED`` of the last clock up to W - 4 in which the sequencer did not run, and the resolution of the last frame evaluated while it ran. A set that is empty leaves the mask as it is. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set and logged on that edge, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
+On each wrap edge W the mask takes the newer of ``PHASE_EN and not SHED`` of the last clock up to W - 4 in which the sequencer did not run, and the resolution of the last frame evaluated while it ran. A set that is empty leaves the mask as it is. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set on that edge, the shed is logged, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
 
 Interleave offsets
 ~~~~~~~~~~~~~~~~~~
@@ -809,14 +814,15 @@ interval                                 Vout
 =======================================  ======================================================
 EN to the first clock of RUN             below max(P, VREF_TARGET) + 40 mV
 SOFT_START                               above min(V_S, VREF_TARGET) - 15 mV (unloaded and
-                                         loaded in run) or - 30 mV (loaded)
+                                         loaded in run) or - 30 mV (loaded, - 40 mV at
+                                         PERIOD 112)
 clocks 0 to 59,999 of RUN                below max(P, VREF_TARGET) + 40 mV,
                                          above VREF_TARGET - 30 mV (unloaded and loaded) or
                                          VREF_TARGET - 60 mV (loaded in run)
 clocks 55,000 to 59,999 of RUN           mean within VREF_TARGET ± 10 mV
 =======================================  ======================================================
 
-No protection trips. The preload is the duty of an unloaded rail (LEAD_EN), and at PERIOD 112 a rail that carries its load through soft start needs about twice that, so it falls until the loop has caught up. That is the reason for the 30 mV of the loaded start. With LEAD_EN clear the same start stays within 15 mV, but an unloaded output precharged to 0.77 V then rises to 0.811 V at 12 V in. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target is brought down in soft start along the ramp (PRE_TRACK), so it reaches run at the target.
+No protection trips. The preload is the duty of an unloaded rail (LEAD_EN), and at PERIOD 112 a rail that carries its load through soft start needs about twice that, so it falls until the loop has caught up. That is the reason for the wider bound of the loaded start. With LEAD_EN clear the same start stays within 15 mV, but an unloaded output precharged to 0.77 V then rises to 0.811 V at 12 V in. The wider lower bound of the load that comes on in run covers the 3 A step on an unloaded rail at PERIOD 112, where the duty must rise by about 0.03 and the nonlinear path does the first part. An output precharged above the target is brought down in soft start along the ramp (PRE_TRACK), so it reaches run at the target.
 
 Protections act in soft start and run:
 
@@ -827,7 +833,7 @@ Protections act in soft start and run:
 
 A debounce count of zero acts as one. Debounce counters are cleared outside the states where their protection acts, and a sample that fails its test clears its count. Blanked samples, off-time samples and drop markers leave the OCP count unchanged. A fault asserts the kill on the next edge, raises its STATUS bit and log entry, and goes to FAULT_WAIT while fewer than RETRY_MAX retries have been used since EN was set, and to LATCHED otherwise, so RETRY_MAX zero latches at the first fault. Faults in one clock are all logged, and the kill kind follows the first in the order OVP, UVP, OCP, saturation fault. The kill kind holds through FAULT_WAIT and LATCHED, except that an OVP discharge ends as given below. FAULT_WAIT ends on the edge that ends the first clock in which it has lasted at least HICCUP_TIME x 256 clocks (one clock for zero), with the HICCUP_TIME active in that clock. A commit that lowers HICCUP_TIME below the clocks already waited therefore ends the wait in the first clock of the new value.
 
-``pgood`` is high in run after PG_DEB consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
+``pgood`` is high in run after PG_DEB (zero acts as one) consecutive accepted samples with ``|e| <= PG_WIN``, counted from the first clock of run. It falls at the first sample outside the window or when the state leaves run.
 
 OVP discharge
 ~~~~~~~~~~~~~
@@ -940,6 +946,8 @@ PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
 KNEE_MARGIN     2 (±2 LSB of sense noise)               2
+BASE_BOUND      0x100 (samples of up to 10 bits),       as in the low range
+                0x200 (11 bits), 0x400 (12 bits)
 NEG_LIMIT       -100 (-2.5 A)                           -100
 ==============  ======================================  ======================================
 
@@ -949,7 +957,7 @@ ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on 
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values, except RATIO, which follows WINDOW, and SLOPE_MARGIN and FIT, which follow the sense scale, all three as given under Tests and confirmation. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values with four exceptions. RATIO follows WINDOW, and SLOPE_MARGIN and FIT follow the sense scale, all three as given under Tests and confirmation. BASE_BOUND is at least a third of the board's largest E_p, which on the reference board gives the values of the table by sample width. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
 
