@@ -430,7 +430,7 @@ The pre-check request carries the new cycle's id and is raised in clock
 
 It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``, and in slope mode only when, in addition, an on-time of ``c + 1 - r`` clocks would have fewer than ``3 + PERSIST`` useful strobes. This holds when ``J < TON`` (the full pulse is predicted to reach L, ``R * TON >= G``) and ``DT_LH + TON > PRECHECK_LAT``, so a skipped pulse, a pulse predicted to end below L and a pulse that ends before the pre-check can act get no request. A request in clock r - 1 + J leaves exactly J clocks of ``hs_on``, and with J = 0 it cancels the pulse. That happens only when G is at most R, that is when the current at the rise is predicted at or above L or a single clock would reach it. When r - 1 + J falls before ``start + PRECHECK_LAT``, the request comes in that clock and cancels the pulse (c < r) or ends it after ``c + 1 - r`` clocks. Truncation overrides MIN_ON, so a pulse ended by the pre-check can be shorter than MIN_ON.
 
-The pre-check request counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
+A pre-check request that is raised counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own, and a slope confirmation whose request falls in clock c is the same request and teaches the knee as any confirmation does. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. In a cycle whose pre-check raises no request, a slope-mode cycle whose request is withheld included, peak hits act as they would without the pre-check. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
 For example, take the regulation board at 12 V in and 0.75 V out (Vin code 2400, VREF 1500, VREF_SCALE 102, INV_L 777), so REF = 149, P = 2251 * 777 = 1749027, R_s = 1709 and F = 113. With a correction C = 2 the rise is R = 1717, DT_LH is 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 256 * 179 - 128 + 113 * 14 = 47278. The pulse may run J = 27 clocks (1717 * 27 = 46359 is below G, while 1717 * 28 = 48076 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 1024) = 849, G = 48127 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
 
@@ -479,9 +479,9 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((x - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. The update is made in the clock after the sample is on the lane, which is the clock of its request. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee, at reset or by a load. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = min(K0, KNEE + floor((x - KNEE) / 2^KNEE_SHIFT))``, taking effect before the phase's next start. The update is made in the clock after the sample is on the lane, which is the clock of its request. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
 
-For a positive K0 the knee therefore never falls below three quarters of K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
+For a positive K0 the knee therefore stays between three quarters of K0 and K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. The cap is there because a confirming sample lies past the bend by up to the detection latency, so a knee learned upwards from it would put the peak limit and the pre-check's limit above the inductor's real knee, and a pulse cut there would already be saturating. KNEE_INIT is therefore the rating of the inductor at its coolest, and learning only follows the knee down as the part warms. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
 Capacity at the limit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -720,13 +720,13 @@ Phase management
 
 Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first N samples on the lane whose tag carries that cycle's id, blanked and off-time samples included. N is taken at the cycle's start with the phase's latched PERIOD. It is ``N = floor(PERIOD / 4)`` when the phase's move flag is clear in the start clock and ``N = floor((PERIOD - STEP) / 4)`` when it is set, with ``STEP = floor(PERIOD / 128) + 1``. The move flag of a phase is updated on every wrap edge where offsets may change (see Interleave offsets below). It is set when the phase takes its new offset from the last row of that table and the offset differs from its target G_p, and cleared otherwise. Reset clears it. A phase whose offset moves earlier has cycles of PERIOD - STEP clocks, which hold only floor((PERIOD - STEP) / 4) samples with their id, so the whole count would let no average complete during a move. A phase at its target keeps the whole count, because the samples left out lie near the current's minimum and would raise each phase's average by a share of its own ripple. The cycle that is running when a move begins was started with the whole count and gives no average. At PERIOD 1500 N is 375 (RN 2863311) or 372 (RN 2886402). When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. A phase that returns to the mask begins its next sum at its first start after the return. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
-Frames are evaluated on the averages, mask, SHED bits and shed runs of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
+Frames are evaluated on the averages, mask, SHED bits and shed marks of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
 - balance (BAL_EN): the trims are updated from the newest cycle averages, as given under Current balance below;
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add in the same frame cancels a drop, even when it finds no phase to add. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
-Each phase counts its run of consecutive truncated pulses, and a report changes the run on the edge that ends the report clock. A phase is marked for shedding in every clock in which its run is at least SHED_COUNT and SHED_COUNT is not zero, with the SHED_COUNT active in that clock. The run also counts while SHED_COUNT is zero. A mark stays until a frame takes it, and the frame at W takes the phases marked in clock W or before, so a report in clock W itself reaches only the next frame. Runs and marks are cleared in every clock in which the sequencer does not run, and a frame that takes a mark restarts that phase's run. A phase that is shed, or whose shed waits for its wrap edge, counts no truncated pulses. A phase dropped by AUTO_PHASE keeps its run. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal, starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An add whose run reaches DWELL cancels a drop in the same frame, even when it finds no phase to add, and so does a nonlinear-path request. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
+Each phase counts its run of consecutive truncated pulses, and a report changes the run on the edge that ends the report clock. A phase is marked for shedding in every clock in which its run is at least SHED_COUNT and SHED_COUNT is not zero, with the SHED_COUNT active in that clock. The run also counts while SHED_COUNT is zero. A mark stays until a frame takes it, and the frame at W takes the phases marked in clock W or before, so a report in clock W itself reaches only the next frame. Runs and marks are cleared in every clock in which the sequencer does not run. A frame that takes a mark clears that phase's run and mark on the edge that ends W, over any report in clock W, and from then on the phase counts no truncated pulses while its shed waits for its wrap edge and while it is shed. A mark made under an earlier SHED_COUNT is taken like any other. A phase dropped by AUTO_PHASE keeps its run. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal (a drop takes the highest-index phase of that mask), starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An add whose run reaches DWELL cancels a drop in the same frame, even when it finds no phase to add, and so does a nonlinear-path request. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
 Current balance
 ~~~~~~~~~~~~~~~
@@ -753,7 +753,7 @@ For the phase with index p, I_p is written on the edge that ends clock W + 10 + 
 
 In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
-On each wrap edge W the mask takes the newer of ``PHASE_EN and not SHED`` of the last clock up to W - 4 in which the sequencer did not run, and the resolution of the last frame evaluated while it ran. A set that is empty leaves the mask as it is. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set on that edge, the shed is logged, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
+On each wrap edge W where the mask may change (see Interleave offsets), the mask takes the newer of ``PHASE_EN and not SHED``, less the sheds that wait for their wrap edge, of the last clock up to W - 4 in which the sequencer did not run, and the resolution of the last frame evaluated while it ran. A set that is empty leaves the mask as it is. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set on that edge, the shed is logged, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
 
 Interleave offsets
 ~~~~~~~~~~~~~~~~~~
