@@ -753,7 +753,7 @@ For the phase with index p, I_p is written on the edge that ends clock W + 10 + 
 
 In every clock in which BAL_EN is clear in the active set, the sequencer is in neither soft start nor run, or phase p is out of the active mask, T_p and I_p are cleared on the edge that ends that clock, and a write of either by a frame update in that clock is lost. A dropped or shed phase therefore has a zero trim from the second clock after the wrap edge that removes it, and an added phase starts with T = 0 and I = 0 and keeps them until it has joined B. AVG_TRIM[27:16] reads T_p.
 
-On each wrap edge W where the mask may change (see Interleave offsets), the mask takes the newer of ``PHASE_EN and not SHED``, less the sheds that wait for their wrap edge, of the last clock up to W - 4 in which the sequencer did not run, and the resolution of the last frame evaluated while it ran. A set that is empty leaves the mask as it is. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set on that edge, the shed is logged, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
+On each wrap edge W where the mask may change (see Interleave offsets), the mask takes the newer of ``PHASE_EN and not SHED``, less the sheds that wait for their wrap edge, of the last clock up to W - 4 in which the sequencer did not run and that set was not empty, and the resolution of the last frame evaluated while it ran. The resolution of a frame at W' counts as of clock W' + 8, and it is dropped when the sequencer does not run in that clock. An empty set is never loaded, so the mask is never empty. While the sequencer does not run, a change must therefore come at least five clocks before a wrap clock to reach the mask on its edge. A shed that a frame resolved while the sequencer ran still lands on the next wrap edge when the sequencer has stopped in between. Its SHED bit is set on that edge, the shed is logged, and the mask loaded there leaves the phase out, so a phase that was saturating stays off across a hiccup. After reset the mask holds every built phase.
 
 Interleave offsets
 ~~~~~~~~~~~~~~~~~~
