@@ -145,6 +145,9 @@ module fg_phase
   mask_t                       plan_mask;
   mask_t                       plan_shed;
 
+  // Copies of the plan that travel with the offsets
+  mask_t                       offset_mask      [         3];
+
   // -------------------------------------------------------------------------
   // Cycle averages
   // -------------------------------------------------------------------------
@@ -250,13 +253,14 @@ module fg_phase
 
   logic  [SHED_CNT_W-1:0] shed_run        [NUM_PHASES];
   mask_t                  shed_request;
+  mask_t                  shed_mark;
   mask_t                  shed_take;
   logic                   add_all_pending;
 
   // A phase that is shed, or waiting to be, counts nothing until its bit clears
   for (genvar p = 0; p < NUM_PHASES; p++) begin : g_shed_run
     assign shed_request[p] = (cfg.active.shed_count != '0) && (shed_run[p] >= cfg.active.shed_count);
-    assign shed_take[p] = pwm.wrap && seq.run && shed_request[p];
+    assign shed_take[p] = pwm.wrap && seq.run && (shed_request[p] || shed_mark[p]);
 
     always_ff @(posedge clk) begin
       if (!rst_n || !seq.run || shed_take[p] || shed_q[p] || plan_shed[p]) begin
@@ -265,6 +269,14 @@ module fg_phase
         if (!pwm.report[p].trunc) shed_run[p] <= '0;
         else if (shed_run[p] != '1) shed_run[p] <= shed_run[p] + 1'b1;
       end
+    end
+
+    // Hold the mark until a frame takes it, because a clean report restarts
+    // the run before the wrap. A taken phase still counts until its shed
+    // reaches the plan, so the plan's shed clears that mark as well as the run.
+    always_ff @(posedge clk) begin
+      if (!rst_n || !seq.run || shed_take[p] || shed_q[p] || plan_shed[p]) shed_mark[p] <= 1'b0;
+      else if (shed_request[p]) shed_mark[p] <= 1'b1;
     end
   end
 
@@ -281,6 +293,7 @@ module fg_phase
   logic        [EVAL_STAGES-1:0] eval_stage;
 
   logic                          snap_run;
+  mask_t                         snap_plan;
   mask_t                         snap_shed;
   mask_t                         snap_blocked;
   logic                          snap_add_all;
@@ -315,12 +328,14 @@ module fg_phase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_run     <= 1'b0;
+      snap_plan    <= BUILT;
       snap_shed    <= '0;
       snap_blocked <= '0;
       snap_add_all <= 1'b0;
       snap_stale   <= 1'b0;
     end else if (pwm.wrap) begin
       snap_run     <= seq.run;
+      snap_plan    <= offset_mask[2];
       snap_shed    <= shed_take;
       snap_blocked <= shed_q | plan_shed;
       snap_add_all <= seq.run && (add_all_pending || loop.add_all);
@@ -690,14 +705,16 @@ module fg_phase
     end
   end
 
-  // Resolve adds, drops and sheds on the remaining set
+  // Resolve adds, drops and sheds on the remaining set. The frame starts from
+  // the set that its wrap edge loaded or left waiting for a commit, not from
+  // the plan, which a stop inside the frame reloads.
   mask_t enabled;
   mask_t eligible;
   mask_t remaining;
 
   assign enabled   = cfg.active.phase_en[NUM_PHASES-1:0];
   assign eligible  = enabled & ~(snap_blocked | snap_shed);
-  assign remaining = plan_mask & eligible;
+  assign remaining = snap_plan & eligible;
 
   always_comb begin
     if (!cfg.active.auto_phase || snap_add_all) begin
@@ -726,7 +743,6 @@ module fg_phase
   logic apply;
   mask_t idle_mask;
 
-  mask_t offset_mask[3];
   mask_t offset_shed[3];
   logic [3:0] offset_count[3];
   logic [RANK_W-1:0] rank[NUM_PHASES];
@@ -745,7 +761,7 @@ module fg_phase
 
   assign plan_write = eval_stage[7] && snap_run && (resolved_q != '0);
   assign idle_mask  = enabled & ~(shed_q | plan_shed);
-  assign apply      = pwm.wrap && (!cfg.commit_armed || cfg.activate) && (offset_mask[2] != '0);
+  assign apply      = pwm.wrap && (!cfg.commit_armed || cfg.activate);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -753,8 +769,13 @@ module fg_phase
       plan_shed   <= '0;
       sat_fault_q <= 1'b0;
     end else begin
-      if (!seq.run) plan_mask <= idle_mask;
-      else if (plan_write) plan_mask <= resolved_q;
+      // An empty idle set is not loaded, so the plan and the mask both keep
+      // the last set that had a phase
+      if (!seq.run) begin
+        if (idle_mask != '0) plan_mask <= idle_mask;
+      end else if (plan_write) begin
+        plan_mask <= resolved_q;
+      end
       plan_shed   <= (plan_shed & ~(apply ? offset_shed[2] : '0)) | (plan_write ? new_shed_q : '0);
       sat_fault_q <= eval_stage[7] && snap_run && (resolved_q == '0);
     end

@@ -15,10 +15,15 @@ module fg_phase_checker
     input logic        [NUM_PHASES-1:0] mask,
     input logic        [NUM_PHASES-1:0] shed,
     input logic        [NUM_PHASES-1:0] shed_clear,
+    input logic        [NUM_PHASES-1:0] plan,
+    input logic        [NUM_PHASES-1:0] shed_blocked,
+    input logic        [NUM_PHASES-1:0] shed_request,
+    input logic        [NUM_PHASES-1:0] shed_mark,
+    input logic        [NUM_PHASES-1:0] shed_take,
     input logic        [           3:0] count,
-    input logic        [  PERIOD_W-1:0] offset    [NUM_PHASES],
-    input logic signed [     AVG_W-1:0] average   [NUM_PHASES],
-    input logic signed [    TRIM_W-1:0] trim      [NUM_PHASES]
+    input logic        [  PERIOD_W-1:0] offset      [NUM_PHASES],
+    input logic signed [     AVG_W-1:0] average     [NUM_PHASES],
+    input logic signed [    TRIM_W-1:0] trim        [NUM_PHASES]
 );
 
   default clocking @(posedge clk);
@@ -39,6 +44,15 @@ module fg_phase_checker
   a_count_running :
   assert property (run |-> count != '0)
   else $error("no active phase while running");
+
+  // An empty set is never loaded
+  a_plan_kept :
+  assert property (plan != '0)
+  else $error("empty phase plan");
+
+  a_mask_kept :
+  assert property (mask != '0)
+  else $error("empty phase mask");
 
   // A shed phase stays out until software clears its bit
   a_shed_out :
@@ -99,6 +113,24 @@ module fg_phase_checker
     assert property ($past(rst_n) && $fell(shed[p]) |-> $past(shed_clear[p]))
     else $error("shed bit %0d cleared without a clear", p);
 
+    // Marks come from a run at SHED_COUNT and leave by a take or a stop. The
+    // shed of a taken phase also clears a mark made before it reached the plan.
+    a_mark_set :
+    assert property ($past(rst_n) && $rose(shed_mark[p]) |-> $past(shed_request[p]))
+    else $error("shed mark %0d set without a run at SHED_COUNT", p);
+
+    logic mark_release;
+
+    assign mark_release = shed_take[p] || !run || shed_blocked[p];
+
+    a_mark_held :
+    assert property ($past(rst_n) && $fell(shed_mark[p]) |-> $past(mark_release))
+    else $error("shed mark %0d lost without a take or a stop", p);
+
+    a_take_run :
+    assert property (shed_take[p] |-> wrap && run)
+    else $error("shed mark %0d taken off a running wrap clock", p);
+
     // An average moves only for a cycle that ended while its phase was active
     logic [  AVG_W-1:0] phase_average;
     logic [  AVG_W-1:0] average_before;
@@ -149,6 +181,9 @@ module fg_phase_checker
   c_shed_cleared :
   cover property ((shed & shed_clear) != '0);
 
+  c_mark_held :
+  cover property (run && (shed_mark & ~shed_request) != '0);
+
   c_trim_nonzero :
   cover property (run && trim[0] != '0);
 
@@ -167,6 +202,11 @@ bind fg_phase fg_phase_checker #(
     .mask(mask_q),
     .shed(shed_q),
     .shed_clear(cfg.shed_clear),
+    .plan(plan_mask),
+    .shed_blocked(shed_q | plan_shed),
+    .shed_request(shed_request),
+    .shed_mark(shed_mark),
+    .shed_take(shed_take),
     .count(count_q),
     .offset(offset_q),
     .average(average),
