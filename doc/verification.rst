@@ -167,6 +167,8 @@ shed                 a phase truncated SHED_COUNT cycles in a row is shed and re
 shed_sat             a shed that would empty the set gives a saturation fault and keeps the mask
 shed_drop            a shed and a drop in one frame
 shed_clear           a new shed beats a clear on the same edge
+shed_mark            a truncated pulse followed by a clean one in the same frame still sheds its phase, a stop before the wrap clears the mark, and a run counted at SHED_COUNT zero marks once a count is committed (six and two phases)
+sat_restart          after the saturation fault of an empty set, a restart that enables every phase again resolves the mask in force and raises no second fault (six and two phases)
 commit               mask changes that wait for a commit activation
 offsets              interleave offsets for every mask size at PERIOD 112, 1500 and random
 reset                resets in mid-traffic return the reset mask

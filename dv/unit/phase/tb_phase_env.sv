@@ -89,6 +89,8 @@ module tb_phase_env
   int report_every = 97;
   int report_jitter = 3;
   bit reports_on = 1'b0;
+  mask_t report_once = '0;  // one report in the coming clock
+  mask_t report_once_trunc = '0;
 
   // One-clock requests
   mask_t clear_req = '0;
@@ -242,7 +244,12 @@ module tb_phase_env
             report_timer[p]--;
           end
         end
+        if (report_once[p] && rst_n) begin
+          pwm.report_valid[p] = 1'b1;
+          pwm.report[p].trunc = report_once_trunc[p];
+        end
       end
+      report_once = '0;
 
       vin_valid = rst_n && ($urandom_range(vin_every - 1) == 0);
       vin_index = vin_valid ? VIN_INDEX_W'(vin_level) : VIN_INDEX_W'($urandom);
@@ -327,13 +334,14 @@ module tb_phase_env
   int m_trim[NUM_PHASES];
   bit m_sat;
   int shed_run[NUM_PHASES];
+  bit shed_mark[NUM_PHASES];
   bit add_all_pending;
   int add_dwell, drop_dwell;
 
   // Frame snapshot and pending results
   bit snap_valid;
   bit snap_run, snap_add_all, snap_stale;
-  mask_t snap_mask, snap_take, snap_blocked;
+  mask_t snap_mask, snap_plan, snap_take, snap_blocked;
   longint snap_avg         [NUM_PHASES];
   int     pend_when;
   bit     pend_sat;
@@ -373,6 +381,7 @@ module tb_phase_env
       reseed[p] = 1'b0;
       bal_step[p] = 1'b0;
       shed_run[p] = 0;
+      shed_mark[p] = 1'b0;
       for (int c = 0; c < 16; c++) start_known[p][c] = 1'b0;
       start_last[p] = -1;
       sum_id[p] = 0;
@@ -421,6 +430,11 @@ module tb_phase_env
     return q;
   endfunction
 
+  // Run at SHED_COUNT in this clock
+  function automatic bit shed_marked(input int p);
+    return cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count);
+  endfunction
+
   // Frame evaluation with the settings after the wrap edge
   task automatic evaluate();
     longint sum, mean, recip;
@@ -467,7 +481,7 @@ module tb_phase_env
 
     enabled   = c.phase_en[NUM_PHASES-1:0];
     eligible  = enabled & ~(snap_blocked | snap_take);
-    remaining = m_plan & eligible;
+    remaining = snap_plan & eligible;
     if (!c.auto_phase || snap_add_all) resolved = eligible;
     else if (add_fire) resolved = remaining | lowest(eligible & ~remaining);
     else if (drop_fire && popcount(remaining) > int'(c.min_phases))
@@ -720,6 +734,7 @@ module tb_phase_env
       snap_valid   = 1'b1;
       snap_run     = run;
       snap_mask    = m_mask;
+      snap_plan    = m_plan;
       snap_blocked = m_shed | m_plan_shed;
       snap_add_all = run && (add_all_pending || loop.add_all);
       snap_stale   = 1'b0;
@@ -730,13 +745,14 @@ module tb_phase_env
         snap_newest[p] = newest_seen[p];
         snap_ready[p] = ready_seen[p];
         if (m_mask[p] && (!ready_seen[p] || reseed[p])) snap_stale = 1'b1;
-        if (run && cfg.active.shed_count != 0 && shed_run[p] >= int'(cfg.active.shed_count))
-          snap_take[p] = 1'b1;
+        if (run && (shed_mark[p] || shed_marked(p))) snap_take[p] = 1'b1;
       end
     end
 
-    // Shed runs and the fast-add request
+    // Shed marks, runs and the fast-add request
     for (int p = 0; p < NUM_PHASES; p++) begin
+      if (!run || snap_take[p] && wrap) shed_mark[p] = 1'b0;
+      else if (shed_marked(p)) shed_mark[p] = 1'b1;
       if (!run || snap_take[p] && wrap || m_shed[p] || m_plan_shed[p]) shed_run[p] = 0;
       else if (pwm.report_valid[p])
         shed_run[p] = pwm.report[p].trunc ? ((shed_run[p] < 255) ? shed_run[p] + 1 : 255) : 0;
@@ -744,9 +760,9 @@ module tb_phase_env
     if (!run || wrap) add_all_pending = 1'b0;
     else if (loop.add_all) add_all_pending = 1'b1;
 
-    // Plan follows the idle set while stopped
+    // Plan follows the idle set while stopped, and an empty set leaves it
     idle = cfg.active.phase_en[NUM_PHASES-1:0] & ~(m_shed | m_plan_shed);
-    if (!run) m_plan = idle;
+    if (!run && idle != '0) m_plan = idle;
 
     balance_clock(run);
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -764,7 +780,7 @@ module tb_phase_env
 
     // Apply on a wrap edge unless a commit is waiting
     period  = cfg.commit_armed ? int'(cfg.next_period) : int'(cfg.active.period);
-    apply   = wrap && (!cfg.commit_armed || cfg.activate) && (m_plan != '0);
+    apply   = wrap && (!cfg.commit_armed || cfg.activate);
     m_shed  = m_shed & ~clear;
     m_event = '0;
     if (apply) begin
@@ -1699,6 +1715,104 @@ module tb_phase_env
     expect_true(!phases.shed[1] && phases.mask[1], "phase 1 did not return");
   endtask
 
+  // A saturation fault of an empty set, then a restart with every phase enabled
+  task automatic t_sat_restart();
+    cfg_t c;
+    budget = 150000;
+    if (NUM_PHASES < 2) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.auto_phase = 1'b1;
+    c.shed_count = 8'd1;
+    c.add_th = 14'h1FFF;
+    c.drop_th = 14'h2000;
+    do_commit(c);
+    reports_on   = 1'b1;
+    report_every = 300;
+    set_run(1'b1);
+
+    // Phase 0 is left alone
+    for (int p = 1; p < NUM_PHASES; p++) trunc_mode[p] = 1;
+    frames(3);
+    for (int p = 1; p < NUM_PHASES; p++) trunc_mode[p] = 0;
+    expect_true(phases.mask == mask_t'(1) && phases.shed == (BUILT & ~mask_t'(1)), $sformatf(
+                "mask %b shed %b before the fault", phases.mask, phases.shed));
+
+    // PHASE_EN without phase 0 empties the set
+    sat_seen   = 0;
+    c.phase_en = 8'(BUILT & ~mask_t'(1));
+    do_commit(c);
+    clocks(20);
+    expect_true(sat_seen == 1, $sformatf("%0d saturation faults on the empty set", sat_seen));
+    seq.run = 1'b0;
+    frames(2);
+
+    // Every phase enabled again, active from the first wrap after the restart
+    mid_frame();
+    c.phase_en = 8'(BUILT);
+    commit_cfg = c;
+    commit_req = 1'b1;
+    clocks(2);
+    seq.run = 1'b1;
+    @(posedge clk iff cfg.activate);
+    frames(3);
+    expect_true(sat_seen == 1, $sformatf("%0d saturation faults after the restart", sat_seen));
+    expect_true(m_mask == mask_t'(1) && phases.mask == mask_t'(1), $sformatf(
+                "mask %b after the restart", phases.mask));
+  endtask
+
+  // Held shed marks against clean reports, stops and a SHED_COUNT of zero
+  task automatic t_shed_mark();
+    cfg_t c;
+    budget = 150000;
+    if (NUM_PHASES < 2) return;
+    c = cfg.active;
+    c.period = 11'd1500;
+    c.shed_count = 8'd1;
+    do_commit(c);
+    set_run(1'b1);
+    frames(1);
+
+    // A truncated pulse just after a period change, then a clean one in the same frame
+    c.period = 11'd450;
+    do_commit(c);
+    report_once = mask_t'(2);
+    report_once_trunc = mask_t'(2);
+    clocks(225);
+    report_once = mask_t'(2);
+    report_once_trunc = '0;
+    frames(3);
+    expect_true(phases.shed[1] && !phases.mask[1], "mark of phase 1 lost to a clean report");
+    clear_req = mask_t'(2);
+    frames(2);
+    expect_true(!phases.shed[1] && phases.mask[1], "phase 1 did not return");
+
+    // A stop before the wrap clears the mark
+    @(posedge clk iff pwm.wrap);
+    clocks(100);
+    report_once = mask_t'(2);
+    report_once_trunc = mask_t'(2);
+    clocks(50);
+    seq.run = 1'b0;
+    clocks(10);
+    seq.run = 1'b1;
+    frames(3);
+    expect_true(!phases.shed[1], "mark of phase 1 survived a stop");
+
+    // The run counts while SHED_COUNT is zero and marks under the new count
+    c.shed_count = 8'd0;
+    do_commit(c);
+    clocks(100);
+    report_once = mask_t'(2);
+    report_once_trunc = mask_t'(2);
+    frames(2);
+    expect_true(!phases.shed[1], "shed with SHED_COUNT zero");
+    c.shed_count = 8'd1;
+    do_commit(c);
+    frames(3);
+    expect_true(phases.shed[1] && !phases.mask[1], "run kept at SHED_COUNT zero did not mark");
+  endtask
+
   task automatic t_commit();
     cfg_t c;
     budget = 200000;
@@ -1997,6 +2111,8 @@ module tb_phase_env
       "shed_sat":         t_shed_sat();
       "shed_drop":        t_shed_drop();
       "shed_clear":       t_shed_clear();
+      "shed_mark":        t_shed_mark();
+      "sat_restart":      t_sat_restart();
       "commit":           t_commit();
       "offsets":          t_offsets();
       "offset_move":      t_offset_move();
