@@ -203,6 +203,7 @@ prebias          start into a precharged output without a false OVP
 faults           OVP, UVP, OCP and saturation faults, also in one clock, in soft start and run
 debounce         random VDEB and OCP_DEB, including zero, against noisy samples
 hiccup           FAULT_WAIT length and the retry count up to RETRY_MAX, then the latch
+hiccup_change    HICCUP_TIME changed in mid-wait: lowered below the clocks already waited, which ends the wait in the first clock of the new value, lowered and raised ahead of them, and cleared (six and eight phases)
 dvfs             reference ramps up and down, intervals zero and one, a target moved in mid-ramp
 pgood            PG_WIN and PG_DEB, including zero and one, and the fall outside the window
 pgood_hold       pgood holds over 300 samples in the window, past the 8-bit run count, and falls outside it

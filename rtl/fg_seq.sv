@@ -298,8 +298,9 @@ module fg_seq
 
   assign ramp_done = vref_q == cfg.active.vref_target;
   assign start_ok = (vref_q == prebias_top) || (loop.err_valid && !loop.err[VERR_W-1]);
-  assign wait_done = (cfg.active.hiccup_time == '0)
-                  || (wait_count + 1'b1 == {cfg.active.hiccup_time, 8'h00});
+  // The wait ends on a compare against the live HICCUP_TIME, so a commit that lowers it below
+  // the clocks already waited ends the wait at once instead of leaving the count to wrap
+  assign wait_done = wait_count >= {cfg.active.hiccup_time, 8'h00};
 
   always_comb begin
     state_next = state_q;
@@ -376,8 +377,9 @@ module fg_seq
     end
   end
 
+  // Clocks of FAULT_WAIT, the present one included
   always_ff @(posedge clk) begin
-    if (!rst_n || state_q != SEQ_FAULT_WAIT) wait_count <= '0;
+    if (!rst_n || state_q != SEQ_FAULT_WAIT) wait_count <= WAIT_W'(1);
     else wait_count <= wait_count + 1'b1;
   end
 

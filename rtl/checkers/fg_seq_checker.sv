@@ -2,15 +2,17 @@
 module fg_seq_checker
   import fg_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input seq_state_e              state,
-    input logic                    run,
-    input kill_e                   kill,
-    input logic       [VREF_W-1:0] vref,
-    input logic                    pgood,
-    input logic                    restart,
-    input logic                    brake
+    input logic                      clk,
+    input logic                      rst_n,
+    input seq_state_e                state,
+    input logic                      run,
+    input kill_e                     kill,
+    input logic       [  VREF_W-1:0] vref,
+    input logic                      pgood,
+    input logic                      restart,
+    input logic                      brake,
+    input logic                      enable,
+    input logic       [HICCUP_W-1:0] hiccup_time
 );
 
   default clocking @(posedge clk);
@@ -92,6 +94,29 @@ module fg_seq_checker
   ) == KILL_LS_OFF |-> kill == KILL_LS_OFF)
   else $error("discharge resumed in state %0d", state);
 
+  // Hiccup wait against the HICCUP_TIME of each clock
+  int unsigned waited;
+  int unsigned wait_limit;
+
+  assign wait_limit = 256 * hiccup_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != SEQ_FAULT_WAIT) begin
+      waited <= 1;
+    end else begin
+      waited <= waited + 1;
+    end
+  end
+
+  a_hiccup_end :
+  assert property (state == SEQ_FAULT_WAIT && waited >= wait_limit |=> state != SEQ_FAULT_WAIT)
+  else $error("fault wait past %0d clocks", $past(wait_limit));
+
+  a_hiccup_hold :
+  assert property (state == SEQ_FAULT_WAIT && waited < wait_limit && enable
+                   |=> state == SEQ_FAULT_WAIT)
+  else $error("fault wait ended after %0d of %0d clocks", $past(waited), $past(wait_limit));
+
   a_vref_zero :
   assert property (stopped |-> vref == '0)
   else $error("reference %0d while stopped", vref);
@@ -171,5 +196,7 @@ bind fg_seq fg_seq_checker u_fg_seq_checker (
     .vref(vref_q),
     .pgood(pgood_q),
     .restart(restart_q),
-    .brake(brake_q)
+    .brake(brake_q),
+    .enable(cfg.enable),
+    .hiccup_time(cfg.active.hiccup_time)
 );

@@ -304,7 +304,7 @@ module tb_seq_env
 
     // Next state
     start_ok = (m_vref == prebias_top) || (err_valid && err >= 0);
-    wait_done = (c.hiccup_time == 0) || (m_wait + 1 == int'(c.hiccup_time) * 256);
+    wait_done = m_wait + 1 >= int'(c.hiccup_time) * 256;
     next = m_state;
     if (!en) next = SEQ_OFF;
     else begin
@@ -1241,6 +1241,78 @@ module tb_seq_env
     for (int p = 0; p < NUM_PHASES; p++) level[p] = 50;
   endtask
 
+  // Clocks of FAULT_WAIT from a HICCUP_TIME that changes once, after the wait has lasted
+  // change_at clocks: the first clock k in which k >= 256 * HICCUP_TIME of that clock
+  function automatic int wait_length(input int units_from, input int units_to, input int change_at);
+    for (int k = 1; k < 1 << 25; k++) begin
+      int hiccup;
+      hiccup = (k <= change_at) ? units_from : units_to;
+      if (k >= 256 * hiccup) return k;
+    end
+    return -1;
+  endfunction
+
+  // HICCUP_TIME changed in mid-wait, lowered below the clocks already waited, lowered and
+  // raised ahead of them, and cleared
+  task automatic t_hiccup_change();
+    cfg_t c;
+    int   cases[][3];
+    budget = 200000;
+    cases = '{
+        '{4, 1, 600},
+        '{4, 1, 256},
+        '{4, 1, 255},
+        '{4, 2, 300},
+        '{4, 2, 700},
+        '{1, 4, 100},
+        '{2, 0, 1},
+        '{3, 0, 500}
+    };
+    c = cfg.active;
+    c.ss_interval = 16'd1;
+    c.vdeb = 4'd1;
+    c.retry_max = 4'd3;
+    set_cfg(c);
+    err_gap = 16;
+    foreach (cases[k]) begin
+      int units_from, units_to, change_at, expected, length;
+      units_from = cases[k][0];
+      units_to = cases[k][1];
+      change_at = cases[k][2];
+      expected = wait_length(units_from, units_to, change_at);
+      c.hiccup_time = 16'(units_from);
+      set_cfg(c);
+      vout = 0;
+      cfg.enable = 1'b1;
+      wait_state(SEQ_RUN, 5000);
+      vout = 300;
+      while (seq.state != SEQ_FAULT_WAIT && m_state != SEQ_LATCHED) @(negedge clk);
+      vout   = 0;
+      length = 1;
+      // Inputs set at the falling edge of wait clock n act in clock n, so the new value is
+      // set one clock later to be active from clock change_at + 1
+      while (seq.state == SEQ_FAULT_WAIT && length < expected + 2000) begin
+        if (length == change_at + 1) begin
+          c.hiccup_time = 16'(units_to);
+          cfg.active = c;
+        end
+        @(negedge clk);
+        length++;
+      end
+      expect_true(seq.state == SEQ_PREBIAS && length == expected + 1, $sformatf(
+                  "HICCUP_TIME %0d to %0d at %0d: state %0d after %0d clocks, expected %0d",
+                  units_from,
+                  units_to,
+                  change_at,
+                  seq.state,
+                  length,
+                  expected
+                  ));
+      cfg.enable = 1'b0;
+      clocks(3);
+    end
+  endtask
+
   // Starts from whatever the flops hold; every output must be known after reset
   task automatic t_rand_init();
     budget = 100000;
@@ -1293,22 +1365,23 @@ module tb_seq_env
     clocks(5);
 
     case (test_name)
-      "transitions": t_transitions();
-      "prebias":     t_prebias();
-      "faults":      t_faults();
-      "debounce":    t_debounce();
-      "hiccup":      t_hiccup();
-      "dvfs":        t_dvfs();
-      "pgood":       t_pgood();
-      "pgood_hold":  t_pgood_hold();
-      "reset":       t_reset();
-      "random":      t_random();
-      "brake":       t_brake();
-      "taper":       t_taper();
-      "pretrack":    t_pretrack();
-      "discharge":   t_discharge();
-      "rand_init":   t_rand_init();
-      default:       report_error($sformatf("unknown test %s", test_name));
+      "transitions":   t_transitions();
+      "prebias":       t_prebias();
+      "faults":        t_faults();
+      "debounce":      t_debounce();
+      "hiccup":        t_hiccup();
+      "hiccup_change": t_hiccup_change();
+      "dvfs":          t_dvfs();
+      "pgood":         t_pgood();
+      "pgood_hold":    t_pgood_hold();
+      "reset":         t_reset();
+      "random":        t_random();
+      "brake":         t_brake();
+      "taper":         t_taper();
+      "pretrack":      t_pretrack();
+      "discharge":     t_discharge();
+      "rand_init":     t_rand_init();
+      default:         report_error($sformatf("unknown test %s", test_name));
     endcase
     clocks(20);
 
