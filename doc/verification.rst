@@ -233,6 +233,7 @@ counters         a clear against an event in the same clock, and saturation
 log              priority of several sources in one clock, pop with push, overflow
 shed             a SHED clear against a new shed
 knee_load        KNEE_INIT loaded at activation, writes while armed kept for the next commit
+current_strobes  writes that strobe only byte 2 or 3 keep every current field at its reset value and still mark KNEE_INIT, then random strobes on every current field against values worked out from the register map
 reset_mid        reset inside a transfer, then an access in the first clock after reset
 rand_init        random traffic after a reset from a random start state
 random           random traffic on every register

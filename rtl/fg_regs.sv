@@ -223,6 +223,14 @@ module fg_regs
     return (old_word & ~mask) | (new_word & mask);
   endfunction
 
+  // Only bytes 0 and 1 reach a current field, so a write that strobes neither keeps it and a
+  // reset value of 0x1FFF still reads as written
+  function automatic logic [CUR_MAX_W-1:0] current_field(input logic [CUR_MAX_W-1:0] held,
+                                                         input logic [CUR_W-1:0] merged,
+                                                         input logic [1:0] strobe_low);
+    return (strobe_low == 2'b00) ? held : CUR_MAX_W'($signed(merged));
+  endfunction
+
   // Live controls
   logic                ctrl_en_q;
   logic [STATUS_W-1:0] irq_en_q;
@@ -300,7 +308,7 @@ module fg_regs
         end
         W_KNEE_MARGIN: begin
           word = merge(global_view[W_KNEE_MARGIN], pwdata, byte_mask);
-          prog_d.knee_margin = CUR_MAX_W'($signed(word[CUR_W-1:0]));
+          prog_d.knee_margin = current_field(prog_q.knee_margin, word[CUR_W-1:0], pstrb[1:0]);
         end
         W_BASE_BOUND: begin
           word = merge(global_view[W_BASE_BOUND], pwdata, byte_mask);
@@ -332,11 +340,11 @@ module fg_regs
         end
         W_ADD_TH: begin
           word = merge(global_view[W_ADD_TH], pwdata, byte_mask);
-          prog_d.add_th = CUR_MAX_W'($signed(word[CUR_W-1:0]));
+          prog_d.add_th = current_field(prog_q.add_th, word[CUR_W-1:0], pstrb[1:0]);
         end
         W_DROP_TH: begin
           word = merge(global_view[W_DROP_TH], pwdata, byte_mask);
-          prog_d.drop_th = CUR_MAX_W'($signed(word[CUR_W-1:0]));
+          prog_d.drop_th = current_field(prog_q.drop_th, word[CUR_W-1:0], pstrb[1:0]);
         end
         W_BALANCE: begin
           word = merge(global_view[W_BALANCE], pwdata, byte_mask);
@@ -370,7 +378,7 @@ module fg_regs
         end
         W_OCP: begin
           word = merge(global_view[W_OCP], pwdata, byte_mask);
-          prog_d.ocp_limit = CUR_MAX_W'($signed(word[CUR_W-1:0]));
+          prog_d.ocp_limit = current_field(prog_q.ocp_limit, word[CUR_W-1:0], pstrb[1:0]);
           prog_d.ocp_deb = word[16+:DEB_W];
         end
         W_HICCUP: begin
@@ -399,7 +407,7 @@ module fg_regs
         end
         W_DISCHARGE: begin
           word = merge(global_view[W_DISCHARGE], pwdata, byte_mask);
-          prog_d.neg_limit = CUR_MAX_W'($signed(word[CUR_W-1:0]));
+          prog_d.neg_limit = current_field(prog_q.neg_limit, word[CUR_W-1:0], pstrb[1:0]);
         end
         default: begin
           for (int k = 0; k < COEF_WORDS; k++) begin
@@ -433,7 +441,8 @@ module fg_regs
           end
           PW_KNEE_INIT: begin
             word = merge(phase_view[p][PW_KNEE_INIT], pwdata, byte_mask);
-            prog_phase_d[p].knee_init = CUR_MAX_W'($signed(word[CUR_W-1:0]));
+            prog_phase_d[p].knee_init =
+                current_field(prog_phase_q[p].knee_init, word[CUR_W-1:0], pstrb[1:0]);
             knee_write[p] = 1'b1;
           end
           default: ;

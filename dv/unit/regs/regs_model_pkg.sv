@@ -497,7 +497,11 @@ package regs_model_pkg;
         if (prog.exists(in.paddr)) begin
           word_t v = (prog[in.paddr] & ~m) | (in.pwdata & m);
           v &= field_mask[in.paddr];
-          if (is_current[in.paddr]) v = (v & ~32'h3FFF) | sign_extend_current(v);
+          // A current field changes only when byte 0 or 1 is strobed
+          if (is_current[in.paddr]) begin
+            if (in.pstrb[1:0] != 0) v = (v & ~32'h3FFF) | sign_extend_current(v);
+            else v = (v & ~32'h3FFF) | (prog[in.paddr] & 32'h3FFF);
+          end
           prog[in.paddr] = v;
           for (int p = 0; p < num_phases; p++) begin
             if (in.paddr == phase_addr(p, 'hC)) knee_mark[p] = 1;

@@ -10,6 +10,7 @@ module tb_regs;
   parameter int WINDOW = 6;
 
   localparam int MAX_ERRORS = 10;
+  localparam int CUR_W = SAMPLE_WIDTH + 2;
 
   // DUT ports
   logic                    clk = 1'b0;
@@ -89,9 +90,10 @@ module tb_regs;
   logic [FAULT_KINDS-1:0] force_fault;
   logic [NUM_PHASES-1:0] force_shed;
 
-  // Observed activation clocks
+  // Observed activation clocks and knee loads
   longint activate_clock;
   int activate_count;
+  logic [NUM_PHASES-1:0] knee_loads_seen;
 
   function automatic logic [NUM_PHASES-1:0] random_bits(int percent);
     logic [NUM_PHASES-1:0] v;
@@ -257,6 +259,7 @@ module tb_regs;
       activate_clock = clocks;
       activate_count++;
     end
+    if (rst_n) knee_loads_seen |= cfg_bus.knee_load;
     if (sticky_shed_model) begin
       if (!rst_n) shed_sticky = '0;
       else shed_sticky = (shed_sticky & ~cfg_bus.shed_clear) | stat_bus.shed_event;
@@ -742,6 +745,89 @@ module tb_regs;
     if (model.knee_loads == 0) fail("no knee load seen");
   endtask
 
+  // A current field after a write, worked out from the register map alone. Only bytes 0 and
+  // 1 reach the field, so a write that strobes neither keeps it, the reset value included.
+  function automatic logic [31:0] current_write(logic [31:0] old_word, logic [31:0] data,
+                                                logic [3:0] strb, logic [31:0] other_fields);
+    logic [31:0] mask;
+    logic [31:0] merged;
+    logic [13:0] field;
+    mask   = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    merged = (old_word & ~mask) | (data & mask);
+    field  = old_word[13:0];
+    if (strb[1:0] != 2'b00) field = 14'($signed(merged[CUR_W-1:0]));
+    return (merged & other_fields) | 32'(field);
+  endfunction
+
+  // Current fields under every strobe pattern, from their reset values on
+  task automatic test_current_strobes();
+    logic [APB_ADDR_W-1:0] field_addr[$];
+    logic [31:0] other_fields[$];
+    logic [31:0] expected[$];
+    logic [NUM_PHASES-1:0] marked;
+    logic [31:0] data;
+    logic [3:0] strb;
+    int pick;
+    quiet();
+    readback_percent = 0;
+
+    field_addr = '{ADDR_KNEE_MARGIN, ADDR_ADD_TH, ADDR_DROP_TH, ADDR_OCP, ADDR_DISCHARGE};
+    other_fields = '{32'h0, 32'h0, 32'h0, 32'h000F_0000, 32'h0};
+    expected = '{32'h0, 32'h1FFF, 32'h0, 32'h0004_1FFF, 32'h0};
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      field_addr.push_back(phase_reg(p, PH_KNEE_INIT));
+      other_fields.push_back(32'h0);
+      expected.push_back(32'h1FFF);
+    end
+
+    // High bytes alone leave the reset values, and a KNEE_INIT write still marks its phase
+    marked = '0;
+    foreach (field_addr[i]) begin
+      strb = (i % 2 == 0 || field_addr[i] == ADDR_OCP) ? 4'h4 : 4'h8;
+      data = (field_addr[i] == ADDR_OCP) ? 32'h0002_0000 : 32'hFFFF_FFFF;
+      apb_write(field_addr[i], data, strb);
+      expected[i] = current_write(expected[i], data, strb, other_fields[i]);
+      expect_read(field_addr[i], expected[i], "current field after a high-byte write");
+      if (i >= 5) marked[i-5] = 1'b1;
+    end
+    if (expected[1] != 32'h1FFF || expected[3] != 32'h0002_1FFF)
+      fail("reference of the high-byte writes");
+    knee_loads_seen = '0;
+    commit_and_wait();
+    idle(2);
+    if (cfg_bus.active.ocp_limit !== 14'h1FFF || cfg_bus.active.add_th !== 14'h1FFF)
+      fail($sformatf(
+           "active OCP_LIMIT 0x%04h and ADD_TH 0x%04h after high-byte writes",
+           cfg_bus.active.ocp_limit,
+           cfg_bus.active.add_th
+           ));
+    if (cfg_bus.active.ocp_deb !== DEB_W'(2)) fail("OCP_DEB not written by byte 2");
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (cfg_bus.phase[p].knee_init !== 14'h1FFF)
+        fail($sformatf(
+             "phase %0d active KNEE_INIT 0x%04h after a high-byte write",
+             p,
+             cfg_bus.phase[p].knee_init
+             ));
+    end
+    if (knee_loads_seen !== marked)
+      fail($sformatf(
+           "knee loads 0x%0h after high-byte writes, expected 0x%0h", knee_loads_seen, marked));
+
+    // Random strobes and data on every current field
+    for (int k = 0; k < 600; k++) begin
+      pick = $urandom_range(field_addr.size() - 1);
+      strb = 4'($urandom);
+      data = $urandom;
+      if ($urandom_range(3) == 0) data[CUR_W-1] = 1'b1;
+      apb_write(field_addr[pick], data, strb);
+      if (strb != 4'h0)
+        expected[pick] = current_write(expected[pick], data, strb, other_fields[pick]);
+      expect_read(field_addr[pick], expected[pick], "current field after a random write");
+      if ($urandom_range(49) == 0) commit_and_wait();
+    end
+  endtask
+
   // Reset in mid-traffic, then an access in the first clock after reset
   task automatic test_reset_mid();
     logic [31:0] data;
@@ -814,6 +900,7 @@ module tb_regs;
     force_next = 1'b0;
     force_fault = '0;
     force_shed = '0;
+    knee_loads_seen = '0;
     stat_bus.pgood = 1'b0;
     stat_bus.brake = 1'b0;
     phase_bus.shed = '0;
@@ -828,6 +915,7 @@ module tb_regs;
       "log": budget = 10000;
       "shed": budget = 10000;
       "knee_load": budget = 10000;
+      "current_strobes": budget = 60000;
       "reset_mid": budget = 20000;
       "rand_init": budget = 20000;
       default: budget = 200000;
@@ -845,6 +933,7 @@ module tb_regs;
       "log": test_log();
       "shed": test_shed();
       "knee_load": test_knee_load();
+      "current_strobes": test_current_strobes();
       "reset_mid": test_reset_mid();
       "rand_init": test_random(1500);
       "random": test_random(20000);
@@ -855,7 +944,8 @@ module tb_regs;
     endcase
     idle(4);
 
-    if (model.copies == 0 && test_name inside {"commit_timing", "clamps", "knee_load", "random"})
+    if (model.copies == 0 && test_name inside {"commit_timing", "clamps", "knee_load", "random",
+                                                "current_strobes"})
       fail("no commit was made");
     if (errors != 0) begin
       $display("FAIL %s: %0d mismatches", report_name, errors);
