@@ -74,7 +74,7 @@ The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suff
 fg_satdet
 ~~~~~~~~~
 
-The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model. A reset leaves every knee at 0x1FFF, so the testbench loads the scenario's KNEE_INIT in the first clock after each reset, as a commit would.
 
 ===================  ===========================================================================
 test                 checks
@@ -100,6 +100,7 @@ first_drop           a cycle that loses its first post-blanking sample does not 
 drops                dropped samples inside the fit window
 reset_mid            resets in mid-traffic with the peak backstop on
 random_init          normal operation after a reset from a random start state
+knee_reset           one-clock resets after loaded knees, each of which must leave the knee at 0x1FFF, and no load after the last, so the floor of 0x1800 keeps every later confirmation from teaching (also ``_b3`` at 8 bits and ``_init`` from a random start state)
 limit_older          peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
 id_reuse             fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
 reuse_drop           at BLANK 0, a cycle with a drop marker among its first four samples, fifteen cancelled pulses, then its id again with four clean samples, which must start a new window and teach (at least 20 such cycles)

@@ -498,6 +498,9 @@ module fg_satdet_phase
   end
 
   // Learned knee and its floor; a load wins over a learning update
+  localparam logic signed [CUR_MAX_W-1:0] KNEE_RESET = phase_cfg_reset().knee_init;
+  localparam logic signed [CUR_MAX_W-1:0] FLOOR_RESET = KNEE_RESET - (KNEE_RESET >>> 2);
+
   logic signed [CUR_MAX_W:0] knee_step;
   logic signed [CUR_MAX_W-1:0] floor_init;
   logic above_floor;
@@ -507,7 +510,10 @@ module fg_satdet_phase
   assign above_floor = CUR_MAX_W'(learn_current) >= floor_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || knee_load) begin
+    if (!rst_n) begin
+      knee_q  <= KNEE_RESET;
+      floor_q <= FLOOR_RESET;
+    end else if (knee_load) begin
       knee_q  <= knee_init;
       floor_q <= floor_init;
     end else if (learn && above_floor) begin

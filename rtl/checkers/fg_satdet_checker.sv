@@ -48,6 +48,9 @@ module fg_satdet_checker
   // The newest sample's ceiling flag reaches the stage-3 Vout three clocks later
   localparam int CEILING_CLOCKS = 3;
 
+  // Knee after a reset
+  localparam logic signed [CUR_MAX_W-1:0] KNEE_RESET = phase_cfg_reset().knee_init;
+
   logic [CYC_W-1:0] cyc_now[NUM_PHASES];
   logic [NUM_PHASES-1:0] pre_open;
   logic [15:0] asked[NUM_PHASES];
@@ -202,6 +205,10 @@ module fg_satdet_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         ready && knee_p != knee_q[p] |-> confirm_q[p] || load_q[p])
     else $error("phase %0d: knee changed without a confirmation or load", p);
+
+    // A reset edge leaves the reset value of KNEE_INIT in the knee
+    assert property (@(posedge clk) disable iff (!rst_n) !ready |-> knee_p == KNEE_RESET)
+    else $error("phase %0d: knee %0d after reset", p, knee_p);
 
     // Floor of the seed in the knee after a reset or a load
     logic signed [CUR_MAX_W-1:0] floor_p;

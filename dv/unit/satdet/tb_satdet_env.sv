@@ -15,6 +15,7 @@ module tb_satdet_env
   localparam int CUR_MAX = (1 << (CUR_W - 1)) - 1;
   localparam int CUR_MIN = -(1 << (CUR_W - 1));
   localparam int NEVER = 32'h7fff_ffff;
+  localparam int KNEE_RESET = 'h1FFF;
   localparam int ERR_CEILING = (1 << (VERR_W - 1)) - 1;
 
   // Build selection: only the selected build gets a clock
@@ -121,6 +122,8 @@ module tb_satdet_env
   int valley_min;
   int valley_max;
   int reset_count;
+  int reset_length;
+  int reset_reloads;
   int load_on_learn;
   int vin_delay;
   int exact_older;
@@ -182,6 +185,8 @@ module tb_satdet_env
     valley_min = -200;
     valley_max = 200;
     reset_count = 0;
+    reset_length = 0;
+    reset_reloads = NEVER;
     load_on_learn = 0;
     vin_delay = 20;
     exact_older = 0;
@@ -497,7 +502,7 @@ module tb_satdet_env
       w_seen[p] = 0;
       w_seen_cyc[p] = 0;
       w_first[p] = 0;
-      m_knee[p] = sext(int'(cfg_bus.phase[p].knee_init), CUR_MAX_W);
+      m_knee[p] = KNEE_RESET;
       m_floor[p] = knee_floor(m_knee[p]);
       m_corr[p] = 0;
       m_off[p] = 0;
@@ -1645,7 +1650,7 @@ module tb_satdet_env
       apply_settings();
       now = 0;
       slot_now = 0;
-      reset_left = 4;
+      reset_left = (reset_length > 0) ? reset_length : 4;
       drive_clock(0, 1'b1);
     end
   end
@@ -1655,6 +1660,7 @@ module tb_satdet_env
     bit event_valid[NUM_LANES];
     bit reset_now;
     bit reset_next;
+    bit reload;
 
     // Outputs of this clock against the model
     compare_outputs();
@@ -1697,19 +1703,26 @@ module tb_satdet_env
     if (reset_left > 0) reset_left--;
     if (reset_at.size() > 0 && now == reset_at[0]) begin
       void'(reset_at.pop_front());
-      reset_left = $urandom_range(1, 5);
+      reset_left = (reset_length > 0) ? reset_length : $urandom_range(1, 5);
       $display("[%0d] reset for %0d clocks", now, reset_left);
     end
     reset_next = reset_left > 0;
     if (reset_next) begin
       for (int l = 0; l < NUM_LANES; l++) lane_q[l].delete();
     end
-    rst_n <= !reset_next;
+    // Reset moves just after the edge, as from a flop, so the checkers see the edge that ends a
+    // reset clock as still in reset
+    rst_n <= #1 !reset_next;
+
+    // A reset leaves the knee at the reset value of KNEE_INIT, so the scenario's own seed is
+    // loaded in the first clock after it, as a commit would do
+    reload = reset_now && !reset_next && reset_reloads > 0;
+    if (reload) reset_reloads--;
 
     // Knee loads, some of them in the clock of a learning update
     for (int p = 0; p < NUM_PHASES; p++) begin
       bit load;
-      load = 0;
+      load = reload;
       if (load_on_learn != 0 && exp_confirm[p] && $urandom_range(0, 1) == 0) load = 1;
       if (load_on_learn != 0 && $urandom_range(0, 4999) == 0) load = 1;
       cfg_bus.knee_load[p] <= load;
@@ -2066,6 +2079,17 @@ module tb_satdet_env
           diode = 140;
         end
       end
+      "knee_reset": begin
+        // One-clock resets, each after a loaded seed, and no load after the last
+        period = 300;
+        sat_percent = 50;
+        reset_count = 3;
+        reset_length = 1;
+        reset_reloads = 3;
+        knee_init_value = 900;
+        run_clocks = 60_000;
+        budget = 70_000;
+      end
       "random_init": begin
         period = 200;
         sat_percent = 50;
@@ -2363,6 +2387,7 @@ module tb_satdet_env
       "reset_mid": begin
         if (confirms == 0) reason = "no knee was confirmed";
       end
+      "knee_reset": check_knee_reset(confirms, reason);
       "limit_older": begin
         $display("%s: %0d requests from a sample on the limit of the older record", test_name,
                  older_exact_hits);
@@ -2380,6 +2405,19 @@ module tb_satdet_env
       $display("FAIL %s: %s", test_name, reason);
       $fatal(1);
     end
+  endtask
+
+  // After the last one-clock reset no seed was loaded, so every knee must read the reset value
+  // of KNEE_INIT, and its floor of 0x1800 keeps every confirmation from teaching it
+  task automatic check_knee_reset(input int confirms, inout string reason);
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      if (trunc_bus.knee[p] !== CUR_MAX_W'(KNEE_RESET)) begin
+        reason = $sformatf("phase %0d knee 0x%04h after a one-clock reset", p, trunc_bus.knee[p]);
+      end
+    end
+    if (knee_floor(KNEE_RESET) != 'h1800) reason = "floor of the reset knee";
+    if (confirms == 0) reason = "no knee was confirmed";
+    if (reset_reloads != 0 || reset_at.size() != 0) reason = "resets not all reached";
   endtask
 
 endmodule
