@@ -2,11 +2,13 @@
 // At each start we push a new cycle record and keep the previous one, because
 // samples of the old on-time still arrive for up to 34 clocks after the start.
 // Three to five clocks after the start the baseline correction is updated and
-// the mode is chosen from the on-time. In peak mode the pre-check moves the
-// newest off-time sample down to the current at the rise, then steps the
-// predicted current by the expected rise once per clock of on-time and requests
-// in the clock that ends the pulse before the prediction reaches the limit. The
-// pre-check works in 1/256 LSB and rounds every term towards an early cut.
+// the mode is chosen from the on-time. The pre-check moves the newest off-time
+// sample down to the current at the rise, then steps the predicted current by
+// the expected rise once per clock of on-time and requests in the clock that
+// ends the pulse before the prediction reaches the limit. In slope mode it stops
+// stepping once the on-time left would reach slope mode, where the slope tests
+// take over. The pre-check works in 1/256 LSB and rounds every term towards an
+// early cut.
 module fg_satdet_phase
   import fg_pkg::*;
   import fg_satdet_pkg::*;
@@ -240,7 +242,7 @@ module fg_satdet_phase
   logic fire_pre;
 
   assign pre_diff = PRE_W'(rise_q) - gap_q;
-  assign fire_pre = run_q && delay_q == '0 && !newest_q.slope && !newest_q.req && !pre_diff[PRE_W-1];
+  assign fire_pre = run_q && delay_q == '0 && !newest_q.req && !pre_diff[PRE_W-1];
 
   // Cycle records
   always_comb begin
@@ -479,10 +481,17 @@ module fg_satdet_phase
   end
 
   // The late start port stays off these enables, because a start clears run_q
-  // before the rise or the on-time count is used again.
+  // before the rise or the on-time count is used again. A slope-mode cycle counts
+  // down from the smallest slope-mode on-time instead of its own, so its last
+  // request leaves one clock less than that. Both differences are formed beside
+  // the mode compare, which only selects between them.
   logic [LEAD_W-1:0] ahead;
+  logic [TON_W-1:0] left_ton;
+  logic [TON_W-1:0] left_slope;
 
   assign ahead = lead_q - 1'b1;
+  assign left_ton = ton_now - TON_W'(ahead);
+  assign left_slope = TON_W'(slope_min_q) - TON_W'(ahead);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -490,7 +499,7 @@ module fg_satdet_phase
       rise_q <= '0;
     end else if (since[3]) begin
       rise_q <= lead_seven ? lead_a - lead_b : lead_a + lead_b;
-      left_q <= ton_now - TON_W'(ahead);
+      left_q <= slope_now ? left_slope : left_ton;
     end else if (run_q && delay_q == '0) begin
       rise_q <= rise_q + RISE_W'(pre_base_q);
       left_q <= left_q - 1'b1;
