@@ -10,5 +10,6 @@
 ../../../rtl/fg_satdet_lane.sv
 ../../../rtl/fg_satdet.sv
 ../../../rtl/checkers/fg_satdet_checker.sv
+../../../rtl/checkers/fg_satdet_phase_checker.sv
 tb_satdet_env.sv
 tb_satdet.sv
