@@ -115,6 +115,7 @@ precheck_stale       a commit activation every 1,000 clocks that moves KNEE_MARG
 precheck_sample      long pulses at ADC_LAT 31 and 70-clock gaps in the samples before some starts, so the newest sample is on-time or too old
 precheck_negative    off-time samples of -260 to -1 LSB against a limit of -20, so the pre-check cancels and cuts from a negative current
 precheck_light       MIN_ON pulses from off-time samples of -200 to -1 LSB at 12 V in, with the reference ramping from 0.9 V to 0.55 V and the knee at 2047: no pre-check request and no peak request
+precheck_slope       the pre-check in slope mode at PERIOD 112, ADC_LAT 1 and DT_LH 4 with pulses of 20 to 60 clocks: at least 100 slope-mode cycles whose request leaves fewer than ``3 + PERSIST`` useful strobes are cut, at least 100 whose predicted crossing comes later are left to the slope tests, and no slope-mode request leaves enough useful strobes
 precheck_err         the error rule at ERR_SCALE 0x40 with half the error samples more than PG_WIN low, every rise, fall and fall flag against the model
 precheck_err_fall    the same at VREF 1500 with DIODE 140
 precheck_err_stale   the error rule with commit activations that move KNEE_MARGIN and DIODE

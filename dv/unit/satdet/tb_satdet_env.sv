@@ -298,6 +298,8 @@ module tb_satdet_env
   int pre_after_commit;
   int pre_withheld_sample;
   int pre_negative;
+  int pre_slope_due;
+  int pre_slope_held;
   bit seen_rise_clamp;
   bit seen_off_clamp;
   bit seen_off_slope;
@@ -732,7 +734,9 @@ module tb_satdet_env
     // Pre-check on the state before this clock's samples. Five clocks after the start
     // everything is known: the gap G at the rise from the sample of clock s + 2, the
     // on-time J the prediction allows, the request clock c and whether c shortens the
-    // pulse. The phase raises it in clock c unless the cycle already requested.
+    // pulse. A slope-mode cycle requests only when the on-time left would have fewer
+    // than 3 + PERSIST useful strobes. The phase raises it in clock c unless the cycle
+    // already requested.
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 5) begin
         longint gap;
@@ -742,6 +746,7 @@ module tb_satdet_env
         int r;
         int c;
         bit usable;
+        bit short_on;
         m_pre_fire_at[p] = NEVER;
         // In 1/256 LSB, with the sample half an LSB high. Out of the power-good
         // window the sample is the current at the rise.
@@ -765,7 +770,13 @@ module tb_satdet_env
         if (allowed != NEVER) begin
           c = r - 1 + allowed;
           if (c < m_start_clock[p] + PRECHECK_LAT) c = m_start_clock[p] + PRECHECK_LAT;
-          if (c <= r + m_ton[p] - 2 && !rec[p][0].slope) begin
+          short_on = useful_strobes(p, r, c + 1 - r, m_blank[p], m_adc_lat[p],
+                                    (m_start_slot[p] + 1 + m_dt_lh[p]) % 4) < 3 + m_persist_start[p];
+          if (usable && c <= r + m_ton[p] - 2 && rec[p][0].slope) begin
+            if (short_on) pre_slope_due++;
+            else pre_slope_held++;
+          end
+          if (c <= r + m_ton[p] - 2 && (!rec[p][0].slope || short_on)) begin
             if (!usable) pre_withheld_sample++;
             else begin
               if (!rec[p][0].settled) pre_after_commit++;
@@ -777,7 +788,7 @@ module tb_satdet_env
       end
       if (now_clock == m_pre_fire_at[p]) begin
         m_pre_fire_at[p] = NEVER;
-        if (!rec[p][0].slope && !rec[p][0].req) pre_fire[p] = 1;
+        if (!rec[p][0].req) pre_fire[p] = 1;
       end
     end
 
@@ -1043,6 +1054,7 @@ module tb_satdet_env
     int  pre_allowed;
     int  pre_clock;
     int  pre_delivered;
+    int  pre_useful;
     bit  late;
     int  confirms;
     int  knee_changes;
@@ -1174,6 +1186,7 @@ module tb_satdet_env
         pre_allowed: -1,
         pre_clock: -1,
         pre_delivered: -1,
+        pre_useful: -1,
         late: 0,
         confirms: 0,
         knee_changes: 0,
@@ -1540,6 +1553,8 @@ module tb_satdet_env
           stats[key].pre_allowed = m_pre_allowed[p];
           stats[key].pre_clock = now - ph_s[p];
           stats[key].pre_delivered = delivered;
+          stats[key].pre_useful = useful_strobes(p, ph_r[p], delivered, ph_blank[p], adc_lat,
+                                                 ((slot_now + ph_r[p] - now) % 4 + 4) % 4);
         end
         if (trunc_bus.req_cyc[p] == CYC_W'(ph_cyc[p]) && !hs_at(p, now) && now >= ph_r[p]) begin
           stats[key].late = 1;
@@ -1594,6 +1609,8 @@ module tb_satdet_env
     pre_at_ceiling = 0;
     pre_withheld_sample = 0;
     pre_negative = 0;
+    pre_slope_due = 0;
+    pre_slope_held = 0;
     seen_rise_clamp = 0;
     seen_off_clamp = 0;
     seen_off_slope = 0;
@@ -2010,7 +2027,8 @@ module tb_satdet_env
         run_clocks = 24_000;
         budget = 26_000;
       end
-      "precheck_cut", "precheck_lead", "precheck_stale", "precheck_sample", "precheck_light": begin
+      "precheck_cut", "precheck_lead", "precheck_stale", "precheck_sample", "precheck_light",
+          "precheck_slope": begin
         // Mostly peak mode, with off-time samples below and above the limit so that
         // the pre-check cancels, cuts before the crossing and leaves pulses alone.
         // The stale variant activates a commit every 1000 clocks, and the sample
@@ -2052,6 +2070,17 @@ module tb_satdet_env
         void'($value$plusargs("VALLEY_MIN=%d", valley_min));
         void'($value$plusargs("VALLEY_MAX=%d", valley_max));
         void'($value$plusargs("KNEE=%d", knee_init_value));
+        if (scenario == "precheck_slope") begin
+          // 4 MHz pulses of 20 to 60 clocks at ADC_LAT 1, mostly in slope mode. Valleys
+          // near the limit must be cut by the pre-check before slope mode could confirm,
+          // and low ones are left to the slope tests.
+          dt_lh = 4;
+          adc_lat = 1;
+          ton_min = 20;
+          ton_max = 60;
+          valley_max = 240;
+          sat_percent = 20;
+        end
         if (scenario == "precheck_light") begin
           // Light load in a DVFS ramp down at 12 V: MIN_ON pulses from a negative
           // off-time current, far below the knee, so no request is due
@@ -2100,6 +2129,8 @@ module tb_satdet_env
     int pre_cuts;
     int pre_early;
     int pre_wrong;
+    int slope_cuts;
+    int slope_cuts_long;
     real rate;
     string reason;
 
@@ -2122,6 +2153,8 @@ module tb_satdet_env
     pre_cuts = 0;
     pre_early = 0;
     pre_wrong = 0;
+    slope_cuts = 0;
+    slope_cuts_long = 0;
     foreach (stats[key]) begin
       cycle_stat_t c;
       c = stats[key];
@@ -2140,6 +2173,10 @@ module tb_satdet_env
         else if (c.pre_delivered == 0) pre_cancels++;
         else if (c.pre_delivered == c.pre_allowed) pre_cuts++;
         else pre_early++;
+        if (c.slope_mode) begin
+          slope_cuts++;
+          if (c.pre_useful >= 3 + persist) slope_cuts_long++;
+        end
       end
       if (c.fire_index >= 0 && !c.fire_slope) peak_requests++;
       if (c.late) late++;
@@ -2226,6 +2263,19 @@ module tb_satdet_env
           reason = $sformatf("only %0d cycles under the error rule with a low sample", pre_sagged);
         else if (ceil_percent != 0 && pre_at_ceiling < 100)
           reason = $sformatf("only %0d cycles under the error rule at the code ceiling", pre_at_ceiling);
+      end
+      "precheck_slope": begin
+        $display("%s: %0d slope-mode cycles due a pre-check cut, %0d left to the slope tests",
+                 test_name, pre_slope_due, pre_slope_held);
+        $display("%s: %0d slope-mode pre-check requests, %0d of them leaving 3 + PERSIST useful strobes",
+                 test_name, slope_cuts, slope_cuts_long);
+        if (pre_wrong != 0) reason = $sformatf("%0d pre-check requests off the rule", pre_wrong);
+        else if (pre_slope_due < 100) reason = "too few slope-mode cycles due a pre-check cut";
+        else if (pre_slope_held < 100) reason = "too few slope-mode cycles left to the slope tests";
+        else if (slope_cuts < 100) reason = "too few slope-mode pre-check requests";
+        else if (slope_cuts_long != 0)
+          reason = $sformatf("%0d slope-mode pre-check requests left enough useful strobes", slope_cuts_long);
+        else if (peak_cycles < 20) reason = "too few peak-mode cycles";
       end
       "precheck_light": begin
         $display("%s: %0d peak-mode pre-checks from a negative sample, %0d requests, %0d peak requests",
