@@ -77,7 +77,9 @@ The baseline is the slope that a healthy inductor should show. It is computed fr
 
 Each slope confirmation also moves the phase's learned knee a step towards the confirming sample, which is what the peak limit and the pre-check use. Learning may only lower the knee to three quarters of the programmed KNEE_INIT, and a confirmation below that floor is taken for noise and ignored. An earlier design let every confirmation move the knee and stopped teaching once early samples reached it. One false confirmation then pulled the knee into the ripple, teaching was left to the cycles with low samples, and further false confirmations followed. Bounding the knee and taking it out of teaching breaks that loop.
 
-At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so peak mode also predicts the peak before the pulse starts. The request is raised in the clock that drops ``hs_on`` after the last clock whose predicted current is still below the limit, and the pulse is cancelled only when the current at the rise already reaches the limit or a single clock would. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
+At short on-times there are not enough useful samples to fit a slope. At each start fg_satdet counts how many samples can still cut the pulse, and below ``3 + PERSIST`` it switches the cycle to peak mode, where every post-blanking sample is compared with the learned knee current. At 4 MHz and 12 V in the on-time can be shorter than the truncation latency itself, so the phase also predicts the peak before the pulse starts. The request is raised in the clock that drops ``hs_on`` after the last clock whose predicted current is still below the limit, and the pulse is cancelled only when the current at the rise already reaches the limit or a single clock would. An earlier version cancelled every pulse whose predicted peak crossed the limit at all. Under a load step that threw away pulses overshooting by a few percent, the loop counted each of them as a full shortfall, and the command fell until UVP tripped.
+
+The same check runs in slope mode, for pulses that reach the limit before their slope tests could confirm a knee. Under overload at 4 MHz a phase that has been cut at its limit starts its next pulse just below the knee, and the current crosses the knee inside the blanking time, where no post-blanking sample can show the bend. Such a pulse can still be long enough for slope mode (at PERIOD 112 a TON of 27 has just ``3 + PERSIST`` useful samples), so without the check it would run its whole on-time into saturation. In a slope-mode cycle the pre-check counts down from the smallest slope-mode on-time instead of the cycle's own, so it requests only while the pulse it leaves would be in peak mode. A cycle whose predicted crossing comes later is left to its slope tests, and the knee keeps learning from them. Both candidate counts are formed beside the mode compare four clocks after the start, so the compare path of the pre-check is unchanged.
 
 The prediction starts from the current at the rise, not from the off-time sample itself. The newest off-time sample was taken at least ADC_LAT + DT_LH + 1 clocks before the rise, and the current keeps falling until the high side turns on, so starting from the sample put the peak high by that fall and cut the pulse early. On the regulation board that is about 6 LSB, one clock of on-time at 12 V in and more at 5 V. We move the sample down by the off-time slope over the clocks from its strobe to the rise. The slope is the reference in Vin codes times 1/L, which fg_satdet works out next to the expected slope on the same pipeline, and the clock count comes from the sample's age on the lane, ADC_LAT and DT_LH. The reference stands for Vout only while the rail is near it. A rail that sags under the peak limit (0.33 V against 0.55 V in the peak-fallback test) falls far more slowly and rises faster, and a prediction from the reference would cut late. So when the newest error sample puts Vout more than PG_WIN below the reference, the cycle takes the sample itself as the current at the rise, and the real fall then covers the sag's error in the rise. That rule only cuts early, but it costs a knee-limited rail most of a clock of on-time per pulse, and a load step into that band could hold the rail below its window until UVP. With ERR_SCALE set, fg_satdet instead works Vout out of the error sample, the reference less the error scaled into reference codes, and uses it for both the rise and the fall. Three stages in front of the slope multipliers form it (a small product, a subtract with a floor at zero and the Vin scaling), so none of the stated latencies moves. A sample at the top of the error code only says that Vout is at least that far down, so it counts as Vout zero, which again can only cut early. We use the raw error sample rather than ``pgood``, whose debounce would keep the pre-check cautious for hundreds of clocks after a dipped rail has come back, and which also falls for a rail above its reference, where the prediction is safe. We also tried predicting such a cycle as if Vout were zero, which can never cut late, but it cut three clocks early and held a dipped rail out of its window. During DT_LH the low side's body diode carries the current and it falls faster, so an optional DIODE setting adds the diode's share. Left at zero it makes the prediction high by a few LSB, which cuts early rather than late. The whole gap is formed in 1/64 LSB with no rounding. The pipeline runs alongside the correction update. In the clock after the start the rise is rounded up and the half LSB taken off the diode term. Two clocks after the start the sample is taken with its clock count and its gap to the limit. In the third the off-time slope is multiplied by the clock count while the scaled gap and the diode term are added, and the rise takes the correction. In the fourth the gap G and the first multiple of the rise are formed, so the first compare, against the rise of one to seven clocks that a request from that clock would leave, is made five clocks after the start and requests in the sixth. Later compares step the rise by R once per clock, so a pulse of J clocks with DT_LH 4 and J of two or less is requested in clock s + 6 as the timing rules ask.
 
