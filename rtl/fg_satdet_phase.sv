@@ -486,8 +486,8 @@ module fg_satdet_phase
   // request leaves one clock less than that. Both differences are formed beside
   // the mode compare, which only selects between them.
   logic [LEAD_W-1:0] ahead;
-  logic [TON_W-1:0] left_ton;
-  logic [TON_W-1:0] left_slope;
+  logic [ TON_W-1:0] left_ton;
+  logic [ TON_W-1:0] left_slope;
 
   assign ahead = lead_q - 1'b1;
   assign left_ton = ton_now - TON_W'(ahead);

@@ -17,7 +17,10 @@ module fg_satdet_phase_checker
   localparam logic [COUNT_W-1:0] COUNT_TOP = '1;
 
   logic [COUNT_W-1:0] since_start;
-  logic [  DT_W-1:0] dt_lh_q;
+  logic [DT_W-1:0] dt_lh_q;
+  logic signed [COUNT_W+1:0] clocks;
+  logic signed [COUNT_W+1:0] dead;
+  logic signed [COUNT_W+1:0] shortest;
   logic signed [COUNT_W+1:0] left_on;
 
   // Clocks since the start and the cycle's DT_LH
@@ -35,10 +38,13 @@ module fg_satdet_phase_checker
 
   // A request from this clock is raised in the next and leaves
   // since_start + 1 - DT_LH clocks of hs_on
-  assign left_on = $signed({2'b00, since_start}) + 1 - $signed({{(COUNT_W + 2 - DT_W) {1'b0}}, dt_lh_q});
+  assign clocks = (COUNT_W + 2)'(since_start);
+  assign dead = (COUNT_W + 2)'(dt_lh_q);
+  assign shortest = (COUNT_W + 2)'(slope_min);
+  assign left_on = clocks + 1 - dead;
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      precheck && slope && since_start != COUNT_TOP |-> left_on < $signed({{(COUNT_W + 2 - MODE_W) {1'b0}}, slope_min}))
+      precheck && slope && since_start != COUNT_TOP |-> left_on < shortest)
   else $error("slope-mode pre-check left %0d clocks, slope mode from %0d", left_on, slope_min);
 
 endmodule
