@@ -479,7 +479,7 @@ Requests and learning
 
 The first confirmation or peak hit of a cycle raises the phase's truncation request in the clock after the sample is on the lane, with the sample's cycle id, so ``hs_on`` falls five clocks after the sample's valid (``TRUNC_LAT`` = 5). Later samples of the cycle raise nothing.
 
-A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee by a load, or 0x1FFF, the reset value of KNEE_INIT, after a reset. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = min(K0, KNEE + floor((x - KNEE) / 2^KNEE_SHIFT))``, taking effect before the phase's next start. The update is made in the clock after the sample is on the lane, which is the clock of its request. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
+A slope confirmation also teaches the knee, unless its sample lies below the knee floor. The floor is ``KNEE_FLOOR = K0 - floor(K0 / 4)``, where K0 is the KNEE_INIT value last loaded into the knee by a load, or 0x1FFF, the reset value of KNEE_INIT, after a reset. With x the confirming sample and ``x >= KNEE_FLOOR``, ``KNEE = KNEE + floor((min(x, K0) - KNEE) / 2^KNEE_SHIFT)``, taking effect before the phase's next start. The update is made in the clock after the sample is on the lane, which is the clock of its request. A confirmation with x below the floor changes nothing. Peak hits teach nothing.
 
 For a positive K0 the knee therefore stays between three quarters of K0 and K0, and one update lowers it by at most ``(KNEE - KNEE_FLOOR) / 2^KNEE_SHIFT`` rounded up. The cap is there because a confirming sample lies past the bend by up to the detection latency, so a knee learned upwards from it would put the peak limit and the pre-check's limit above the inductor's real knee, and a pulse cut there would already be saturating. KNEE_INIT is therefore the rating of the inductor at its coolest, and learning only follows the knee down as the part warms. A false confirmation far down the ramp cannot move it at all. With K0 = 200 the floor is 150, and a confirmation at x = 120 leaves the knee alone. With the reset value 0x1FFF the floor (6144) is above every current, so the knee learns only after software has loaded a KNEE_INIT near the inductor's rating.
 
