@@ -506,25 +506,38 @@ module fg_satdet_phase
     end
   end
 
-  // Learned knee and its floor; a load wins over a learning update
+  // Learned knee, its floor and its ceiling; a load wins over a learning update.
+  // The knee moves towards the confirming sample capped at the loaded value,
+  // because that sample lies past the bend by up to the detection latency. The
+  // cap is chosen beside the two differences, so the update keeps one subtract,
+  // one shift and one add.
   localparam logic signed [CUR_MAX_W-1:0] KNEE_RESET = phase_cfg_reset().knee_init;
   localparam logic signed [CUR_MAX_W-1:0] FLOOR_RESET = KNEE_RESET - (KNEE_RESET >>> 2);
 
+  logic signed [CUR_MAX_W-1:0] ceiling_q;
+  logic signed [CUR_MAX_W:0] to_sample;
+  logic signed [CUR_MAX_W:0] to_ceiling;
   logic signed [CUR_MAX_W:0] knee_step;
   logic signed [CUR_MAX_W-1:0] floor_init;
   logic above_floor;
+  logic above_ceiling;
 
-  assign knee_step   = ((CUR_MAX_W + 1)'(learn_current) - (CUR_MAX_W + 1)'(knee_q)) >>> learn_shift;
-  assign floor_init  = knee_init - (knee_init >>> 2);
-  assign above_floor = CUR_MAX_W'(learn_current) >= floor_q;
+  assign to_sample     = (CUR_MAX_W + 1)'(learn_current) - (CUR_MAX_W + 1)'(knee_q);
+  assign to_ceiling    = (CUR_MAX_W + 1)'(ceiling_q) - (CUR_MAX_W + 1)'(knee_q);
+  assign above_ceiling = CUR_MAX_W'(learn_current) > ceiling_q;
+  assign knee_step     = (above_ceiling ? to_ceiling : to_sample) >>> learn_shift;
+  assign floor_init    = knee_init - (knee_init >>> 2);
+  assign above_floor   = CUR_MAX_W'(learn_current) >= floor_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      knee_q  <= KNEE_RESET;
-      floor_q <= FLOOR_RESET;
+      knee_q    <= KNEE_RESET;
+      floor_q   <= FLOOR_RESET;
+      ceiling_q <= KNEE_RESET;
     end else if (knee_load) begin
-      knee_q  <= knee_init;
-      floor_q <= floor_init;
+      knee_q    <= knee_init;
+      floor_q   <= floor_init;
+      ceiling_q <= knee_init;
     end else if (learn && above_floor) begin
       knee_q <= CUR_MAX_W'((CUR_MAX_W + 1)'(knee_q) + knee_step);
     end

@@ -1,16 +1,19 @@
-// Assertions on one phase's pre-check
+// Assertions on one phase's pre-check and learned knee
 module fg_satdet_phase_checker
   import fg_pkg::*;
 #(
     parameter int MODE_W = 9
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              start,
-    input logic [  DT_W-1:0] dt_lh,
-    input logic              slope,
-    input logic [MODE_W-1:0] slope_min,
-    input logic              precheck
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start,
+    input logic        [     DT_W-1:0] dt_lh,
+    input logic                        slope,
+    input logic        [   MODE_W-1:0] slope_min,
+    input logic                        precheck,
+    input logic signed [CUR_MAX_W-1:0] knee,
+    input logic signed [CUR_MAX_W-1:0] knee_floor,
+    input logic signed [CUR_MAX_W-1:0] knee_ceiling
 );
 
   localparam int COUNT_W = 12;
@@ -47,16 +50,24 @@ module fg_satdet_phase_checker
       precheck && slope && since_start != COUNT_TOP |-> left_on < shortest)
   else $error("slope-mode pre-check left %0d clocks, slope mode from %0d", left_on, slope_min);
 
+  // Learning keeps the knee between its floor and the loaded value
+  assert property (@(posedge clk) disable iff (!rst_n)
+      knee_floor <= knee_ceiling |-> knee <= knee_ceiling && knee >= knee_floor)
+  else $error("knee %0d outside %0d to %0d", knee, knee_floor, knee_ceiling);
+
 endmodule
 
 bind fg_satdet_phase fg_satdet_phase_checker #(
     .MODE_W(MODE_W)
 ) u_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .start    (start),
-    .dt_lh    (active.dt_lh),
-    .slope    (newest_q.slope),
-    .slope_min(slope_min_q),
-    .precheck (precheck)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .start       (start),
+    .dt_lh       (active.dt_lh),
+    .slope       (newest_q.slope),
+    .slope_min   (slope_min_q),
+    .precheck    (precheck),
+    .knee        (knee_q),
+    .knee_floor  (floor_q),
+    .knee_ceiling(ceiling_q)
 );
