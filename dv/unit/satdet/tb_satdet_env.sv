@@ -283,6 +283,7 @@ module tb_satdet_env
   bit w_first[NUM_PHASES];
   int m_knee[NUM_PHASES];
   int m_floor[NUM_PHASES];
+  int m_ceiling[NUM_PHASES];
   int m_corr[NUM_PHASES];
   int m_off[NUM_PHASES];
   int m_off_clock[NUM_PHASES];
@@ -344,6 +345,8 @@ module tb_satdet_env
   int reuse_taught;
   int reuse_drops;
   int knee_low[NUM_PHASES];
+  int knee_high[NUM_PHASES];
+  int capped_learns;
 
   // Expected outputs for the next clock
   bit exp_valid;
@@ -506,6 +509,7 @@ module tb_satdet_env
       w_first[p] = 0;
       m_knee[p] = KNEE_RESET;
       m_floor[p] = knee_floor(m_knee[p]);
+      m_ceiling[p] = KNEE_RESET;
       m_corr[p] = 0;
       m_off[p] = 0;
       m_off_clock[p] = -1000;
@@ -887,9 +891,13 @@ module tb_satdet_env
       if (cfg_bus.knee_load[p]) begin
         m_knee[p]  = sext(int'(cfg_bus.phase[p].knee_init), CUR_MAX_W);
         m_floor[p] = knee_floor(m_knee[p]);
+        m_ceiling[p] = m_knee[p];
       end else if (m_learn_due_flag[p] && m_learn_x_due[p] >= m_floor[p]) begin
+        int aim;
+        aim = m_learn_x_due[p] < m_ceiling[p] ? m_learn_x_due[p] : m_ceiling[p];
+        if (m_learn_x_due[p] > m_ceiling[p]) capped_learns++;
         m_knee[p] = knee_before +
-            int'(floor_shift(longint'(m_learn_x_due[p]) - knee_before, m_learn_shift_due[p]));
+            int'(floor_shift(longint'(aim) - knee_before, m_learn_shift_due[p]));
       end
     end
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -1606,7 +1614,9 @@ module tb_satdet_env
       corr_worst[p] = 0;
       cycles_after[p] = 0;
       knee_low[p] = NEVER;
+      knee_high[p] = -NEVER;
     end
+    capped_learns = 0;
     checked_clocks = 0;
     pre_after_commit = 0;
     capped_decisions = 0;
@@ -1754,6 +1764,7 @@ module tb_satdet_env
         if (distance < 0) distance = -distance;
         if (distance > corr_worst[p]) corr_worst[p] = distance;
         if (m_knee[p] < knee_low[p]) knee_low[p] = m_knee[p];
+        if (m_knee[p] > knee_high[p]) knee_high[p] = m_knee[p];
         if (pwm_bus.start[p]) cycles_after[p]++;
       end
     end
@@ -1992,6 +2003,22 @@ module tb_satdet_env
         learn_from = 40_000;
         run_clocks = 300_000;
         budget = 310_000;
+      end
+      "knee_cap": begin
+        // Knees on both sides of a seed inside the ramps, so that many
+        // confirmations lie above the loaded value and must not lift the knee
+        period = 360;
+        ratio = 'h13;
+        persist = 1;
+        ton_min = 60;
+        ton_max = 240;
+        sat_percent = 40;
+        knee_pos_min = 2;
+        knee_init_value = 600;
+        slope_mismatch = 0.06;
+        learn_from = 2_000;
+        run_clocks = 150_000;
+        budget = 160_000;
       end
       "first_drop": begin
         // Steep cycles whose first post-blanking sample is lost must not teach
@@ -2402,6 +2429,19 @@ module tb_satdet_env
         end
         if (reuse_drops < 20) reason = "too few drop markers before a reused id";
         else if (reuse_taught < 20) reason = "too few cycles with a reused id taught";
+      end
+      "knee_cap": begin
+        $display("%s: %0d confirmations above the loaded knee %0d", test_name, capped_learns,
+                 knee_init_value);
+        for (int p = 0; p < NUM_PHASES; p++) begin
+          $display("%s: phase %0d knee %0d, highest %0d, lowest %0d", test_name, p, m_knee[p],
+                   knee_high[p], knee_low[p]);
+          if (knee_high[p] > knee_init_value)
+            reason = $sformatf("phase %0d knee rose to %0d above %0d", p, knee_high[p],
+                               knee_init_value);
+        end
+        if (reason == "" && capped_learns < 20)
+          reason = $sformatf("only %0d confirmations above the loaded knee", capped_learns);
       end
       "lock_in": begin
         int floor_value;
