@@ -812,6 +812,7 @@ package fg_model_pkg;
     int dec_count[8];
     int knee[8];
     longint knee_floor[8];
+    longint knee_ceiling[8];
     longint corr[8];
     longint last_off_x[8];
     longint vin_first = -1;
@@ -1082,6 +1083,7 @@ package fg_model_pkg;
         dec_count[p] = 0;
         knee[p] = act.knee_init[p];
         knee_floor[p] = knee_floor_of(act.knee_init[p]);
+        knee_ceiling[p] = act.knee_init[p];
         corr[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
@@ -1840,8 +1842,10 @@ package fg_model_pkg;
         c.trig_lane_clock = it.lane_clock;
         c.trig_x = it.x;
         push_request(p, it.cyc, now + 1);
+        // The knee moves towards the sample, capped at the loaded KNEE_INIT
         if (confirm && it.x >= knee_floor[p])
-          knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+          knee[p] = knee[p] + int'(floor_div((it.x < knee_ceiling[p] ? it.x : knee_ceiling[p]) - knee[p],
+                                             1 << c.knee_shift));
       end
     endfunction
 
@@ -3481,6 +3485,7 @@ package fg_model_pkg;
           if (knee_load[p]) begin
             knee[p] = act.knee_init[p];
             knee_floor[p] = knee_floor_of(act.knee_init[p]);
+            knee_ceiling[p] = act.knee_init[p];
           end
         knee_load_at = -1;
       end
