@@ -976,7 +976,7 @@ PREP_CLOCKS     32      commit copy, to earliest activation
 VLOOP_LAT       6       accepted error valid, to the duty command
 BAL_LAT         13      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
-PRECHECK_LAT    6       start, to the peak-mode pre-check request
+PRECHECK_LAT    6       start, to the pre-check request
 ERR_RULE_LAT    7       error valid at the ports, to the pre-check's R_p and F_p
 PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history
 ==============  ======  ================================================================
