@@ -756,6 +756,10 @@ package fg_model_pkg;
     int shed_next;
     bit idle_load;
     int idle_mask;
+    longint idle_last_clock;
+    int idle_last_mask;
+    longint idle_mask_clock;
+    longint frame_run_clock;
 
     // PWM
     fg_cycle cur[8];
@@ -812,6 +816,7 @@ package fg_model_pkg;
     int dec_count[8];
     int knee[8];
     longint knee_floor[8];
+    bit knee_taught[8];
     longint corr[8];
     longint last_off_x[8];
     longint vin_first = -1;
@@ -1028,6 +1033,10 @@ package fg_model_pkg;
       shed_next = 0;
       idle_load = 0;
       idle_mask = mask;
+      idle_last_clock = -1;
+      idle_last_mask = mask;
+      idle_mask_clock = -1;
+      frame_run_clock = -1;
       compute_offsets();
       cycle_serial = 0;
       knee_load_at = -1;
@@ -1082,6 +1091,7 @@ package fg_model_pkg;
         dec_count[p] = 0;
         knee[p] = act.knee_init[p];
         knee_floor[p] = knee_floor_of(act.knee_init[p]);
+        knee_taught[p] = 0;
         corr[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
@@ -1394,6 +1404,12 @@ package fg_model_pkg;
             value = 32'(corr[p]) & 32'hFFFF;
             return 1;
           end
+
+          // A taught knee may land at any clock up to the phase's next start
+          PH_KNEE: begin
+            value[13:0] = 14'(knee[p]);
+            return !knee_taught[p];
+          end
           PH_COUNT: begin
             value = (count_drop[p] << 16) | count_trunc[p];
             return 1;
@@ -1458,7 +1474,10 @@ package fg_model_pkg;
       if (prog.is_setting(a)) begin
         w = prog.get(a);
         w = (w & ~bytes) | (s.pwdata & bytes);
-        if (current_field(a)) w[13:0] = 14'(sext(w, cur_w));
+
+        // A current field is cut to CUR_W bits only when byte 0 or 1 was
+        // written, so a reset value of 0x1FFF survives a high-byte write
+        if (current_field(a) && s.pstrb[1:0] != 0) w[13:0] = 14'(sext(w, cur_w));
         prog.word[a] = w & prog.field_mask(a);
         if (a >= ADDR_PHASE_BASE && (a - ADDR_PHASE_BASE) % PHASE_STRIDE == PH_KNEE_INIT)
           knee_mark[(a-ADDR_PHASE_BASE)/PHASE_STRIDE] = 1;
@@ -1492,7 +1511,8 @@ package fg_model_pkg;
 
     function bit current_field(int a);
       if (a >= ADDR_PHASE_BASE) return (a - ADDR_PHASE_BASE) % PHASE_STRIDE == PH_KNEE_INIT;
-      return a == ADDR_KNEE_MARGIN || a == ADDR_ADD_TH || a == ADDR_DROP_TH || a == ADDR_OCP;
+      return a == ADDR_KNEE_MARGIN || a == ADDR_ADD_TH || a == ADDR_DROP_TH || a == ADDR_OCP ||
+          a == ADDR_DISCHARGE;
     endfunction
 
     function void commit_copy();
@@ -1840,8 +1860,10 @@ package fg_model_pkg;
         c.trig_lane_clock = it.lane_clock;
         c.trig_x = it.x;
         push_request(p, it.cyc, now + 1);
-        if (confirm && it.x >= knee_floor[p])
+        if (confirm && it.x >= knee_floor[p]) begin
           knee[p] = knee[p] + int'(floor_div(it.x - knee[p], 1 << c.knee_shift));
+          knee_taught[p] = 1;
+        end
       end
     endfunction
 
@@ -1991,11 +2013,23 @@ package fg_model_pkg;
           if (count_trunc[p] != 16'hFFFF) count_trunc[p]++;
         end
         if (c.truncated) bal_trunc[p] = 1;
+
+        // A shed phase, or one whose shed waits for its wrap edge, counts nothing
         if (!running()) shed_run[p] = 0;
-        else if (c.truncated) shed_run[p]++;
-        else shed_run[p] = 0;
-        if (act.shed_count != 0 && shed_run[p] >= act.shed_count) shed_flag[p] = 1;
+        else if (!shed_bits[p] && !(mask_pending && shed_next[p]))
+          shed_run[p] = c.truncated ? shed_run[p] + 1 : 0;
       end
+    endfunction
+
+    // Shed marks of this clock, from the runs and the SHED_COUNT of the clock.
+    // A mark holds until a frame takes it or the sequencer stops.
+    function void mark_step();
+      if (act.shed_count == 0) return;
+      for (int p = 0; p < num_phases; p++)
+        if (shed_run[p] >= act.shed_count && !shed_flag[p]) begin
+          note($sformatf("phase %0d marked for shedding, run %0d", p, shed_run[p]));
+          shed_flag[p] = 1;
+        end
     endfunction
 
     function bit cycle_done(int p);
@@ -2162,6 +2196,7 @@ package fg_model_pkg;
       c.armed = vin_first >= 0 && vin_first <= now - EXP_SLOPE_LAT;
       c.knee = knee[p];
       c.knee_limit = knee[p] - act.knee_margin;
+      knee_taught[p] = 0;
       c.ratio = act.ratio;
       c.curv_min = act.curv_min;
       c.persist = act.persist;
@@ -3280,8 +3315,10 @@ package fg_model_pkg;
           shed_flag[p] = 0;
         end
 
-      // Resolution on the mask that the wrap edge leaves in place
-      base = (mask_pending ? mask_next : mask) & ~shed_set;
+      // Resolution on the mask that the wrap edge leaves in place, less the
+      // phases that PHASE_EN no longer enables
+      if (frame_running) frame_run_clock = now;
+      base = (mask_pending ? mask_next : mask) & act.phase_en & ~shed_set;
       if (act.auto_phase && frame_running) begin
         dwell = act.dwell == 0 ? 1 : act.dwell;
 
@@ -3340,9 +3377,9 @@ package fg_model_pkg;
       end
     endfunction
 
-    // Wrap edge: activation, and the mask of the previous frame. While the
-    // sequencer does not run, the mask is reloaded from PHASE_EN and SHED as
-    // they were a few clocks before the wrap.
+    // Wrap edge: activation, and the mask of the previous frame, or PHASE_EN
+    // and not SHED of a later stopped clock up to W - 4. An empty set leaves
+    // the mask as it is.
     function void wrap_edge();
       bit activate;
       bit may_change;
@@ -3351,6 +3388,10 @@ package fg_model_pkg;
       activate = commit_busy && (now - copy_clock >= PREP_CLOCKS);
       may_change = activate || !commit_busy;
       mask_before = mask;
+
+      // The stopped value wins when it is newer than the last frame evaluated
+      // while the sequencer ran
+      idle_load = idle_mask_clock >= 0 && idle_mask_clock > frame_run_clock;
       period_before = act.period;
       if (activate) begin
         note($sformatf(
@@ -3388,7 +3429,7 @@ package fg_model_pkg;
         end
         mask_pending = 0;
         shed_next = 0;
-        set_mask(idle_mask);
+        if (idle_mask != 0) set_mask(idle_mask);
       end else if (mask_pending && (activate || !commit_busy)) begin
         shed_bits |= shed_next;
         if (shed_next != 0) status |= (1 << ST_SHED);
@@ -3443,10 +3484,17 @@ package fg_model_pkg;
       en_before = ctrl_en;
       run_clock = running();
       if (bal_dump != 0) dump_frame_clock();
+      mark_step();
       if (wrap) frame_snapshot();
+
+      // PHASE_EN and not SHED of the newest stopped clock up to W - 4
+      if (!running()) begin
+        idle_last_clock = now;
+        idle_last_mask  = act.phase_en & ~shed_bits & ((1 << num_phases) - 1);
+      end
       if (master == act.period - 1 - mask_load_lead) begin
-        idle_load = !running();
-        idle_mask = act.phase_en & ~shed_bits & ((1 << num_phases) - 1);
+        idle_mask_clock = idle_last_clock;
+        idle_mask = idle_last_mask;
       end
       apb_effect(s);
       pwm_events();
@@ -3481,6 +3529,7 @@ package fg_model_pkg;
           if (knee_load[p]) begin
             knee[p] = act.knee_init[p];
             knee_floor[p] = knee_floor_of(act.knee_init[p]);
+            knee_taught[p] = 0;
           end
         knee_load_at = -1;
       end
@@ -3853,7 +3902,8 @@ package fg_model_pkg;
       $display(
           "  compared every clock: hs_on, ls_on, isense_strobe, vref_code, pgood, pready, pslverr, prdata");
       $display(
-          "  not compared: irq, and the reads of STATUS, FAULT_LOG, LOG_STATUS, KNEE, STATE[29]");
+          "  not compared: irq, the reads of STATUS, FAULT_LOG, LOG_STATUS, STATE[29], and of KNEE between a");
+      $display("  learning update and the phase's next start");
       $display(
           "  not modelled: the fault log, and the timing of STATUS bits other than the counters' events");
       $display("  latencies as modelled: PHASE_AVG_LAT %0d, pre-check sample by start+%0d,",
