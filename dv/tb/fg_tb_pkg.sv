@@ -1451,6 +1451,9 @@ package fg_tb_pkg;
     int sample_width;
     int window;
     longint budget_clocks = 100000;
+
+    // Registers that program_settings leaves alone ("KNEE_INIT" for every phase)
+    string unwritten[$];
     bit failed;
     string reason;
     bit done;
@@ -1687,12 +1690,13 @@ package fg_tb_pkg;
           "HICCUP",
           "PGOOD"
       };
-      foreach (names[k]) regs.write(names[k], cfg.word(names[k]));
+      foreach (names[k]) if (!left_alone(names[k])) regs.write(names[k], cfg.word(names[k]));
       if (cfg.bal_ki != 0) regs.write("BAL_KI", cfg.word("BAL_KI"));
       // Written only when changed, so the other tests keep their APB timing
       if (cfg.slope_margin != 'h18 || cfg.fit != 0) regs.write("SAT_MARGIN", cfg.word("SAT_MARGIN"));
       if (cfg.diode != 0 || cfg.err_scale != 0) regs.write_addr(ADDR_PRECHECK, cfg.word("PRECHECK"));
-      if (cfg.neg_limit != 0) regs.write_addr(ADDR_DISCHARGE, cfg.word("DISCHARGE"));
+      if (cfg.neg_limit != 0 && !left_alone("DISCHARGE"))
+        regs.write_addr(ADDR_DISCHARGE, cfg.word("DISCHARGE"));
       for (int k = 0; k < 6; k++) begin
         regs.write_addr(ADDR_COEF_A + 12'(4 * k), 32'(cfg.coef_a[k]) & 32'h00FF_FFFF);
         regs.write_addr(ADDR_COEF_B + 12'(4 * k), 32'(cfg.coef_b[k]) & 32'h00FF_FFFF);
@@ -1701,9 +1705,15 @@ package fg_tb_pkg;
         regs.write_phase(p, PH_GAIN, 32'(cfg.gain[p]));
         regs.write_phase(p, PH_OFFSET, 32'(cfg.offset[p]) & 32'h1FFF);
         regs.write_phase(p, PH_INV_L, 32'(cfg.inv_l[p]));
-        regs.write_phase(p, PH_KNEE_INIT, 32'(cfg.knee_init[p]) & 32'h3FFF);
+        if (!left_alone("KNEE_INIT"))
+          regs.write_phase(p, PH_KNEE_INIT, 32'(cfg.knee_init[p]) & 32'h3FFF);
       end
     endtask
+
+    function bit left_alone(string name);
+      foreach (unwritten[k]) if (unwritten[k] == name) return 1;
+      return 0;
+    endfunction
 
     // Program, commit and keep the monitors in step with the new timing
     task apply_settings();
