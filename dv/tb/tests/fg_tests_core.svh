@@ -1701,6 +1701,341 @@
     endtask
   endclass
 
+  // A commit in FAULT_WAIT that lowers HICCUP_TIME below the clocks already
+  // waited. The wait must end in the first clock of the new value, that is on
+  // the edge after the activating wrap, and the converter must start again.
+  class fg_test_hiccup_lowered extends fg_test_base;
+    function new(string name = "hiccup_lowered");
+      super.new(name);
+      budget_clocks = 200000;
+    endfunction
+
+    task overvoltage();
+      env.eadc.force_code  = -200;
+      env.eadc.force_count = cfg.vdeb;
+      while (env.eadc.force_count > 0) wait_clocks(1);
+    endtask
+
+    task body();
+      bit ok, reached;
+      bit [31:0] raw;
+      int seen[$];
+      int state;
+      longint fault_seen, commit_clock, last_busy, first_idle, first_out, late_read;
+      longint stop;
+
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      cfg.vdeb = 2;
+      cfg.hiccup_time = 4;
+      cfg.retry_max = 3;
+      env.plant.iload = 6.0;
+      reset_dut();
+      apply_settings();
+      start_up(0.75, 0.7, 80000, ok);
+      if (!ok) return;
+      wait_clocks(4000);
+
+      // Fault a few dozen clocks into a frame, so that a commit written 600
+      // clocks into the wait activates well before its 1,024 clocks are up
+      while (vif.hs_on[0] !== 1'b0) wait_clocks(1);
+      while (vif.hs_on[0] !== 1'b1) wait_clocks(1);
+      overvoltage();
+      stop = env.clock + 200;
+      do read_state(state, raw); while (state != SEQ_FAULT_WAIT && env.clock < stop);
+      check(state == SEQ_FAULT_WAIT, $sformatf("no FAULT_WAIT after the overvoltage, STATE 0x%08h",
+                                               raw));
+      if (state != SEQ_FAULT_WAIT) return;
+      fault_seen = apb.access_clock;
+
+      // HICCUP_TIME 1 and COMMIT 600 clocks into the wait
+      wait_until_clock(fault_seen + 594);
+      regs.write("HICCUP", 32'h0003_0001);
+      regs.write("COMMIT", 1);
+      commit_clock = apb.access_clock;
+
+      // STATE read back to back: the commit bit falls in the clock after the
+      // activating wrap w, which is the last clock of FAULT_WAIT
+      last_busy  = -1;
+      late_read  = -1;
+      first_idle = -1;
+      first_out  = -1;
+      stop = fault_seen + 1024 + 40;
+      while (env.clock < stop && first_out < 0) begin
+        read_state(state, raw);
+        if (raw[31]) last_busy = apb.access_clock;
+        else if (first_idle < 0) first_idle = apb.access_clock;
+        if (state != SEQ_FAULT_WAIT) first_out = apb.access_clock;
+        else if (first_idle >= 0 && apb.access_clock > first_idle && late_read < 0)
+          late_read = apb.access_clock;
+      end
+      check(late_read < 0, $sformatf(
+            "FAULT_WAIT still read at clock %0d, after the commit cleared by clock %0d", late_read,
+            first_idle));
+      note($sformatf(
+           "fault seen at %0d, COMMIT at %0d, commit in flight last read at %0d, clear at %0d, wait left by %0d",
+           fault_seen, commit_clock, last_busy, first_idle, first_out));
+      check(first_out >= 0, $sformatf("FAULT_WAIT not left by clock %0d, 1,024 clocks after the fault",
+                                      stop));
+      if (first_out < 0) return;
+      check(first_idle >= 0 && first_idle - 1 >= commit_clock + 32,
+            "activation not seen at least 32 clocks after the commit");
+      check(first_out < fault_seen + 1024 - 8, $sformatf(
+            "wait left at %0d, the case needs the activation before the old wait's end", first_out));
+      check(first_out >= last_busy + 2, $sformatf(
+            "state %0d read at %0d, before the first clock of the new HICCUP_TIME", state, first_out));
+      check(state == SEQ_PREBIAS, $sformatf("state %0d after FAULT_WAIT, expected PREBIAS", state));
+      check(raw[27:24] == 1, $sformatf("STATE retries %0d after one fault", raw[27:24]));
+
+      // The converter restarts and regulates
+      wait_state(SEQ_RUN, 100000, seen, reached);
+      check(reached, $sformatf("no RUN after the wait, states %s", state_list(seen)));
+      if (!reached) return;
+      wait_clocks(20000);
+      check_regulation(0.75, 0.010, 10000, "after the restart");
+      read_status(raw);
+      check(raw[ST_OVP] && !raw[ST_UVP] && !raw[ST_OCP] && !raw[ST_SAT_FAULT],
+            $sformatf("STATUS 0x%04h, expected the one OVP", raw[15:0]));
+    endtask
+  endclass
+
+  // A reset of exactly one clock edge while the rail switches with a loaded
+  // knee. A read of KNEE takes its access phase in the first clock after the
+  // reset. Every register must then read its reset value, and with no
+  // KNEE_INIT written since, a run that confirms knees must leave KNEE at
+  // 0x1FFF, because its floor is 0x1800 again.
+  class fg_test_reset_one_clock extends fg_test_base;
+    real isat = 8.0;
+
+    function new(string name = "reset_one_clock");
+      super.new(name);
+      budget_clocks = 150000;
+    endfunction
+
+    // Reset values of the register tables, as address, value and compared bits
+    function void reset_table(ref bit [11:0] addr[$], ref bit [31:0] value[$],
+                              ref bit [31:0] used[$]);
+      bit [11:0] a[$];
+      bit [31:0] v[$];
+      bit [31:0] m[$];
+      bit [7:0] built = 8'((1 << num_phases) - 1);
+      a = '{12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020,
+            12'h024};
+      v = '{{8'h01, 4'h0, 4'(window), 4'(sample_width), 4'(num_phases), 8'h46}, 0, 0, 0, 0,
+            {16'h0000, built, 8'h00}, 0, 0, 0, 0};
+      m = '{32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+            32'hBFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+
+      // Shadowed settings
+      a = {a, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058, 12'h05C, 12'h060,
+           12'h064, 12'h068, 12'h06C, 12'h070, 12'h074, 12'h078, 12'h07C, 12'h080, 12'h084,
+           12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C, 12'h0B8, 12'h0BC, 12'h0D8};
+      v = {v, 32'd450, 32'h0808, 32'h0804, 32'd1500, 32'h040C, {19'h0, 1'b0, 1'b0, 4'd1, built},
+           32'h0322_0418, 0, 32'h0100, 32'h0400, 32'h0003_4000, 0, 32'hE000, 32'h1FFF, 0,
+           32'h0100_0400, 32'h0008, 0, 32'h0040_0040, 32'h0004_4040, 32'h0004_1FFF,
+           32'h0003_0400, 32'h1010, 32'h0018, 0, 0, 0};
+      repeat (27) m.push_back(32'hFFFF_FFFF);
+      for (int k = 0; k < 6; k++) begin
+        a.push_back(12'h0C0 + 12'(4 * k));
+        a.push_back(12'h0E0 + 12'(4 * k));
+        v.push_back(0);
+        v.push_back(0);
+        m.push_back(32'hFFFF_FFFF);
+        m.push_back(32'hFFFF_FFFF);
+      end
+
+      // Counters
+      for (int k = 0; k < 6; k++) begin
+        a.push_back(12'h0A0 + 12'(4 * k));
+        v.push_back(0);
+        m.push_back(32'hFFFF_FFFF);
+      end
+
+      // Per-phase blocks: GAIN, OFFSET, INV_L, KNEE_INIT, KNEE, BASE, AVG_TRIM, COUNT
+      for (int p = 0; p < num_phases; p++) begin
+        bit [31:0] phase_values[8] = '{32'h0800, 0, 0, 32'h1FFF, 32'h1FFF, 0, 0, 0};
+        for (int k = 0; k < 8; k++) begin
+          a.push_back(12'h100 + 12'(32 * p + 4 * k));
+          v.push_back(phase_values[k]);
+          m.push_back(32'hFFFF_FFFF);
+        end
+      end
+      addr = a;
+      value = v;
+      used = m;
+    endfunction
+
+    // rst_n low for one clock edge with random bus and input traffic, and the
+    // setup phase of a KNEE read in that clock, so its access phase is the
+    // first clock after the reset
+    task one_clock_reset(int phase, output bit [31:0] knee);
+      @(negedge vif.clk);
+      vif.rst_n = 0;
+      env.reset_noise = 1;
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = 0;
+      vif.paddr = 12'h110 + 12'(32 * phase);
+      vif.pwdata = $urandom;
+      vif.pstrb = 4'h0;
+      @(negedge vif.clk);
+      vif.rst_n = 1;
+      env.reset_noise = 0;
+      vif.penable = 1;
+      #100;
+      check(vif.hs_on === '0 && vif.ls_on === '0 && vif.isense_strobe === '0 &&
+            vif.vref_code === '0 && vif.irq === 1'b0 && vif.pgood === 1'b0, $sformatf(
+            "outputs in the first clock after the reset: hs %b ls %b strobe %b vref %0d irq %b pgood %b",
+            vif.hs_on, vif.ls_on, vif.isense_strobe, vif.vref_code, vif.irq, vif.pgood));
+      check(vif.pready === 1'b1 && vif.pslverr === 1'b0, $sformatf(
+            "KNEE read in the first clock after the reset: pready %b pslverr %b", vif.pready,
+            vif.pslverr));
+      knee = vif.prdata;
+      @(negedge vif.clk);
+      apb.idle();
+    endtask
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      bit [11:0] addr[$];
+      bit [31:0] value[$];
+      bit [31:0] used[$];
+      int knee_code;
+      int cuts;
+      int phase;
+
+      // A rail pinned at MAX_ON whose inductors saturate, with the knee loaded
+      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      knee_code = current_code(isat + 4.0, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+      end
+      cfg.auto_phase = 0;
+      env.plant.gload = real'(num_phases) * 7.0 / 0.85;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(3000 + $urandom_range(449, 0));
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_KNEE, raw);
+        check(raw[13:0] != 14'h1FFF, $sformatf("phase %0d: KNEE 0x%04h before the reset, no load seen",
+                                               p, raw[13:0]));
+      end
+
+      // One reset edge while switching
+      phase = $urandom_range(num_phases - 1, 0);
+      wait_clocks($urandom_range(449, 0));
+      one_clock_reset(phase, raw);
+      check(raw == 32'h1FFF, $sformatf(
+            "phase %0d: KNEE 0x%08h in the first clock after a one-clock reset, expected 0x1FFF",
+            phase, raw));
+
+      // Every register at its reset value
+      reset_table(addr, value, used);
+      foreach (addr[k]) begin
+        regs.read_addr(addr[k], raw);
+        check((raw & used[k]) == value[k], $sformatf(
+              "0x%03h reads 0x%08h after the one-clock reset, expected 0x%08h", addr[k], raw,
+              value[k]));
+      end
+
+      // Knees confirmed with no KNEE_INIT written stay at 0x1FFF
+      unwritten.push_back("KNEE_INIT");
+      apply_settings();
+      start_up(1.1, env.plant.vout, 60000, ok);
+      if (!ok) return;
+      wait_clocks(20 * 450);
+      cuts = 0;
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_COUNT, raw);
+        cuts += raw[15:0];
+        regs.read_phase(p, PH_KNEE, raw);
+        check(raw == 32'h1FFF, $sformatf("phase %0d: KNEE 0x%08h after cuts, expected 0x1FFF", p, raw
+              ));
+      end
+      note($sformatf("%0d cycles cut after the reset", cuts));
+      check(cuts > 0, "no cycle cut after the reset, so the knee floor was not exercised");
+    endtask
+  endclass
+
+  // Writes that strobe only byte 2 or 3 of every register with a current
+  // field, from reset. The fields keep their reset values, the converter then
+  // starts on them, and neither OCP nor a cut comes from a field read as -1.
+  class fg_test_strobe_current_fields extends fg_test_base;
+    function new(string name = "strobe_current_fields");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task body();
+      bit ok, err;
+      bit [31:0] raw;
+      bit [11:0] addr[$];
+      bit [31:0] expect_value[$];
+      bit [31:0] writable[$];
+      bit [3:0] strobes[2] = '{4'h4, 4'h8};
+
+      rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
+      env.plant.iload = 6.0;
+      reset_dut();
+
+      // OCP, ADD_TH, DROP_TH, KNEE_MARGIN, DISCHARGE and every KNEE_INIT
+      addr = '{12'h090, 12'h074, 12'h078, 12'h05C, 12'h0B8};
+      expect_value = '{32'h0004_1FFF, 32'h1FFF, 0, 0, 0};
+      writable = '{32'h000F_3FFF, 32'h3FFF, 32'h3FFF, 32'h3FFF, 32'h3FFF};
+      for (int p = 0; p < num_phases; p++) begin
+        addr.push_back(12'h10C + 12'(32 * p));
+        expect_value.push_back(32'h1FFF);
+        writable.push_back(32'h3FFF);
+      end
+      foreach (addr[k]) begin
+        foreach (strobes[j]) begin
+          bit [31:0] data;
+          bit [31:0] bytes;
+          data = (addr[k] == 12'h090 && strobes[j] == 4'h4) ? 32'h0002_0000 : 32'hFFFF_FFFF;
+          for (int b = 0; b < 4; b++) bytes[8*b+:8] = strobes[j][b] ? 8'hFF : 8'h00;
+          expect_value[k] = ((expect_value[k] & ~bytes) | (data & bytes & ~32'h3FFF)) & writable[k];
+          apb.transfer(1, addr[k], data, strobes[j], raw, err);
+          check(!err, $sformatf("write to 0x%03h with pstrb %b answered pslverr", addr[k], strobes[j]
+                ));
+          regs.read_addr(addr[k], raw);
+          check(raw == expect_value[k], $sformatf(
+                "0x%03h reads 0x%08h after a write of 0x%08h with pstrb %b, expected 0x%08h",
+                addr[k], raw, data, strobes[j], expect_value[k]));
+        end
+      end
+
+      // Start on those fields, OCP_DEB 2 from the strobed write
+      cfg.ocp_limit = 'h1FFF;
+      cfg.ocp_deb = 2;
+      cfg.add_th = 'h1FFF;
+      cfg.drop_th = 0;
+      cfg.knee_margin = 0;
+      cfg.neg_limit = 0;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = 'h1FFF;
+      unwritten = '{"OCP", "ADD_TH", "DROP_TH", "KNEE_MARGIN", "DISCHARGE", "KNEE_INIT"};
+      apply_settings();
+      start_up(0.75, 0.7, 80000, ok);
+      if (!ok) return;
+      wait_clocks(15000);
+      check_regulation(0.75, 0.010, 10000, "on the strobed fields");
+      check_no_faults("end of run");
+      foreach (addr[k]) begin
+        regs.read_addr(addr[k], raw);
+        check(raw == expect_value[k], $sformatf("0x%03h reads 0x%08h at the end, expected 0x%08h",
+                                                addr[k], raw, expect_value[k]));
+      end
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_KNEE, raw);
+        check(raw == 32'h1FFF, $sformatf("phase %0d: KNEE 0x%08h, expected 0x1FFF", p, raw));
+        regs.read_phase(p, PH_COUNT, raw);
+        check(raw[15:0] == 0, $sformatf("phase %0d: %0d cycles cut", p, raw[15:0]));
+      end
+    endtask
+  endclass
+
   function automatic fg_test_base create_core_test(string name);
     case (name)
       "regulate": begin
@@ -1795,6 +2130,18 @@
       end
       "ovp_discharge": begin
         fg_test_ovp_discharge t = new();
+        return t;
+      end
+      "hiccup_lowered": begin
+        fg_test_hiccup_lowered t = new();
+        return t;
+      end
+      "reset_one_clock": begin
+        fg_test_reset_one_clock t = new();
+        return t;
+      end
+      "strobe_current_fields": begin
+        fg_test_strobe_current_fields t = new();
         return t;
       end
       default: return null;
