@@ -844,6 +844,220 @@
     endtask
   endclass
 
+  // A commit that leaves no enabled phase unshed takes a saturation fault and
+  // keeps the mask. PHASE_EN is fixed during FAULT_WAIT and activates at the
+  // first wrap after the restart, in RUN. That frame must resolve the phase
+  // still in the mask, and the rail must run on it with no second fault.
+  class fg_test_empty_set_restart extends fg_test_base;
+    real vref = 0.3;
+
+    function new(string name = "empty_set_restart");
+      super.new(name);
+      budget_clocks = 120000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int state;
+      int seen[$];
+      bit [7:0] all = 8'((1 << num_phases) - 1);
+      bit [7:0] others = all & ~8'h01;
+      int sat_entries;
+      longint stop;
+      bit busy_in_run;
+
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+
+      // Phases 1 and up cut at 10 codes by the peak test alone, phase 0 never
+      rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
+      cfg.auto_phase = 1;
+      cfg.add_th = 'h1FFF;
+      cfg.drop_th = (-(1 << (sample_width + 1))) & 'h3FFF;
+      cfg.nl_en = 0;
+      cfg.shed_count = 1;
+      cfg.peak_backstop = 1;
+      cfg.hiccup_time = 1;
+      cfg.retry_max = 1;
+      cfg.pre_track = 0;
+      cfg.uvp_th = 255;
+      cfg.ovp_th = 255;
+      cfg.vdeb = 8;
+      cfg.knee_init[0] = cur_max(sample_width);
+      for (int p = 1; p < num_phases; p++) cfg.knee_init[p] = 10;
+      env.vadc.enabled = 0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.0, 60000, ok);
+      if (!ok) return;
+      stop = env.clock + 10 * 1500;
+      do begin
+        regs.read("STATE", raw);
+        wait_clocks(100);
+      end while ((raw[15:8] != 8'h01 || raw[23:16] != others) && env.clock < stop);
+      check(raw[15:8] == 8'h01 && raw[23:16] == others, $sformatf(
+            "STATE 0x%08h, expected phase 0 alone with the others shed", raw));
+      regs.write("STATUS", 32'hFFFF);
+      do regs.read("FAULT_LOG", raw); while (raw != 0);
+
+      // KNEE_INIT high everywhere and PHASE_EN without phase 0: the set is empty
+      cfg.ss_interval = 1;
+      cfg.phase_en = others;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = cur_max(sample_width);
+      program_settings();
+      regs.write("COMMIT", 1);
+      stop = env.clock + 2 * 1500 + 200;
+      do read_state(state, raw); while (state != SEQ_FAULT_WAIT && env.clock < stop);
+      check(state == SEQ_FAULT_WAIT, $sformatf("STATE 0x%08h, expected FAULT_WAIT", raw));
+      if (state != SEQ_FAULT_WAIT) return;
+      check(raw[15:8] == 8'h01 && raw[23:16] == others && raw[27:24] == 1, $sformatf(
+            "STATE 0x%08h in FAULT_WAIT, expected mask 0x01, the others shed and one retry", raw));
+      read_status(raw);
+      check(raw[ST_SAT_FAULT], $sformatf("STATUS 0x%04h without SAT_FAULT", raw[15:0]));
+
+      // PHASE_EN fixed while waiting
+      cfg.phase_en = all;
+      regs.write("PHASE_CFG", cfg.word("PHASE_CFG"));
+      regs.write("COMMIT", 1);
+      regs.write("STATUS", 32'hFFFF);
+      read_state(state, raw);
+      check(state == SEQ_FAULT_WAIT, $sformatf("commit written in state %0d, not FAULT_WAIT", state));
+
+      // The restart reaches RUN before the activation
+      busy_in_run = 0;
+      stop = env.clock + 1500;
+      do begin
+        read_state(state, raw);
+        if (state == SEQ_RUN && raw[31]) busy_in_run = 1;
+      end while (raw[31] && env.clock < stop);
+      check(!raw[31], "commit still in flight one period after the fault");
+      check(busy_in_run, "the case needs RUN before the activation, and RUN was not seen first");
+
+      // Four frames on phase 0, and no second fault
+      wait_clocks(4 * 1500);
+      read_state(state, raw);
+      check(state == SEQ_RUN && raw[15:8] == 8'h01 && raw[23:16] == others && raw[27:24] == 1,
+            $sformatf("STATE 0x%08h, expected RUN on phase 0 after one retry", raw));
+      read_status(raw);
+      check(!raw[ST_SAT_FAULT] && !raw[ST_OVP] && !raw[ST_UVP] && !raw[ST_OCP], $sformatf(
+            "STATUS 0x%04h after the restart", raw[15:0]));
+      sat_entries = 0;
+      do begin
+        regs.read("FAULT_LOG", raw);
+        if (raw != 0) sat_entries++;
+      end while (raw != 0);
+      check(sat_entries == 0, $sformatf("%0d log entries after the restart", sat_entries));
+      check(env.mon.track[0].last_hs_high > env.clock - 2 * 1500, "phase 0 not switching");
+      for (int p = 1; p < num_phases; p++)
+        check(env.mon.track[p].last_hs_high < env.clock - 4 * 1500, $sformatf(
+              "shed phase %0d switched after the restart", p));
+      check_regulation(vref, 0.020, 4500, "on phase 0");
+    endtask
+  endclass
+
+  // A truncated report just after a wrap and a clean report of the same
+  // phase before the next one. The mark of the first report must hold, so
+  // the frame at the next wrap takes it and the shed lands on the wrap edge
+  // after that. Phase 5 starts 375 clocks into each frame, and at MAX_ON 90
+  // its pulse runs past the wrap. A commit of MAX_ON 40 and SHED_COUNT 1
+  // activates at wrap W, full-scale samples cut the pulse in flight after W,
+  // and the next pulse, at MAX_ON 40, ends clean before W + 450.
+  class fg_test_shed_mark_held extends fg_test_base;
+    function new(string name = "shed_mark_held");
+      super.new(name);
+      budget_clocks = 80000;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int target;
+      longint rise, wrap, activation, stop;
+      longint last_rise;
+      bit shed_logged;
+
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+      target = num_phases - 1;
+      max_hold_rail(5.0, 1.2, 450, 90, 470e-9);
+      cfg.auto_phase = 0;
+      cfg.peak_backstop = 1;
+      cfg.knee_margin = 0;
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = 100;
+      env.vadc.enabled = 0;
+      env.plant.gload = 1.0;
+      reset_dut();
+      apply_settings();
+      start_up(1.2, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(4000);
+
+      // No cut in the last frames before the commit
+      for (int p = 0; p < num_phases; p++) regs.write_phase(p, PH_COUNT, 32'hFFFF);
+      wait_clocks(3 * 450);
+      for (int p = 0; p < num_phases; p++) begin
+        regs.read_phase(p, PH_COUNT, raw);
+        check(raw[15:0] == 0, $sformatf("phase %0d: %0d cycles cut before the commit", p, raw[15:0]));
+      end
+
+      // Wrap grid from phase 0, whose offset is zero: hs_on rises DT_LH + 2
+      // clocks after the wrap clock
+      cfg.max_on = 40;
+      cfg.shed_count = 1;
+      regs.write("MAX_ON", cfg.word("MAX_ON"));
+      regs.write("PHASE_TIMING", cfg.word("PHASE_TIMING"));
+      while (vif.hs_on[0] !== 1'b0) wait_clocks(1);
+      while (vif.hs_on[0] !== 1'b1) wait_clocks(1);
+      rise = env.clock;
+      wrap = rise - 2 - cfg.dt_lh;
+      wait_until_clock(wrap + 100);
+      regs.write("COMMIT", 1);
+      activation = wrap + 450;
+      check(activation - apb.access_clock >= 40, "COMMIT too late for the next wrap");
+
+      // Full scale on phase 5 from just after the activating wrap
+      env.adc.force_phase = target;
+      env.adc.force_value = (1 << sample_width) - 1;
+      env.adc.force_from = activation + 2;
+      env.adc.force_until = activation + 24;
+      wait_until_clock(activation + 30);
+      env.adc.force_phase = -1;
+      regs.read("COMMIT", raw);
+      check(raw[0] == 0, "commit still in flight after the predicted activation");
+
+      // Before the wrap edge of the shed the phase still switches
+      wait_until_clock(activation + 2 * 450 - 20);
+      regs.read("SHED", raw);
+      check(raw == 0, $sformatf("SHED 0x%02h before the wrap edge of the shed", raw[7:0]));
+      wait_until_clock(activation + 2 * 450 + 10);
+      regs.read("SHED", raw);
+      check(raw[target] == 1'b1 && raw == (32'(1) << target), $sformatf(
+            "SHED 0x%02h after the wrap edge, expected phase %0d", raw[7:0], target));
+      last_rise = env.mon.track[target].last_hs_high;
+      wait_clocks(3 * 450);
+      check(env.mon.track[target].last_hs_high < activation + 2 * 450 + 2, $sformatf(
+            "phase %0d high side on at %0d, after its shed", target,
+            env.mon.track[target].last_hs_high));
+      check(last_rise > activation + 450, $sformatf(
+            "phase %0d did not switch in the frame before its shed", target));
+      regs.read("STATE", raw);
+      check(raw[23:16] == (8'(1) << target) && raw[15:8] == 8'((1 << target) - 1), $sformatf(
+            "STATE 0x%08h after the shed", raw));
+      shed_logged = 0;
+      do begin
+        regs.read("FAULT_LOG", raw);
+        if (raw[31:28] == 5 && raw[27:24] == target) shed_logged = 1;
+        else if (raw != 0) fail($sformatf("log entry 0x%08h", raw));
+      end while (raw != 0);
+      check(shed_logged, "no shed entry in the log");
+    endtask
+  endclass
+
   function automatic fg_test_base create_phase_test(string name);
     case (name)
       "balance": begin
@@ -868,6 +1082,14 @@
       end
       "plant_step": begin
         fg_test_plant_step t = new();
+        return t;
+      end
+      "empty_set_restart": begin
+        fg_test_empty_set_restart t = new();
+        return t;
+      end
+      "shed_mark_held": begin
+        fg_test_shed_mark_held t = new();
         return t;
       end
       default: return null;
