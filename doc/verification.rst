@@ -251,6 +251,8 @@ regulate_trunc_4m       the same at 4 MHz, 12 V in and 0.55 V out with a 5.1 A k
 regulate_trunc_300k     the same at 300 kHz with a 12.5 A knee
 random_init             start-up and regulation after a reset from a random start state
 reset_mid_traffic       resets with random bus and input traffic, then an access in the first clock after reset
+reset_one_clock         a reset of one clock edge while switching with a loaded knee, a KNEE read in the first clock after it, every register at its reset value, and KNEE still 0x1FFF after knee confirmations with no KNEE_INIT written
+strobe_current_fields   writes with pstrb 0x4 or 0x8 alone to every register with a current field leave the field as it was, and the rail then starts on those values with no OCP trip and no cut
 latency                 truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
 commit_every_pos        a commit at every position of the frame activates on the right wrap
 max_duty_4mhz           maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
@@ -262,6 +264,7 @@ uvp_ocp_random          UVP and OCP at random points, every gate low, retry afte
 fault_soft_start        OVP acts in soft start, UVP is masked there, and pre-bias masks both
 fault_commit_shed       faults a few clocks either side of a commit activation and of a shed
 hiccup_latch            two timed hiccups and then LATCHED at RETRY_MAX 2, and the latch at RETRY_MAX 0
+hiccup_lowered          HICCUP_TIME lowered by a commit 600 clocks into a 1,024-clock wait ends the wait in the first clock of the new value, and the rail restarts and regulates
 ovp_discharge_5v        OVP at 0.75 V under 6 A at 5 V in, after which Vout never goes below 0 V up to the end of FAULT_WAIT, every gate is low before it ends, and the restart after the hiccup reaches RUN and regulates (also ``_12v``)
 precharge_start         enable into a precharged output without OVP or a dip
 start_offsets           start positions for several periods and masks: through a move every start comes PERIOD +- STEP after the one before, and after it every offset is at its target
@@ -286,12 +289,14 @@ start_*                 starts at PERIOD 112 to 1500 from 0 V and from precharge
 release_*               releases of 7 A per phase at two, six and eight phases, 5 V and 12 V, PERIOD 1500 and 112, against the release bound
 adc_lat_4mhz            PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph           two phases saturating together take a saturation fault and latch (two phases)
+empty_set_restart       a commit that leaves no enabled phase unshed faults and keeps the mask, and with PHASE_EN fixed during FAULT_WAIT the frame of its activation in RUN keeps phase 0 running with no second fault
 drop_while_trunc        AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame    a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance                 every phase within 5 % of the mean with power stages spread by 20 %
 balance_step            the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
 balance_mask            drops, adds and a shed under the balance law, with the trims of leaving and joining phases
 shed_hold               a shed phase stays off through adds, drops and load steps until its SHED bit is cleared
+shed_mark_held          a cut just after a wrap followed by a clean pulse of the same phase in that frame still sheds the phase on the wrap edge after the next frame
 duty_res                every 16-cycle mean on-time within 1/16 clock of the command, PERIOD 112 to 1500
 plant_step              the plant's differential-mode step against the hand figure
 detection               detection within two samples and false truncations (see below)
