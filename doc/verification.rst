@@ -74,7 +74,7 @@ The lines with a ``_p1w8``, ``_p5w12``, ``_p8w8``, ``_p8w12`` or ``_p4w10`` suff
 fg_satdet
 ~~~~~~~~~
 
-The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model.
+The testbench holds five builds (``+BUILD``): b0 is the default (six phases, 10 bits, window 6), b1 is one phase with window 4, b2 is eight phases at 12 bits with window 8, b3 is five phases at 8 bits, and b4 is two phases at 8 bits with window 4. It plays current ramps with a knee into the lanes and checks every truncation request, knee update and baseline against its model. A reset leaves every knee at 0x1FFF, so the testbench loads the scenario's KNEE_INIT in the first clock after each reset, as a commit would.
 
 ===================  ===========================================================================
 test                 checks
@@ -100,6 +100,7 @@ first_drop           a cycle that loses its first post-blanking sample does not 
 drops                dropped samples inside the fit window
 reset_mid            resets in mid-traffic with the peak backstop on
 random_init          normal operation after a reset from a random start state
+knee_reset           one-clock resets after loaded knees, each of which must leave the knee at 0x1FFF, and no load after the last, so the floor of 0x1800 keeps every later confirmation from teaching (also ``_b3`` at 8 bits and ``_init`` from a random start state)
 limit_older          peak mode at PERIOD 80 and ADC_LAT 31, where a pulse's last samples arrive after the next start
 id_reuse             fifteen pulses inside blanking, so the sixteenth cycle reuses a cycle id
 reuse_drop           at BLANK 0, a cycle with a drop marker among its first four samples, fifteen cancelled pulses, then its id again with four clean samples, which must start a new window and teach (at least 20 such cycles)
@@ -203,6 +204,7 @@ prebias          start into a precharged output without a false OVP
 faults           OVP, UVP, OCP and saturation faults, also in one clock, in soft start and run
 debounce         random VDEB and OCP_DEB, including zero, against noisy samples
 hiccup           FAULT_WAIT length and the retry count up to RETRY_MAX, then the latch
+hiccup_change    HICCUP_TIME changed in mid-wait: lowered below the clocks already waited, which ends the wait in the first clock of the new value, lowered and raised ahead of them, and cleared (six and eight phases)
 dvfs             reference ramps up and down, intervals zero and one, a target moved in mid-ramp
 pgood            PG_WIN and PG_DEB, including zero and one, and the fall outside the window
 pgood_hold       pgood holds over 300 samples in the window, past the 8-bit run count, and falls outside it
@@ -232,6 +234,7 @@ counters         a clear against an event in the same clock, and saturation
 log              priority of several sources in one clock, pop with push, overflow
 shed             a SHED clear against a new shed
 knee_load        KNEE_INIT loaded at activation, writes while armed kept for the next commit
+current_strobes  writes that strobe only byte 2 or 3 keep every current field at its reset value and still mark KNEE_INIT, then random strobes on every current field against values worked out from the register map
 reset_mid        reset inside a transfer, then an access in the first clock after reset
 rand_init        random traffic after a reset from a random start state
 random           random traffic on every register
