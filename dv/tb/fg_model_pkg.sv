@@ -2036,6 +2036,10 @@ package fg_model_pkg;
       fg_cycle c;
       c = cur[p];
       if (c == null) return 1;
+
+      // A cutting kill leaves the phase idle, so it may start again as soon as
+      // the kill is released, even when no would-be start parked it first
+      if (c.killed && idle[p] && now >= c.fall) return 1;
       if (c.ls_rise >= NEVER) return 0;
       return now >= c.ls_rise + c.min_off - 1;
     endfunction
