@@ -947,14 +947,17 @@
       sat_entries = 0;
       do begin
         regs.read("FAULT_LOG", raw);
-        if (raw != 0) sat_entries++;
+        if (raw[31:28] == 4) sat_entries++;
+        else if (raw != 0) fail($sformatf("log entry 0x%08h", raw));
       end while (raw != 0);
-      check(sat_entries == 0, $sformatf("%0d log entries after the restart", sat_entries));
+      check(sat_entries == 1, $sformatf("%0d saturation faults in the log, expected one", sat_entries
+            ));
       check(env.mon.track[0].last_hs_high > env.clock - 2 * 1500, "phase 0 not switching");
       for (int p = 1; p < num_phases; p++)
         check(env.mon.track[p].last_hs_high < env.clock - 4 * 1500, $sformatf(
               "shed phase %0d switched after the restart", p));
-      check_regulation(vref, 0.020, 4500, "on phase 0");
+      wait_clocks(20000);
+      check_regulation(vref, 0.010, 6000, "on phase 0");
     endtask
   endclass
 
