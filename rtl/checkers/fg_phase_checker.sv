@@ -119,12 +119,19 @@ module fg_phase_checker
     assert property ($past(rst_n) && $rose(shed_mark[p]) |-> $past(shed_request[p]))
     else $error("shed mark %0d set without a run at SHED_COUNT", p);
 
+    // The release is registered beside the mark, because one simulator samples
+    // a combinational $past operand after the edge
     logic mark_release;
+    logic mark_release_q;
 
     assign mark_release = shed_take[p] || !run || shed_blocked[p];
 
+    always_ff @(posedge clk) begin
+      mark_release_q <= mark_release;
+    end
+
     a_mark_held :
-    assert property ($past(rst_n) && $fell(shed_mark[p]) |-> $past(mark_release))
+    assert property ($past(rst_n) && $fell(shed_mark[p]) |-> mark_release_q)
     else $error("shed mark %0d lost without a take or a stop", p);
 
     a_take_run :
