@@ -2185,7 +2185,7 @@ package fg_model_pkg;
       last_start[p] = now;
       activated[p] = 0;
 
-      if (!c.slope_mode && !c.skipped) begin
+      if (!c.skipped) begin
         precheck_at[p] = now + precheck_sample_lat;
         precheck_cycle[p] = c;
       end
@@ -2318,7 +2318,7 @@ package fg_model_pkg;
       return verr_seen_e[i] <= verr_seen_win[i];
     endfunction
 
-    // Peak-mode pre-check in clock s + 2 on the newest sample of the phase on
+    // Pre-check in clock s + 2 on the newest sample of the phase on
     // its lane. The sample must be an off-time sample of the previous cycle,
     // at most 60 clocks old and taken after the last pulse. In the window or
     // under the error rule, and with no activation since the previous start,
@@ -2357,6 +2357,9 @@ package fg_model_pkg;
         if (clock < c.start + precheck_lat) clock = c.start + precheck_lat;
         if (clock > c.rise + c.ton - 2) continue;
 
+        // A slope-mode cycle acts only when the pulse it leaves is in peak mode
+        if (c.slope_mode && useful_in(p, c, clock + 1 - c.rise) >= 3 + c.persist) continue;
+
         note($sformatf(
              "phase %0d pre-check request in %0d, x %0d from %0d, k %0d, R %0d, F %0d, D %0d, window %0d, error rule %0d, limit %0d, run %0d",
              p,
@@ -2383,13 +2386,18 @@ package fg_model_pkg;
     endfunction
 
     function int useful_strobes(int p, fg_cycle c);
+      if (c.skipped) return 0;
+      return useful_in(p, c, c.ton);
+    endfunction
+
+    // Useful strobes of an on-time of ton clocks from the cycle's rise
+    function int useful_in(int p, fg_cycle c, longint ton);
       int count, sl;
       count = 0;
-      if (c.skipped) return 0;
       sl = strobe_slot(p, c.adc_lat);
-      for (longint t = c.rise + c.blank; t < c.rise + c.ton; t++) begin
+      for (longint t = c.rise + c.blank; t < c.rise + ton; t++) begin
         if (slot(t) != sl) continue;
-        if (t + c.adc_lat + 5 < c.rise + c.ton) count++;
+        if (t + c.adc_lat + 5 < c.rise + ton) count++;
       end
       return count;
     endfunction
