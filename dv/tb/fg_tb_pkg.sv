@@ -509,6 +509,7 @@ package fg_tb_pkg;
     longint first_hit;
     bit ambiguous;
     bit rose_since_start;
+    longint last_strobe = -1;
     longint starts[$];
     fg_valid_t valids[$];
   endclass
@@ -701,6 +702,7 @@ package fg_tb_pkg;
     function void tag(int p, longint now, real amps, real isat, output bit on,
                       output bit post_blank, output longint rise, output int index);
       fg_phase_track t = track[p];
+      t.last_strobe = now;
       on = t.prev_hs;
       rise = t.rise;
       post_blank = on && (now - t.rise >= blank);

@@ -1882,10 +1882,287 @@
     endtask
   endclass
 
+  // Overload at 4 MHz, 12 V in and 0.55 V out on the reference board, every
+  // inductor halving above 6 A and KNEE_INIT at 6 A. In RUN the constant load
+  // steps from 3 A to each figure of the list for 12,000 clocks, with 12,000
+  // clocks at 3 A in between. Every pulse is judged from the plant. The
+  // number of clocks J before the plant's current first reaches the limit
+  // KNEE - KNEE_MARGIN decides which rule ends the pulse: with fewer than
+  // 3 + PERSIST useful strobes in J + 1 clocks it must end at the limit, and
+  // with at least that many in J - 1 clocks its slope tests must end it within
+  // two samples of the knee sample. Between the two either rule passes.
+  class fg_test_overload_4m extends fg_test_base;
+    localparam int STEP_CLOCKS = 12000;
+    localparam int HARVEST_CLOCKS = 2000;
+    real knee_amps = 6.0;
+    real light = 3.0;
+    real loads[$] = '{15.0, 25.0, 31.0, 35.0, 40.0};
+    real vref = 0.55;
+    int knee_code;
+    real limit_amps;
+    real late_amps;
+    int knee_bound;
+
+    // Figures of the running interval
+    int pulses;
+    int past;
+    int must_past;
+    int uncut_saturated;
+    int slope_left;
+    int slope_late;
+    real excess;
+    int errors;
+
+    function new(string name = "overload_4m");
+      super.new(name);
+      budget_clocks = 400000;
+    endfunction
+
+    // Useful strobes of an on-time of ton clocks whose first post-blanking
+    // strobe comes first_strobe clocks after the rise
+    function int useful(int first_strobe, int ton);
+      int count = 0;
+      for (int t = first_strobe; t + cfg.adc_lat + TRUNC_LAT < ton; t += SAMPLE_SPACING) count++;
+      return count;
+    endfunction
+
+    function void clear_figures();
+      pulses = 0;
+      past = 0;
+      must_past = 0;
+      uncut_saturated = 0;
+      slope_left = 0;
+      slope_late = 0;
+      excess = 0.0;
+    endfunction
+
+    function void flag(string label);
+      if (errors < 6) begin
+        errors++;
+        fail(label);
+      end else errors++;
+    endfunction
+
+    // Judge every pulse that has ended, from the plant's history
+    function void harvest();
+      real isat = env.plant.isat(0);
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        int p = pulse.phase;
+        int width = pulse.width;
+        int first_strobe, crossing, knee_clock, ahead, earliest;
+        longint knee_strobe, deadline;
+        bit limit_rule, slope_rule, limit_ok, slope_ok;
+        real over;
+        pulses++;
+        if (pulse.rise - 1 <= env.clock - HISTORY) begin
+          flag($sformatf("phase %0d pulse at %0d left the plant history", p, pulse.rise));
+          continue;
+        end
+
+        // Post-blanking strobes of the pulse and the plant's crossings of the
+        // limit and of the knee, as clocks of hs_on
+        ahead = int'(((pulse.rise + cfg.blank - env.mon.track[p].last_strobe) % SAMPLE_SPACING +
+                      SAMPLE_SPACING) % SAMPLE_SPACING);
+        first_strobe = cfg.blank + ((SAMPLE_SPACING - ahead) % SAMPLE_SPACING);
+        crossing = -1;
+        knee_clock = -1;
+        for (int j = 1; j <= width; j++) begin
+          real current = env.hist_il[p][(pulse.rise + j - 1) % HISTORY];
+          if (crossing < 0 && current >= limit_amps) crossing = j;
+          if (knee_clock < 0 && current >= isat) knee_clock = j;
+        end
+
+        over = pulse.peak - isat;
+        if (pulse.saturated) past++;
+        if (over > excess) excess = over;
+        if (!pulse.saturated) continue;
+
+        // Which rule the crossing leaves the pulse to
+        limit_rule = useful(first_strobe, crossing) < 3 + cfg.persist;
+        slope_rule = useful(first_strobe, crossing - 2) >= 3 + cfg.persist;
+
+        // At the limit: never saturated uncut, and cut no later than the
+        // late terms of the pre-check allow. A pulse that reaches the limit
+        // before the pre-check can act is cut at start + PRECHECK_LAT.
+        earliest = PRECHECK_LAT - cfg.dt_lh;
+        limit_ok = pulse.truncated &&
+            (over <= late_amps || (crossing <= earliest && width <= earliest));
+
+        // By the slope tests: low by the request of the second sample after
+        // the first post-blanking sample at or above the knee
+        knee_strobe = pulse.rise + first_strobe;
+        while (knee_strobe - pulse.rise + 1 < knee_clock) knee_strobe += SAMPLE_SPACING;
+        deadline = knee_strobe + 2 * SAMPLE_SPACING + cfg.adc_lat + TRUNC_LAT;
+        slope_ok = pulse.fall <= deadline;
+
+        if (!pulse.truncated) uncut_saturated++;
+        if (slope_rule) begin
+          slope_left++;
+          if (!slope_ok) begin
+            slope_late++;
+            flag($sformatf(
+                   "phase %0d pulse %0d to %0d crossed the knee after %0d clocks, low at %0d, expected by %0d",
+                   p, pulse.rise, pulse.fall, knee_clock, pulse.fall, deadline));
+          end
+        end else if (!limit_ok && (limit_rule || !slope_ok)) begin
+          must_past++;
+          flag($sformatf(
+                 "phase %0d pulse %0d to %0d %s past the limit, from %.2f A to %.2f A, limit crossed after %0d clocks",
+                 p, pulse.rise, pulse.fall, pulse.truncated ? "cut" : "uncut", pulse.rise_current,
+                 pulse.peak, crossing));
+        end
+      end
+      env.mon.pulses.delete();
+    endfunction
+
+    task run_clocks(int clocks);
+      for (int elapsed = 0; elapsed < clocks; elapsed += HARVEST_CLOCKS) begin
+        wait_clocks((clocks - elapsed < HARVEST_CLOCKS) ? clocks - elapsed : HARVEST_CLOCKS);
+        harvest();
+      end
+    endtask
+
+    // Capacity of the phases at the limit at Vout, from the specification's
+    // continuous-conduction figure in peak mode
+    function real capacity(real vout);
+      real resistance = env.plant.dcr[0] + env.plant.rds_on;
+      real period = real'(cfg.period) * TCLK;
+      real diode = env.plant.vdiode * real'(cfg.dt_lh + cfg.dt_hl) * TCLK;
+      real current = limit_amps;
+      for (int k = 0; k < 40; k++) begin
+        real a = vout + current * resistance;
+        real b = env.plant.vin_nominal - a;
+        current = limit_amps - (a * period + diode) * b / (env.plant.l0[0] * env.plant.vin_nominal) / 2.0;
+      end
+      return real'(num_phases) * current;
+    endfunction
+
+    // Faults since the last call; a fault other than a UVP that the capacity
+    // predicts fails, and a tripped rail is started again at the light load
+    task close_interval(string label, real load);
+      bit [31:0] status, raw, log_status;
+      real uvp_volts = vref - real'(cfg.uvp_th) * VERR_LSB;
+      bit uvp_expected = capacity(uvp_volts) < load + uvp_volts * env.plant.gload;
+      bit tripped;
+      bit ok;
+      read_status(status);
+      tripped = status[ST_OVP] || status[ST_UVP] || status[ST_OCP] || status[ST_SAT_FAULT];
+      if (tripped) begin
+        note($sformatf(
+             "%s: STATUS 0x%04h, capacity %.2f A at the UVP threshold %.3f V against %.2f A, UVP %s",
+             label, status[15:0], capacity(uvp_volts), uvp_volts,
+             load + uvp_volts * env.plant.gload, uvp_expected ? "expected" : "not expected"));
+        check(!(status[ST_OVP] || status[ST_OCP] || status[ST_SAT_FAULT]),
+              $sformatf("%s: protection other than UVP, STATUS 0x%04h", label, status[15:0]));
+        check(!status[ST_UVP] || uvp_expected,
+              $sformatf("%s: UVP with the rail's capacity above the load", label));
+        regs.read("LOG_STATUS", log_status);
+        for (int k = 0; k < int'(log_status[3:0]); k++) regs.read("FAULT_LOG", raw);
+        regs.write("CTRL", 0);
+        regs.write("STATUS", 32'hFFFF_FFFF);
+        env.plant.iload = light;
+        wait_clocks(2000);
+        start_up(vref, env.plant.vout, 120000, ok);
+        if (ok) wait_clocks(10000);
+        env.mon.pulses.delete();
+      end else regs.write("STATUS", 32'hFFFF_FFFF);
+    endtask
+
+    function string knee_text(ref int knees[8]);
+      string text = "";
+      for (int p = 0; p < num_phases; p++) text = {text, $sformatf(" %0d", knees[p])};
+      return text;
+    endfunction
+
+    task read_knees(string label, output int knees[8]);
+      for (int p = 0; p < num_phases; p++) begin
+        bit [31:0] raw;
+        regs.read_phase(p, PH_KNEE, raw);
+        knees[p] = int'(raw[13:0]);
+        check(knees[p] <= knee_bound, $sformatf(
+              "%s: phase %0d learned KNEE %0d, above %0d", label, p, knees[p], knee_bound));
+      end
+    endtask
+
+    task body();
+      bit ok;
+      int knees[8];
+      int total_past = 0, total_pulses = 0;
+      real lsb = isense_lsb(sample_width);
+      real rise_per_clock, mean, vmin, vmax;
+      string label;
+
+      rail_defaults(12.0, vref, 112, 150e-9, recommended_set(12.0));
+      cfg.peak_backstop = $test$plusargs("PEAK_BACKSTOP");
+      knee_code = current_code(knee_amps, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = knee_amps;
+      end
+      env.adc.noise_lsb = 2;
+      env.plant.iload = light;
+      env.keep_history = 1;
+      reset_dut();
+      apply_settings();
+
+      // The limit, the pre-check's late terms at J 28 (0.12 clocks for Vout
+      // PG_WIN low in the window or just out of it, 0.02 for a falling rail)
+      // on the unsaturated rise, and the learned knee after a confirmation two
+      // samples past the knee on the saturated rise
+      limit_amps = real'(knee_code - cfg.knee_margin) * lsb;
+      rise_per_clock = (env.plant.vin_nominal - vref) * TCLK / env.plant.l0[0];
+      late_amps = 0.14 * rise_per_clock;
+      knee_bound = knee_code + int'($ceil(2.0 * SAMPLE_SPACING * env.plant.sat_ratio[0] *
+                                          rise_per_clock / lsb));
+      note($sformatf(
+           "knee %0d (%.2f A), limit %.3f A, late bound %.3f A past the knee, KNEE bound %0d, PEAK_BACKSTOP %0d",
+           knee_code, knee_amps, limit_amps, late_amps, knee_bound, cfg.peak_backstop));
+
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(10000);
+      check_no_faults("before the steps");
+      regs.write("STATUS", 32'hFFFF_FFFF);
+      env.mon.clear_counts();
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+
+      foreach (loads[k]) begin
+        for (int half = 0; half < 2; half++) begin
+          real load = half == 0 ? loads[k] : light;
+          label = half == 0 ? $sformatf("%.0f A", loads[k]) : $sformatf("3 A after %.0f A", loads[k]);
+          clear_figures();
+          env.plant.iload = load;
+          env.clear_window();
+          run_clocks(STEP_CLOCKS);
+          mean = env.win_mean();
+          vmin = env.win_min;
+          read_knees(label, knees);
+          note($sformatf(
+               "%s: %0d pulses, %0d past the knee (%0d left to the slope tests, %0d of them late; %0d past the limit; %0d uncut), largest excess %.3f A, KNEE%s, Vout mean %.4f V, lowest %.4f V",
+               label, pulses, past, slope_left, slope_late, must_past, uncut_saturated, excess,
+               knee_text(knees), mean, vmin));
+          total_past += must_past + slope_late;
+          total_pulses += pulses;
+          close_interval(label, load);
+        end
+      end
+      note($sformatf("%0d pulses judged, %0d past their bound", total_pulses, total_past));
+      check(errors == 0, $sformatf("%0d pulses past their bound", errors));
+      check(total_pulses >= 5 * 2 * (STEP_CLOCKS / cfg.period) * (num_phases / 2),
+            $sformatf("only %0d pulses judged", total_pulses));
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "precheck_band": begin
         fg_test_precheck_band t = new();
+        return t;
+      end
+      "overload_4m": begin
+        fg_test_overload_4m t = new();
         return t;
       end
       "precheck_before_pulse": begin
