@@ -303,6 +303,7 @@ precheck_commit         300 kHz to 4 MHz with the knee lowered to 5 A under 22.7
 precheck_position       where pre-check cuts land against the plant's own crossing of the limit (see Pre-check cut position)
 precheck_before_pulse   starts deferred behind a 4-clock pulse at PERIOD 112, DT_LH 4 and ADC_LAT 12 whose newest sample was strobed in that pulse's DT_LH get no pre-check and run all 8 clocks of MAX_ON, and the test fails when no trial meets the case. The mask change that moves the start comes with a second commit that changes PERIOD, so the offset is loaded at once
 precheck_band           a step from 3 A to 36.5 A at 4 MHz and 12 V in on 7 A knees, inside the band that the limited phases carry only when cycles out of the window count the fall. The rail leaves PG_WIN within 200 clocks, is back within it with pgood high within 20,000 clocks and stays so to 100,000 clocks, and no protection trips
+overload_4m             constant loads of 15 to 40 A at 4 MHz, 12 V in and 0.55 V on 6 A knees, between stretches at 3 A. Every pulse ends at its limit, or within two samples of its knee where its slope tests have room, the learned knee stays within that rise of the real one, and only a UVP that the capacity at the limit predicts may trip (``overload_4m_backstop`` repeats it with PEAK_BACKSTOP set)
 trace_repeat            a short run over every random source of the bench, run again with every trace and dump option, must give the same ports in every clock
 ======================  =======================================================================================
 
@@ -519,6 +520,8 @@ With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-bla
 ``latency`` holds the loop at DUTY_MAX at 5 V in with a load of about 6 A per phase and places a knee in each phase's ramp, nudging it until every phase cuts a fair share of its pulses. Its knees are steep (three times the slope), so that the reset thresholds cut at every build. The 300 kHz and 1 MHz legs cut with the slope test, and the 4 MHz leg (BLANK 4, ADC_LAT 1) with the peak test. The monitor takes the confirming sample's valid from the reference model and fails any cut that lands more than 6 clocks after it, and each leg fails unless every phase had at least five cuts measured. A phase that falls short gets a lower knee and another half of the measuring time, up to three times.
 
 ``peak_fallback`` runs 12 V to 0.55 V at PERIOD 112 with MAX_ON 5, a 6 A knee in the plant and in KNEE_INIT, and ±2 LSB noise. No post-blanking sample fits in the pulse, so only the pre-check can cut. The load is stepped 200 times at random so that each phase's mean current moves from 3 A below the knee to 2 A above it. Every pulse in which the plant's inductor current reached the knee must have been cut. So that the check cannot pass idly, the run also needs at least 200 cut and 200 uncut cycles per phase built, counted over all phases, and 20 uncut pulses per phase that came within 0.2 A of the knee.
+
+``overload_4m`` runs the reference board at 12 V in, PERIOD 112 and VREF_TARGET 1100 with every inductor halving above 6 A, KNEE_INIT 240, ±2 LSB of sense noise and the recommended settings (PEAK_BACKSTOP clear). In run the constant load steps from 3 A to 15, 25, 31, 35 and 40 A for 12,000 clocks each, with 12,000 clocks at 3 A after each. Every pulse is judged from the plant's own current. Let J be the clocks of ``hs_on`` before that current first reaches the limit KNEE - KNEE_MARGIN (5.95 A). When an on-time of J + 1 clocks holds fewer than 3 + PERSIST useful strobes, the pulse must be cut at the limit, and its peak may pass the knee by at most 0.024 A, the late terms of the pre-check's error tables (0.14 of a clock of the rise). A pulse that reached the limit before the pre-check could act passes when it was cut at start + PRECHECK_LAT. When J - 1 clocks already hold 3 + PERSIST useful strobes, the slope tests have room, and ``hs_on`` must be low by the request of the second sample after the first post-blanking sample at or above the knee. Between the two either rule passes, and a saturated pulse that was not cut fails under both, as in ``peak_fallback``. The learned KNEE of every phase must stay at or below the knee plus the rise of two samples on the saturated slope (349). At 35 and 40 A the load is above the 33.3 A that six phases at the limit carry at the UVP threshold of 0.422 V (specification, section "Capacity at the limit"), so a UVP there is allowed and the test restarts the rail at 3 A. Any other protection fails the test. For each stretch the log gives the pulses, those past the knee, the largest excess, KNEE per phase and the mean Vout.
 
 Clock budgets
 ~~~~~~~~~~~~~
