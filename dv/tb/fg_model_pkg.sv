@@ -1810,12 +1810,15 @@ package fg_model_pkg;
              curv_last[p],
              dec_count[p]
              ));
-      // A pending pre-check counts as raised from its own request clock on
-      blocked = c.raised || (c.precheck_clock >= 0 && c.precheck_clock <= now + 1);
+      // A pending pre-check counts as raised from its own request clock on. A
+      // sample on the lane in the clock before it still confirms and teaches,
+      // while a peak hit whose request would share that clock raises nothing.
+      blocked = c.raised || (c.precheck_clock >= 0 && c.precheck_clock <= now);
       confirm = 0;
       if (n >= 3 && c.slope_mode && c.armed && !blocked && ratio_ok &&
           ratio_run[p] >= c.persist && dec_count[p] - curv_last[p] < c.persist + window - 1)
         confirm = 1;
+      if (c.precheck_clock == now + 1) blocked = 1;
       peak = (it.x >= c.knee_limit) && (!c.slope_mode || c.peak_backstop) && !blocked;
 
       if (confirm || peak) begin
