@@ -2016,10 +2016,17 @@
       env.mon.pulses.delete();
     endfunction
 
-    task run_clocks(int clocks);
-      for (int elapsed = 0; elapsed < clocks; elapsed += HARVEST_CLOCKS) begin
-        wait_clocks((clocks - elapsed < HARVEST_CLOCKS) ? clocks - elapsed : HARVEST_CLOCKS);
-        harvest();
+    // Clocks of a stretch, and the first clock in which the sequencer left RUN
+    task run_clocks(int clocks, output int left_run, output real left_vout);
+      left_run = -1;
+      left_vout = 0.0;
+      for (int k = 1; k <= clocks; k++) begin
+        @(negedge vif.clk);
+        if (left_run < 0 && sb.model.seq != SEQ_RUN) begin
+          left_run = k;
+          left_vout = env.plant.vout;
+        end
+        if (k % HARVEST_CLOCKS == 0 || k == clocks) harvest();
       end
     endtask
 
@@ -2088,7 +2095,8 @@
     task body();
       bit ok;
       int knees[8];
-      int total_past = 0, total_pulses = 0;
+      int total_past = 0, total_pulses = 0, left_run;
+      real left_vout;
       real lsb = isense_lsb(sample_width);
       real rise_per_clock, mean, vmin, vmax;
       string label;
@@ -2135,7 +2143,7 @@
           clear_figures();
           env.plant.iload = load;
           env.clear_window();
-          run_clocks(STEP_CLOCKS);
+          run_clocks(STEP_CLOCKS, left_run, left_vout);
           mean = env.win_mean();
           vmin = env.win_min;
           read_knees(label, knees);
@@ -2143,6 +2151,9 @@
                "%s: %0d pulses, %0d past the knee (%0d left to the slope tests, %0d of them late; %0d past the limit; %0d uncut), largest excess %.3f A, KNEE%s, Vout mean %.4f V, lowest %.4f V",
                label, pulses, past, slope_left, slope_late, must_past, uncut_saturated, excess,
                knee_text(knees), mean, vmin));
+          if (left_run >= 0)
+            note($sformatf("%s: the sequencer left RUN after %0d clocks, at %.4f V",
+                           label, left_run, left_vout));
           total_past += must_past + slope_late;
           total_pulses += pulses;
           close_interval(label, load);
