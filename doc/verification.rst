@@ -612,6 +612,8 @@ peak_fallback_p8  2     26986 of 42852 cut, 0 uncut at the knee, uncut peak 5.97
 
 With the prediction from the current at the rise, the rail of this test sags far below its 0.55 V reference at the top of the sweep (to 0.25 V and lower), so most cycles are out of the window and take the sample itself as the current at the rise. About two thirds of the pulses are then cut, against a fifth with the earlier rule, and none reaches the knee.
 
+In ``overload_4m`` no pulse passes the knee at any load, in either simulator and with or without PEAK_BACKSTOP, and KNEE stays 240 on every phase. The rail regulates at 15, 25 and 31 A (mean 0.547, 0.544 and 0.510 V over the 12,000 clocks). At 35 A it falls to the UVP threshold and trips after 6,724 clocks in the simulator (6,521 under Verilator), and at 40 A after 2,552 (2,773), as the capacity at the limit predicts. The scoreboard finds no mismatch. The test judged 4,190 pulses in the simulator and 4,196 under Verilator.
+
 Pre-check cut position
 ~~~~~~~~~~~~~~~~~~~~~~
 
