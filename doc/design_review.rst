@@ -600,3 +600,93 @@ detection_p2s8w4    487 of 534 (91.20%), 0 of 2,070        541 of 563 (96.09%), 
 ==================  =====================================  =====================================
 
 The two simulators draw different Vin at the same seed. The p2s8w4 figures are those of the old rule, because that build keeps FIT 0 and 0x18. The replay's ``check`` mode with ``--fit 4`` on a recording of ``detection_s8`` with the design cutting gives the design's own confirming sample on all 7,831 cycles, and without the cap 562 of them differ. Both runs stay short of 98%, as the bound above says they must.
+
+Review of the protection mends
+------------------------------
+
+Six faults of the released block were found by tests written against the interface specification (DR-94 to DR-99). Their mends changed five rules, and those rules were reviewed once by a reviewer who had no part in them and had only the requirements and the plan. Its findings are DR-100 to DR-108. DR-109 was found when the mends were run against the existing tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-94
+     - In RUN with HICCUP_TIME 4 an OVP fault starts FAULT_WAIT in clock f, and a commit lowers HICCUP_TIME to 1 at f + 600. The wait ended only when its count equalled the active value, so it went on until the 24-bit count wrapped, about 16.8 million clocks later, and the rail stayed off.
+     - high
+     - The wait counts its own clocks and ends in the first clock in which it has lasted at least HICCUP_TIME x 256 clocks of the value active in that clock. Every other timer that compares a count with a setting already compares with ``>=``, counts down from a value latched at a cycle start, or uses a constant.
+     - Sequencer unit tests ``hiccup_change`` and ``hiccup_change_eight`` (lowered, raised and cleared in mid-wait), the checker's ``a_hiccup_end`` and ``a_hiccup_hold``, top-level test ``hiccup_lowered``.
+   * - DR-95
+     - Phases 1 and up are shed and phase 0 runs alone. A commit of PHASE_EN without phase 0 leaves the frame an empty set, so the mask is kept and the sequencer takes a saturation fault. While it waited, the plan was loaded with the empty stopped set although the mask refused it, so the first frame after the restart resolved from the empty plan and faulted again, although software had enabled every phase.
+     - medium
+     - An empty stopped set is never loaded into the plan, so plan and mask cannot part, and each frame starts from the set that its wrap edge loaded or left waiting for a commit, which a stop inside the frame cannot change.
+     - Phase unit tests ``sat_restart`` and ``sat_restart_two``, the checker's ``a_plan_kept``, top-level test ``empty_set_restart``.
+   * - DR-96
+     - A reset of exactly one clock edge left the learned knee and its floor at their old values, because their reset branch loaded the active KNEE_INIT, a register that took its own reset value on the same edge. From an unknown power-up state with one reset edge the peak limit was arbitrary until software loaded a knee.
+     - high
+     - The knee, its floor and its ceiling reset to constants (0x1FFF, 0x1800 and 0x1FFF). No other reset branch in the design loads from a register.
+     - Saturation detector unit tests ``knee_reset``, ``knee_reset_b3`` and ``knee_reset_init`` (random start state), the checker's reset assertion, top-level test ``reset_one_clock``.
+   * - DR-97
+     - A write of 0x00020000 to OCP with ``pstrb`` 0x4 sets OCP_DEB alone, but OCP_LIMIT read -1 afterwards and the converter tripped OCP at 0.1 A. Every current field was cut to CUR_W bits and sign-extended on every write, whichever bytes were strobed, and a KNEE_INIT written this way loaded a knee of -1.
+     - high
+     - A write that strobes neither byte 0 nor byte 1 leaves a current field as it is, for KNEE_MARGIN, ADD_TH, DROP_TH, OCP_LIMIT, NEG_LIMIT and KNEE_INIT alike.
+     - Register unit test ``current_strobes``, top-level test ``strobe_current_fields``.
+   * - DR-98
+     - With SHED_COUNT 1, a phase reported one truncated pulse just after a commit to a shorter period and then a clean pulse in the same frame. A frame took a phase only if its run stood at SHED_COUNT in the wrap clock, so the clean report restarted the run and the phase was never shed.
+     - medium
+     - A phase is marked in every clock in which its run is at least a non-zero SHED_COUNT, and the mark stays until a frame takes it or the sequencer stops.
+     - Phase unit tests ``shed_mark`` and ``shed_mark_two``, the checker's ``a_mark_set`` and ``a_mark_held``, top-level test ``shed_mark_held``.
+   * - DR-99
+     - Six phases at 12 V in, 0.55 V, PERIOD 112, every inductor halving above 6 A, and a load of 35 A or 40 A. The loop commands 27 clocks of on-time, so the cycles count as slope mode and got no pre-check. A phase cut at its limit starts its next pulse about 0.5 A under the knee and crosses it inside the four clocks of blanking, where no sample can show a bend, so pulses ran their whole on-time to 14.6 A. Their late confirmations taught knees up to 7.2 A.
+     - high
+     - A slope-mode cycle makes the pre-check too, and its request acts when the pulse it leaves would have fewer than 3 + PERSIST useful strobes, that is before the slope tests could cut it at all. The learned knee is also capped at the loaded KNEE_INIT (DR-103).
+     - Saturation detector unit test ``precheck_slope``, the checker's bound on the on-time a slope-mode request leaves, top-level tests ``overload_4m`` and ``overload_4m_backstop`` (no pulse past the knee at any load, KNEE 240 on every phase, UVP only at 35 A and 40 A, where the capacity at the limit lies under the UVP threshold).
+   * - DR-100
+     - A frame resolves a shed that lands one period later, and a fault stops the sequencer in between. The text loaded the stopped set ``PHASE_EN and not SHED`` on that edge, which still held the phase because its SHED bit is set only on the same edge, so the shed phase would have come back in the mask.
+     - high
+     - Text only. The stopped set leaves out the sheds that wait for their wrap edge, as the design already did.
+     - Phase unit tests ``sat_restart`` and ``shed_mark`` against the unit reference, which follows the text.
+   * - DR-101
+     - A frame's drop is due on the next wrap edge, and a commit written just before that edge is in flight there. The mask rule as written applied on every wrap edge, against the rule that a mask change waits for the activation.
+     - medium
+     - Text only. The mask loads only on edges where it may change, as the design did.
+     - Phase unit tests ``offset_commit`` and ``offset_commit_eight``.
+   * - DR-102
+     - With PEAK_BACKSTOP set, a slope-mode cycle whose pre-check request is withheld would, read literally, have lost every peak hit from clock c on.
+     - medium
+     - Text only. The clock-c rules apply only to a pre-check request that is raised, and in any other cycle peak hits act as without the pre-check, which is what the design does.
+     - Top-level test ``overload_4m_backstop`` and the saturation detector unit reference.
+   * - DR-103
+     - At 5 V and PERIOD 450 a 7 A knee is confirmed on the third sample after it, at about 8.5 A, and learning moved the knee there. After a commit to PERIOD 112 the pre-check then cut at 8.5 A, 2.8 A past the real knee with the saturated slope beyond it.
+     - medium
+     - The learned knee moves towards the confirming sample or the loaded KNEE_INIT, whichever is lower, so it stays between its floor and the loaded value. KNEE_INIT is the inductor's rating.
+     - Saturation detector unit test ``knee_cap`` (174 confirmations above the loaded knee, none lifts it; the uncapped design fails it), the checker's knee bound.
+   * - DR-104
+     - At PERIOD 112 a slope confirmation and a slope-mode pre-check request can fall in the same clock c, and the text did not say whether the confirmation teaches the knee.
+     - low
+     - Text only. They are one request, and the confirmation teaches as any other does, which is what the design does.
+     - Saturation detector unit test ``precheck_slope``, top-level ``detection`` lines, whose model follows the text.
+   * - DR-105
+     - A commit changes SHED_COUNT while a phase holds a mark made under the old value, and the frame sentence still spoke of shed runs.
+     - low
+     - Text only. Frames take marks, and a mark made under an earlier SHED_COUNT is taken like any other.
+     - Top-level test ``fault_commit_shed`` (a run built while SHED_COUNT was 0 is marked at the activation).
+   * - DR-106
+     - With SHED_COUNT 1 a frame takes a mark in clock W while the phase reports a truncated pulse in the same clock. The order of the restart and the report was not given, and a second mark could have shed the phase twice.
+     - low
+     - The take clears the run and the mark on the edge that ends W and wins over the report. A report before the shed reaches the plan is cleared with it, so the phase counts nothing until its SHED bit is cleared.
+     - Phase unit tests ``shed_mark`` and ``shed_mark_two``.
+   * - DR-107
+     - PHASE_EN holds only phase 1, phase 1 is shed and the mask holds phase 0. Across a stop the empty set leaves the mask at phase 0, so the restart switches a phase that software disabled until the first frame, which then faults.
+     - low
+     - Not changed. No phase is enabled and unshed, so the rail cannot run. The first frame after each restart takes a saturation fault until RETRY_MAX latches, which tells software to enable a phase or clear a SHED bit.
+     - Not covered by a test.
+   * - DR-108
+     - A shed and a drop in one frame, where the highest active phase is the shed one. The text allowed the drop to take either that phase or the highest phase left.
+     - low
+     - Text only. The drop takes the highest phase of the mask left after the sheds, as the design does.
+     - Top-level test ``shed_drop_same_frame``.
