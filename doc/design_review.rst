@@ -544,7 +544,7 @@ The interleave offset moves, the pre-check's error rule, the ramp lift, the end 
    * - DR-93
      - With PERSIST 2, its reset value and the one the recommended settings keep, a knee of exactly 1.6 times the baseline is confirmed on the second sample after it only when the first sample after it passes the ratio test too. A noiseless fit there reaches 1.18, 1.12, 1.09, 1.06 and 1.05 times the baseline for WINDOW 4 to 8, which is below RATIO at WINDOW 4, 5 and 8 and below RATIO plus the margin at every WINDOW, so at that ratio such a knee is found one sample late.
      - medium
-     - Not fixed in the recommended settings. The detection target is measured at PERSIST 1, the setting that the detection tests state (test plan, section on detection), and the RATIO rule is placed for it. PERSIST 1 at every top-level rail was tried and made ``sf_gap_all`` fall into UVP after its gap, a case that was not explained in the time, so the recommended settings keep the reset value and a board that needs the two-sample figure at the weakest knees must set PERSIST 1.
+     - Not fixed in the recommended settings. The detection target is measured at PERSIST 1, the setting that the detection tests state (test plan, section on detection), and the RATIO rule is placed for it. PERSIST 1 at every top-level rail makes two passing tests fail, both as the interface specification predicts, so the recommended settings keep the reset value and a board that needs the two-sample figure at the weakest knees must set PERSIST 1. In ``sf_gap_all`` every cut of the gap lands one sample earlier, at 12.4 A instead of 13.5 A on the 8 A knees. Six phases then carry 21.8 A at the UVP threshold instead of 25.9 A (interface specification, section Capacity at the limit), which is under the 24.75 A load, so Vout falls to 0.612 V by the end of the gap, in which the loop gets no error sample, and UVP trips on the first error sample after it. With PERSIST 2 the same gap ends at 0.662 V. In ``sat_min_on`` the MIN_ON pulses with four useful samples are in slope mode at PERSIST 1, and their confirmations teach the knee from the programmed 6 A (code 240) up to about code 282. The peak-mode pulses between them then cut at the learned knee, so 178 of the 444 pulses that the test's peak rule, taken at the programmed knee, must cut are cut after its deadline. With PERSIST 2 every such pulse is in peak mode and the knee never learns.
      - Top-level ``detection*`` tests at PERSIST 1 (``make test``, ``make coverage``). No test runs a knee of exactly 1.6 at PERSIST 2.
 
 Decision bound at 8-bit samples

@@ -112,7 +112,7 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - Load steps at 300 kHz (DR-79, DR-87). The interleave offsets now move in bounded steps when phases leave, which halved the dip at each drop, but the step down from 21 A still recovers in 57,359 to 59,017 clocks against 25,000 on three of the five runs in the simulator and in 48,412 to 58,937 clocks on three of five under Verilator, and at 5 V it undershoots by 31.1 mV against 30 in the simulator. The step up meets 12,000 clocks on every run but seed 2 under Verilator (12,434), and `top.nl_step_300k` recovers in 17,752 clocks. Under Verilator `top.nl_step_1m` overshoots 20.5 mV against 20 mV. A trace shows the overshoot comes from the pulses of the nonlinear path itself, not from windup, and three loop rules against it made the figures worse (`top.step_*_300k*`, `top.nl_step_*`).
 - `top.precharge_4mhz` is kept as written with SS_INTERVAL 48 and no taper and misses the regulation window after the start (0.7119 V at 12 V); the recommended ramp meets every start bound at PERIOD 112.
 - `top.sf_gap` puts 24.75 A on six 7 A knees at 12 V in, beyond the capacity at the limit that the specification now states (12.7 A at 0.75 V, 20.0 A at the UVP threshold), so UVP and hiccup are its specified outcome. `top.freq_change_commit` was written for the earlier loss rule and is kept as written. `sf_gap_all` and `freq_change_commit_all` test the same cases under the present rule and pass.
-- Weaknesses of the checks: the gate-level runs are zero-delay, and in them the scoreboard's truncation counts differ in two places (one truncation seen where none is predicted on one phase of `regulate`, and more on-time requests than truncations seen in `sat_min_on`) while every port matches in every clock; the cover task of the shadow-register proof keeps the bus quiet after its first 16 clocks and the other units idle; the detection test's scoring leaves unscored a pulse whose ramp was saturated before its knee sample; top-level rails that do not test starts use SS_INTERVAL 48 without the taper to fit their clock budgets; no top-level test leaves FAULT_WAIT or clears EN while an OVP discharge still runs (the sequencer unit test `discharge` does); the recommended settings keep PERSIST 2, at which a knee of exactly 1.6 times the baseline is confirmed a sample late (DR-93), because PERSIST 1 at every rail made `sf_gap_all` fall into UVP for a reason not yet found.
+- Weaknesses of the checks: the gate-level runs are zero-delay, and in them the scoreboard's truncation counts differ in two places (one truncation seen where none is predicted on one phase of `regulate`, and more on-time requests than truncations seen in `sat_min_on`) while every port matches in every clock; the cover task of the shadow-register proof keeps the bus quiet after its first 16 clocks and the other units idle; the detection test's scoring leaves unscored a pulse whose ramp was saturated before its knee sample; top-level rails that do not test starts use SS_INTERVAL 48 without the taper to fit their clock budgets; no top-level test leaves FAULT_WAIT or clears EN while an OVP discharge still runs (the sequencer unit test `discharge` does); the recommended settings keep PERSIST 2, at which a knee of exactly 1.6 times the baseline is confirmed a sample late (DR-93). PERSIST 1 at every rail fails `sf_gap_all`, whose gap load then lies beyond the capacity at the limit above the UVP threshold, and `sat_min_on`, whose MIN_ON pulses with four useful samples then run in slope mode and teach the knee above the programmed one.
 
 ## Release 1.0
 
