@@ -946,6 +946,7 @@ PG_WIN, PG_DEB  16, 16                                  16, 16
 DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
 KNEE_MARGIN     2 (±2 LSB of sense noise)               2
+PERSIST         1                                       1
 BASE_BOUND      0x100 (samples of up to 10 bits),       as in the low range
                 0x200 (11 bits), 0x400 (12 bits)
 NEG_LIMIT       -100 (-2.5 A)                           -100
@@ -957,7 +958,7 @@ ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on 
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values with four exceptions. RATIO follows WINDOW, and SLOPE_MARGIN and FIT follow the sense scale, all three as given under Tests and confirmation. BASE_BOUND is at least a third of the board's largest E_p, which on the reference board gives the values of the table by sample width. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values with five exceptions. PERSIST is 1, because the target asks for the knee within two samples and every further sample of persistence spends one of them (at PERSIST 2 a knee of 1.6 times the baseline is often confirmed a sample late). RATIO follows WINDOW, and SLOPE_MARGIN and FIT follow the sense scale, all three as given under Tests and confirmation. BASE_BOUND is at least a third of the board's largest E_p, which on the reference board gives the values of the table by sample width. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
 Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
 
