@@ -6,6 +6,8 @@ SIM_RUN ?= poppy sim
 SIM_TOP_FLAG = --top
 SIM_SEED_FLAG = --seed
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+# A line of the simulator's own $error report, for the known-issue match of make test
+SIM_ERROR_LINE = ^ERROR:
 SIM_VERSION = poppy --version
 
 # Structural check of the whole design
@@ -31,4 +33,4 @@ STDCELL_MODELS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SIM_GATE_MODELS = -nospecify $(addprefix -v ,$(wildcard $(STDCELL_MODELS)/asap7sc7p5t_*_RVT_*.v) \
   $(wildcard $(STDCELL_MODELS)/empty.v))
 
-export SIM_RUN SIM_TOP_FLAG SIM_SEED_FLAG SIM_RANDOM_INIT
+export SIM_RUN SIM_TOP_FLAG SIM_SEED_FLAG SIM_RANDOM_INIT SIM_ERROR_LINE
