@@ -5,6 +5,8 @@ We check Forging-VRC at two levels. Every unit has its own testbench that drives
 
 Every test lives in a ``tests.txt`` list beside its testbench (the top testbench has one list per group of tests, ``tests_<group>.txt``, beside ``tests/fg_tests_<group>.svh``), one line per test with its top module, seed and plusargs. ``make test`` runs all of them in the simulator, and ``make coverage`` runs the same lists again under Verilator to measure line, branch and cover-point coverage. A test passes when the simulator exits with zero and prints ``PASS <name>``. Each test sets a budget of simulated clocks, and a watchdog fails it when the budget runs out.
 
+A test that misses a target stays in its list and is also named in ``dv/known_issues.txt``, one line per test key with a regular expression between slashes and the reason. Such a test still runs, and its failure counts as known only when the run printed its ``FAIL`` line and every error of the run matches the expression in full. The errors are the test's ``ERROR`` lines, the ``FAIL`` line (the watchdog's budget line among them), every assertion the simulator reports and, after a ``PASS`` line, a failed post-run check (``post-check exit N``). Any other error, a time-out, a crash or a run that ends without a ``FAIL`` line is a plain failure. For example, the expression of ``precheck_position_300k`` takes only the 5 V leg's cut two clocks early, so a late cut or an uncut pulse at the limit fails the check. A listed test that passes is reported on a line of its own (``listed known issue passed: top.nl_step_1m``) and counts as a pass, because some entries fail in one simulator only.
+
 Reference models
 ----------------
 

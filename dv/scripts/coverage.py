@@ -15,13 +15,14 @@ import sys
 import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from run_tests import ROOT, load_known_issues, load_tests  # noqa: E402
+from run_tests import ROOT, judge_failure, load_known_issues, load_tests  # noqa: E402
 
 VERILATOR = "verilator"
 VERILATOR_COVERAGE = "verilator_coverage"
 BUILD_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                "-Wno-fatal", "-O2"]
 RANDOM_RESET = "+verilator+rand+reset+2"
+SIMULATOR_ERROR = r"^%Error"
 TARGET = 90.0
 PLAN = ROOT / "doc" / "verification.rst"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
@@ -331,7 +332,7 @@ def main():
     folder = pathlib.Path(options.build).resolve()
     folder.mkdir(parents=True, exist_ok=True)
     passed, failed = 0, 0
-    # A listed known issue that fails is reported, not counted, as the test runner does
+    # A listed known issue that fails as listed is reported, not counted, as the test runner does
     known = load_known_issues()
     tests = load_tests(options.select)
     if not tests:
@@ -394,15 +395,20 @@ def main():
             name = futures[future]
             ok, why, seconds = future.result()
             results[name] = ok
+            entry = known.get(name)
+            log = folder / name / "sim.log"
             if ok:
                 passed += 1
                 print(f"pass  {name:40s} {seconds:6.1f} s", flush=True)
-            elif name in known:
-                print(f"known {name:40s} {seconds:6.1f} s  {why} ({known[name]})", flush=True)
+                if entry:
+                    print(f"listed known issue passed: {name}", flush=True)
+                continue
+            matched, detail = judge_failure(entry, why, log, SIMULATOR_ERROR)
+            if matched:
+                print(f"known {name:40s} {seconds:6.1f} s  {why} ({entry[1]})", flush=True)
             else:
                 failed += 1
-                print(f"FAIL  {name:40s} {seconds:6.1f} s  {why}  see "
-                      f"{folder / name / 'sim.log'}", flush=True)
+                print(f"FAIL  {name:40s} {seconds:6.1f} s  {detail}  see {log}", flush=True)
     print(f"tests done in {time.time() - start:.0f} s")
 
     # Merge the data of the passing tests

@@ -14,16 +14,70 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
+KNOWN_ENTRY = re.compile(r"^(\S+)\s+/(.+?)/\s+(\S.*)$")
+TEST_ERROR = re.compile(r"^(?:\[\d+\] )?ERROR [^:]*: (.*)$")
+TEST_FAIL = re.compile(r"^FAIL [^:]*: (.*)$")
+
+
 def load_known_issues():
+    # key -> (pattern, reason); a malformed entry stops the run rather than waive anything
     known = {}
     path = ROOT / "dv" / "known_issues.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = KNOWN_ENTRY.match(line)
+        if not match:
+            sys.exit(f"{path}:{number}: expected '<key> /<pattern>/ <reason>'")
+        key, pattern, reason = match.groups()
+        if key in known:
+            sys.exit(f"{path}:{number}: {key} is listed twice")
+        try:
+            known[key] = (re.compile(pattern), reason)
+        except re.error as error:
+            sys.exit(f"{path}:{number}: bad pattern: {error}")
     return known
+
+
+def run_errors(text, simulator_error):
+    """The errors of a run: the test's ERROR lines, its FAIL line and the simulator's own errors."""
+    errors, verdict = [], False
+    for line in text.splitlines():
+        for pattern in (TEST_ERROR, TEST_FAIL):
+            match = pattern.match(line)
+            if match:
+                errors.append(match.group(1).strip())
+                verdict |= pattern is TEST_FAIL
+                break
+        else:
+            if simulator_error and re.search(simulator_error, line):
+                errors.append(line.strip())
+    return errors, verdict
+
+
+def judge_failure(entry, why, log, simulator_error):
+    """Whether a failed run is exactly its listed issue; returns (known, detail).
+
+    A time-out, a run without its FAIL line and any error that the entry's pattern does not
+    match in full make it a plain failure."""
+    if entry is None:
+        return False, why
+    if "time-out" in why:
+        return False, why
+    text = log.read_text(errors="replace") if log.exists() else ""
+    errors, verdict = run_errors(text, simulator_error)
+    if why.startswith("post-check exit"):
+        errors.append(why)
+    elif not verdict:
+        return False, f"{why}, no FAIL line"
+    pattern = entry[0]
+    stray = [error for error in errors if not pattern.fullmatch(error)]
+    if stray:
+        return False, f"{why}, not the listed failure: {stray[0][:160]}"
+    return True, why
 
 
 def load_tests(selection):
@@ -115,6 +169,8 @@ def main():
     options = parser.parse_args()
 
     known = load_known_issues()
+    if known and "SIM_ERROR_LINE" not in os.environ:
+        sys.exit("SIM_ERROR_LINE is not set; run the tests through make")
     tests = load_tests(options.select)
     if not tests:
         print("no test selected")
@@ -126,16 +182,21 @@ def main():
         futures = [pool.submit(run_one, test, build, options.timeout) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, ok, why, seconds = future.result()
+            entry = known.get(test["key"])
+            log = build / test["key"] / "sim.log"
             if ok:
                 passed += 1
                 print(f"pass  {test['key']:40s} {seconds:6.1f} s", flush=True)
-            elif test["key"] in known:
+                if entry:
+                    print(f"listed known issue passed: {test['key']}", flush=True)
+                continue
+            matched, detail = judge_failure(entry, why, log, os.environ["SIM_ERROR_LINE"])
+            if matched:
                 known_failed += 1
-                print(f"known {test['key']:40s} {seconds:6.1f} s  {why} ({known[test['key']]})", flush=True)
+                print(f"known {test['key']:40s} {seconds:6.1f} s  {why} ({entry[1]})", flush=True)
             else:
                 failed += 1
-                print(f"FAIL  {test['key']:40s} {seconds:6.1f} s  {why}  see {build / test['key'] / 'sim.log'}",
-                      flush=True)
+                print(f"FAIL  {test['key']:40s} {seconds:6.1f} s  {detail}  see {log}", flush=True)
     if known_failed:
         print(f"{known_failed} failing tests are listed known issues")
     print(f"{passed} passed, {failed} failed")

@@ -51,7 +51,7 @@ The check command of a landing is
 make check
 ```
 
-which runs lint on the 18 tested builds (`make builds` lists them), the structural check of synthesis (`make elab`), the formal proofs (`make formal`), every unit and top-level test (`make test`), the planted faults (`make mutants`) and coverage (`make coverage`, which runs every test again under Verilator), and ends with one line `N passed, N failed`. `make test TESTS='satdet top.latency' JOBS=4` runs a selection. Tests listed in `dv/known_issues.txt` are run and reported but do not fail the check.
+which runs lint on the 18 tested builds (`make builds` lists them), the structural check of synthesis (`make elab`), the formal proofs (`make formal`), every unit and top-level test (`make test`), the planted faults (`make mutants`) and coverage (`make coverage`, which runs every test again under Verilator), and ends with one line `N passed, N failed`. `make test TESTS='satdet top.latency' JOBS=4` runs a selection. Tests listed in `dv/known_issues.txt` are run and reported, and a listed test does not fail the check when every error it prints matches its entry's pattern (test plan, introduction).
 
 Outside the check, a release runs
 
