@@ -503,14 +503,16 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, PERSIST 1, and SAT_MARGIN by the same section's rule for ±2 LSB of noise. The healthy slope at the lowest Vin of the run's range (7 V) is 3.5 LSB per sample at 8 bits, so ``detection_s8`` (WINDOW 6) gets 0x24 and every other build keeps the reset value 0x18. Every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+``detection`` runs on the recommended settings of the interface specification, which it takes from the testbench's rail defaults, so that a change there moves this test with every other. It sets no detection field of its own. RATIO follows WINDOW (0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8), PERSIST, CURV_MIN, BASE_SHIFT and KNEE_SHIFT keep their reset values, and KNEE_MARGIN is 2 for the ±2 LSB of sense noise. BASE_BOUND is at least a third of the board's largest baseline, which is 0x100 up to 10-bit samples, 0x200 at 11 bits and 0x400 at 12 bits.
+
+SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section "Tests and confirmation"), taken at the board's lowest Vin of 5 V, the rail's 1.1 V and the nominal 150 nH. The healthy slope there is 2.3 LSB per sample at 8 bits and 4.6 at 9 bits, so ``detection_s8`` and ``detection_s9`` (WINDOW 6, RATIO 0x11) get FIT 4 and SLOPE_MARGIN 0x1E. In ``detection_p2s8w4`` RATIO 0x13 lifts the threshold by 0.43 LSB per sample, so it keeps FIT 0 and 0x18, as does every build of 10 bits or more. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
 
 Stimulus and scoring
 ~~~~~~~~~~~~~~~~~~~~
 
-``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 5.2 V to 11.8 V with a drift of ±0.2 V, so that the input covers the board's 5 V to 12 V, with the loop pinned at DUTY_MAX, MAX_ON set to 450 / Vin clocks, BLANK 12 and ADC_LAT 4. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 

@@ -68,6 +68,10 @@ package fg_tb_pkg;
   // 8 bits, 25 mA at 10 and 6.25 mA at 12.
   localparam real SENSE_SPAN = 25.6;
 
+  // Reference board: the rail's lowest input and the sense noise in LSB
+  localparam real BOARD_VIN_LOW = 5.0;
+  localparam int BOARD_NOISE = 2;
+
   function automatic real isense_lsb(int sample_width);
     return SENSE_SPAN / real'(1 << sample_width);
   endfunction
@@ -1558,6 +1562,7 @@ package fg_tb_pkg;
     // recommended one for its input tests that set, and gets it in both slots.
     function void rail_defaults(real vin, real vout, int period, real l0, string coef_set);
       int coef[6];
+      real healthy;
       cfg.period = period;
       cfg.phase_en = (1 << num_phases) - 1;
       cfg.vref_scale = vref_scale_code();
@@ -1571,9 +1576,20 @@ package fg_tb_pkg;
       cfg.max_on = period;
       cfg.blank = (period >= 225) ? 12 : 4;
       cfg.adc_lat = (period >= 225) ? 4 : 1;
-      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       cfg.diode = round_real(env.plant.vdiode / VIN_LSB);
       cfg.err_scale = round_real(16.0 * VERR_LSB / DAC_LSB);
+
+      // Detection
+      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
+      healthy = (BOARD_VIN_LOW - vout) * real'(SAMPLE_SPACING) * TCLK / (l0 * isense_lsb(sample_width));
+      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin
+        cfg.fit = 4;
+        cfg.slope_margin = round_real(48.0 * $sqrt(real'(BOARD_NOISE * (BOARD_NOISE + 1)) / 15.0));
+      end else begin
+        cfg.fit = 0;
+        cfg.slope_margin = 'h18;
+      end
+      cfg.base_bound = (sample_width >= 12) ? 'h400 : (sample_width == 11) ? 'h200 : 'h100;
 
       // Loop
       cfg.nl_en = 1;

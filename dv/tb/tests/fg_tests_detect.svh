@@ -516,30 +516,14 @@
     task body();
       bit  ok;
       real vin;
-      real healthy;
       real rate, false_rate;
 
-      vin = 7.0 + 5.0 * urand();
+      // The drift keeps Vin inside the board's 5 V to 12 V
+      vin = 5.2 + 6.6 * urand();
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
-      cfg.blank = 8;
 
-      // RATIO by the window rule, PERSIST 1, the reset values elsewhere, and
-      // the knee seeded at the inductor's rating
-      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
-      cfg.persist = 1;
-
-      // Coarse sense scale: where RATIO lifts the threshold less than a third of an LSB
-      // per sample above the healthy slope at the board's lowest Vin (7 V), every
-      // decision takes a four-sample fit and SLOPE_MARGIN is about three standard
-      // deviations of that fit's slope
-      env.adc.noise_lsb = 2;
-      healthy = (7.0 - 1.1) * real'(SAMPLE_SPACING) * TCLK / (150e-9 * isense_lsb(sample_width));
-      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin
-        real sigma;
-        sigma = $sqrt(real'(env.adc.noise_lsb * (env.adc.noise_lsb + 1)) / 15.0);
-        cfg.fit = 4;
-        cfg.slope_margin = round_real(48.0 * sigma);
-      end
+      // Detection fields as recommended, with the knee seeded at the inductor's rating
+      env.adc.noise_lsb = BOARD_NOISE;
       for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
