@@ -22,7 +22,8 @@ VERILATOR_COVERAGE = "verilator_coverage"
 BUILD_FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                "-Wno-fatal", "-O2"]
 RANDOM_RESET = "+verilator+rand+reset+2"
-SIMULATOR_ERROR = r"^%Error"
+# An assertion report; the "Verilog $stop" line that follows a $fatal or an error is not one
+SIMULATOR_ERROR = r"^(\[\d+\] )?%Error(?!.*: Verilog \$stop$)"
 TARGET = 90.0
 PLAN = ROOT / "doc" / "verification.rst"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
