@@ -68,8 +68,7 @@ Figures come from the make target named with them, on the default build unless a
 | what | target | measured | target that measured it |
 | --- | --- | --- | --- |
 | truncation latency, confirming sample's valid to `hs_on` low | at most 6 clocks | 5 clocks on every phase at 300 kHz, 1 MHz and 4 MHz, at all 18 builds and three seeds of the default build | `make test`, `make coverage` (`top.latency*`) |
-| knee within 2 samples / false truncations, every build but the 8-bit ones | 98% / 0.1% | 100% at every such build / at most 1 false cut per run (0.016%) in the simulator, 100% / no false cut at every such build under Verilator | `make test`, `make coverage` (`top.detection*`) |
-| the same at 8-bit samples | 98% / 0.1% | s8 82.90% / 0.032% false, p2s8w4 91.20% / 0 false in the simulator (s8 93.97% / 0 false, p2s8w4 96.27% / 0 false under Verilator); the false figure is met, the detection figure is not | `make test`, `make coverage` (`top.detection_s8`, `_p2s8w4`) |
+| knee within 2 samples / false truncations at the recommended settings, Vin 5 V to 12 V, 21 runs over the 18 builds | 98% / 0.1% | not met: 7 of 21 runs meet both in the simulator and 4 of 21 under Verilator. The default build finds 100% at 11.03 V and 99.88% at 10.09 V but 85.81% at 5.40 V in the simulator, and 94.26%, 87.97% and 93.70% (7.67 V, 5.92 V, 7.20 V) under Verilator. Below about 8 V the builds of 9 bits or more find 72.63% to 94.72%, above about 11.1 V four runs cut 25.96% to 40.97% of clean cycles in peak mode, and the 8-bit runs find 14.79% to 46.71%. Per-run figures are in the test plan | `make test`, `make coverage` (`top.detection*`) |
 | best detection at 0.1% false that one setting of the required form reaches at 8-bit samples over the recorded runs (Vin 7.1 V to 11.4 V) | 98% | whole-window fit at WINDOW 6 at worst 70.93%, fit over the newest four (the FIT 4 rule) at worst 80.01%, and 82.82% at the Vin of `detection_s8`; the best decision of any single run at 7.17 V reaches 89.88% | `dv/scripts/detect_bound.py` on streams recorded with `+SAT_DUMP` (design review, "Decision bound at 8-bit samples") |
 | peak-limit fallback, 4 MHz, 12 V to 0.55 V | every saturating pulse cut | 0 saturated pulses uncut of 32,142 (6 phases) and 42,857 (8 phases), both simulators | `make test`, `make coverage` (`top.peak_fallback*`) |
 | pre-check cut against the plant's own crossing of the limit, DIODE at the board's drop, ERR_SCALE 0x40, noiseless samples | at most one clock early, never late | no cut late anywhere; every cut 0 or 1 clock early at 12 V and at 1 MHz and 4 MHz; at 5 V and 300 kHz (135-clock rise) 11 of 149 cuts with Vout in its window and 7 of 611 with it sagging come two clocks early; not met there | `make test`, `make coverage` (`top.precheck_position_*`) |
@@ -93,7 +92,7 @@ Figures come from the make target named with them, on the default build unless a
 | synthesis at 450 MHz, ASAP7 slow corner | no negative slack | 118,578 cells, met with 20 ps to spare by the layout estimate | `make synth` |
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
-| synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7505 V after the step), `sat_min_on` and `detection` (1,667 of 1,667 knees within 2 samples, no false cut) pass | `make gls` |
+| synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7505 V after the step), `sat_min_on` and `detection` at PERSIST 1 and 7 V to 12 V (1,667 of 1,667 knees within 2 samples, no false cut) pass | `make gls` |
 | the whole check on 8 cores | near half an hour | 1,904 s as one run on this revision: lint on 18 builds, elab, formal, `make test` (341 passed, 0 failed, 13 listed known issues), `make coverage` (385 passed, 0 failed, 14 known issues under Verilator) and `make mutants` (44 passed, 1 failed: M15 did not build under slang, which the runner had just started to use, so it left the table, and `make mutants` was run again alone on the final table); `.ci/run` on a clean clone of the final tree then gave 790 passed, 0 failed, with `make check` taking 1,866 s | `make check` |
 The routed top from `make pnr`, on the RTL of this revision (slack in ps against the 2,222 ps clock, with the parasitics extracted from the layout; WC is the slow corner, BC the fast one; cells and area without tap and filler cells). Hold is timed with 20 ps of clock uncertainty and setup with 50 ps, for the reason `syn/fg_top.sdc` gives.
 
@@ -107,7 +106,7 @@ All 142,715 signal nets are routed and the router reports no DRC violation and n
 
 Each failing test below runs in `make check`, is listed in `dv/known_issues.txt` with its figures in both simulators, and does not fail the check.
 
-- Detection at 8-bit samples misses the 98% figure at the sense scale of the test plan (100 mA per LSB with ±2 LSB of noise): s8 finds 82.90% of knees within 2 samples (93.97% under Verilator) and p2s8w4 91.20% (96.27%), with at most 0.032% false cuts (`top.detection_s8`, `top.detection_p2s8w4`). The coarse-scale rule (FIT 4, SLOPE_MARGIN 0x1E) is the best single setting on the recorded runs, and its worst run there is 80.01% at 7.14 V, below the 82.59% that an earlier estimate of the one-setting bound gave (design review, "Decision bound at 8-bit samples").
+- Detection misses its targets at the recommended settings (PERSIST 2) over the 5 V to 12 V input, on the default build too, and 14 runs in the simulator and 17 under Verilator fail (test plan, "Saturation detection at the top level"). Below about 8 V a knee of 1.6 is often confirmed a sample late (DR-93), so the builds of 9 bits or more find 72.63% to 94.72% of their knees within 2 samples. Above about 11.1 V a 40-clock pulse can hold one useful strobe fewer than slope mode needs, so it runs in peak mode, and the pre-check cuts clean pulses at the knee taught by the saturating segments (25.96% to 40.97% false in four runs). At 8-bit samples `detection_s8` finds 14.79% and 39.83% and `detection_p2s8w4` 39.78% and 46.71% (simulator and Verilator), against a bound of the required form that lies below 98% there (design review, "Decision bound at 8-bit samples"). Each failing run is listed with its figures in both simulators.
 - The peak-mode pre-check misses its cut-position target at 5 V in and 300 kHz, where a 135-clock rise held in peak mode by a long blanking time is lower than predicted by the resistive drop, so some cuts come two clocks early. No cut is late anywhere, with Vout inside its window or not. With DIODE at its reset value 0 the body diode makes cuts two clocks early at 5 V at every frequency (`top.precheck_position_*_diode0`, a measurement of the reset value).
 - Load steps at 300 kHz (DR-79, DR-87). The interleave offsets now move in bounded steps when phases leave, which halved the dip at each drop, but the step down from 21 A still recovers in 57,359 to 59,017 clocks against 25,000 on three of the five runs in the simulator and in 48,412 to 58,937 clocks on three of five under Verilator, and at 5 V it undershoots by 31.1 mV against 30 in the simulator. The step up meets 12,000 clocks on every run but seed 2 under Verilator (12,434), and `top.nl_step_300k` recovers in 17,752 clocks. Under Verilator `top.nl_step_1m` overshoots 20.5 mV against 20 mV. A trace shows the overshoot comes from the pulses of the nonlinear path itself, not from windup, and three loop rules against it made the figures worse (`top.step_*_300k*`, `top.nl_step_*`).
 - `top.precharge_4mhz` is kept as written with SS_INTERVAL 48 and no taper and misses the regulation window after the start (0.7119 V at 12 V); the recommended ramp meets every start bound at PERIOD 112.
@@ -116,4 +115,4 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 
 ## Release 1.0
 
-Release 1.0 is not stated. The layout, equivalence and gate-level figures are of the final RTL, every target of the requirements is met at every build but the 8-bit ones in both simulators, and none of the known issues is a data corruption, a hang or a loss of regulation at the recommended settings. Two listed misses may stand at the release: detection at 8-bit samples against its computed bound, and the pre-check's cut position at 5 V in, where no cut is late. What stands between the block and the release is the recovery after load steps at 300 kHz (the step down at every input, the 5 V undershoot, the step up on one Verilator seed and `nl_step_300k`) and the 0.5 mV overshoot of `nl_step_1m` under Verilator, all bounds of the specification.
+Release 1.0 is not stated. The layout, equivalence and gate-level figures are of the final RTL, the latency, balance and duty-resolution targets are met at every build in both simulators, the detection target is not met at the recommended settings, and none of the known issues is a data corruption, a hang or a loss of regulation at the recommended settings. Two listed misses may stand at the release: detection at 8-bit samples against its computed bound, and the pre-check's cut position at 5 V in, where no cut is late. What stands between the block and the release is detection at the recommended settings at every other build, the recovery after load steps at 300 kHz (the step down at every input, the 5 V undershoot, the step up on one Verilator seed and `nl_step_300k`) and the 0.5 mV overshoot of `nl_step_1m` under Verilator, all bounds of the specification.
