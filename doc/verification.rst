@@ -5,6 +5,8 @@ We check Forging-VRC at two levels. Every unit has its own testbench that drives
 
 Every test lives in a ``tests.txt`` list beside its testbench (the top testbench has one list per group of tests, ``tests_<group>.txt``, beside ``tests/fg_tests_<group>.svh``), one line per test with its top module, seed and plusargs. ``make test`` runs all of them in the simulator, and ``make coverage`` runs the same lists again under Verilator to measure line, branch and cover-point coverage. A test passes when the simulator exits with zero and prints ``PASS <name>``. Each test sets a budget of simulated clocks, and a watchdog fails it when the budget runs out.
 
+A test that misses a target stays in its list and is also named in ``dv/known_issues.txt``, one line per test key with a regular expression between slashes and the reason. Such a test still runs, and its failure counts as known only when the run printed its ``FAIL`` line and every error of the run matches the expression in full. The errors are the test's ``ERROR`` lines, the ``FAIL`` line (the watchdog's budget line among them), every assertion the simulator reports and, after a ``PASS`` line, a failed post-run check (``post-check exit N``). Any other error, a time-out, a crash or a run that ends without a ``FAIL`` line is a plain failure. For example, the expression of ``precheck_position_300k`` takes only the 5 V leg's cut two clocks early, so a late cut or an uncut pulse at the limit fails the check. A listed test that passes is reported on a line of its own (``listed known issue passed: top.nl_step_1m``) and counts as a pass, because some entries fail in one simulator only.
+
 Reference models
 ----------------
 
@@ -514,14 +516,16 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` sets RATIO by the window rule of the interface specification (section "Tests and confirmation"), which is 0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8, PERSIST 1, and SAT_MARGIN by the same section's rule for ±2 LSB of noise. The healthy slope at the lowest Vin of the run's range (7 V) is 3.5 LSB per sample at 8 bits, so ``detection_s8`` (WINDOW 6) gets 0x24 and every other build keeps the reset value 0x18. Every other field of SAT_CFG, KNEE_MARGIN and BASE_BOUND keeps its reset value. The target asks for the knee within two samples, so PERSIST 1 leaves both samples of the allowance to the fit. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH. The same rules hold at every build.
+``detection`` runs on the recommended settings of the interface specification, which it takes from the testbench's rail defaults, so that a change there moves this test with every other. It sets no detection field of its own. RATIO follows WINDOW (0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8), PERSIST, CURV_MIN, BASE_SHIFT and KNEE_SHIFT keep their reset values, and KNEE_MARGIN is 2 for the ±2 LSB of sense noise. BASE_BOUND is at least a third of the board's largest baseline, which is 0x100 up to 10-bit samples, 0x200 at 11 bits and 0x400 at 12 bits.
+
+SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section "Tests and confirmation"), taken at the board's lowest Vin of 5 V, the rail's 1.1 V and the nominal 150 nH. The healthy slope there is 2.3 LSB per sample at 8 bits and 4.6 at 9 bits, so ``detection_s8`` and ``detection_s9`` (WINDOW 6, RATIO 0x11) get FIT 4 and SLOPE_MARGIN 0x1E. In ``detection_p2s8w4`` RATIO 0x13 lifts the threshold by 0.43 LSB per sample, so it keeps FIT 0 and 0x18, as does every build of 10 bits or more. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
 
 Stimulus and scoring
 ~~~~~~~~~~~~~~~~~~~~
 
-``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 7 to 12 V, with the loop pinned at DUTY_MAX and MAX_ON set to 450 / Vin clocks, BLANK 8, ADC_LAT 4 and a Vin drift of ±0.2 V. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 5.2 V to 11.8 V with a drift of ±0.2 V, so that the input covers the board's 5 V to 12 V, with the loop pinned at DUTY_MAX, MAX_ON set to 450 / Vin clocks, BLANK 12 and ADC_LAT 4. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
@@ -551,37 +555,39 @@ The budget of ``detection`` is a ceiling of 40 segments. At two phases or more t
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below come from the detection list (``dv/tb/tests_detect.txt``), run with ``make test`` in the simulator and with ``make coverage`` under Verilator, on the detector with the knee floor, the early-slope teaching window, SAT_MARGIN, the RATIO rule by window and the SAT_MARGIN rule for a coarse sense scale. Each cell gives the cycles that met the condition out of those counted. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
+The figures below come from the detection list (``dv/tb/tests_detect.txt``) on this revision, run with ``make test TESTS=top.detection`` in the simulator and with ``make coverage TESTS=top.detection`` under Verilator, at the recommended settings of "Detector settings". Each cell gives the cycles that met the condition out of those counted, and Vin is the run's nominal input, which the two simulators draw differently from the same seed. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
 
-=================  ====  ====================  =================  ====================  =================
-test               seed  simulator, within 2   simulator, false   Verilator, within 2   Verilator, false
-=================  ====  ====================  =================  ====================  =================
-detection          1     1667/1667 (100.00 %)  0/6173 (0.000 %)   1672/1672 (100.00 %)  0/6144 (0.000 %)
-detection_seed2    2     1671/1671 (100.00 %)  0/6161 (0.000 %)   1523/1523 (100.00 %)  0/6174 (0.000 %)
-detection_seed3    3     1602/1602 (100.00 %)  0/6152 (0.000 %)   1622/1622 (100.00 %)  0/6162 (0.000 %)
-detection_p1       41    325/325 (100.00 %)    0/2006 (0.000 %)   310/310 (100.00 %)    0/2018 (0.000 %)
-detection_p2       42    460/460 (100.00 %)    0/2079 (0.000 %)   566/566 (100.00 %)    0/2029 (0.000 %)
-detection_p3       43    866/866 (100.00 %)    0/3054 (0.000 %)   818/818 (100.00 %)    0/3066 (0.000 %)
-detection_p4       44    1105/1105 (100.00 %)  0/4110 (0.000 %)   1137/1137 (100.00 %)  0/4085 (0.000 %)
-detection_p5       45    1380/1380 (100.00 %)  0/5147 (0.000 %)   1286/1286 (100.00 %)  0/5115 (0.000 %)
-detection_p7       46    1932/1932 (100.00 %)  0/7172 (0.000 %)   1956/1956 (100.00 %)  0/7188 (0.000 %)
-detection_p8       47    2242/2242 (100.00 %)  0/8207 (0.000 %)   2108/2108 (100.00 %)  0/8233 (0.000 %)
-detection_s8       48    1328/1602 (82.90 %)   2/6181 (0.032 %)   1543/1642 (93.97 %)   0/6183 (0.000 %)
-detection_s9       49    1627/1627 (100.00 %)  1/6195 (0.016 %)   1662/1662 (100.00 %)  0/6176 (0.000 %)
-detection_s11      50    1670/1670 (100.00 %)  0/6118 (0.000 %)   1535/1535 (100.00 %)  0/6228 (0.000 %)
-detection_s12      51    1715/1715 (100.00 %)  0/6125 (0.000 %)   1686/1686 (100.00 %)  0/6154 (0.000 %)
-detection_w4       52    1699/1699 (100.00 %)  0/6128 (0.000 %)   1658/1658 (100.00 %)  0/6182 (0.000 %)
-detection_w5       53    1727/1727 (100.00 %)  0/6113 (0.000 %)   1523/1523 (100.00 %)  0/6161 (0.000 %)
-detection_w7       54    1699/1699 (100.00 %)  0/6141 (0.000 %)   1567/1567 (100.00 %)  0/6175 (0.000 %)
-detection_w8       55    1553/1553 (100.00 %)  0/6190 (0.000 %)   1638/1638 (100.00 %)  0/6182 (0.000 %)
-detection_p2s8w4   56    487/534 (91.20 %)     0/2070 (0.000 %)   542/563 (96.27 %)     0/2050 (0.000 %)
-detection_p8s12w8  57    2086/2086 (100.00 %)  1/8149 (0.012 %)   2126/2126 (100.00 %)  0/8167 (0.000 %)
-detection_p1s10w5  4     301/301 (100.00 %)    0/2029 (0.000 %)   322/322 (100.00 %)    0/2049 (0.000 %)
-=================  ====  ====================  =================  ====================  =================
+=================  ====  =====  ====================  ====================  =====  ====================  ====================
+test               seed  Vin    simulator, within 2   simulator, false      Vin    Verilator, within 2   Verilator, false
+=================  ====  =====  ====================  ====================  =====  ====================  ====================
+detection          1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1559/1654 (94.26 %)   0/6184 (0.000 %)
+detection_seed2    2     10.09  1677/1679 (99.88 %)   0/6161 (0.000 %)      5.92   1294/1471 (87.97 %)   1/6198 (0.016 %)
+detection_seed3    3     5.40   1300/1515 (85.81 %)   0/6155 (0.000 %)      7.20   1533/1636 (93.70 %)   0/6163 (0.000 %)
+detection_p1       41    10.17  326/326 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
+detection_p2       42    5.29   360/449 (80.18 %)     0/2079 (0.000 %)      6.33   526/575 (91.48 %)     0/2029 (0.000 %)
+detection_p3       43    11.26  437/437 (100.00 %)    793/3055 (25.957 %)   6.93   754/825 (91.39 %)     0/3065 (0.000 %)
+detection_p4       44    9.76   1106/1113 (99.37 %)   0/4110 (0.000 %)      11.45  334/335 (99.70 %)     1751/4274 (40.969 %)
+detection_p5       45    11.52  413/413 (100.00 %)    1441/5147 (27.997 %)  5.69   1043/1204 (86.63 %)   1/5162 (0.019 %)
+detection_p7       46    6.70   1779/1924 (92.46 %)   0/7171 (0.000 %)      10.29  1951/1953 (99.90 %)   0/7188 (0.000 %)
+detection_p8       47    9.70   2218/2235 (99.24 %)   0/8207 (0.000 %)      5.72   1788/2064 (86.63 %)   0/8233 (0.000 %)
+detection_s8       48    5.42   222/1501 (14.79 %)    1/6182 (0.016 %)      8.17   660/1657 (39.83 %)    0/6183 (0.000 %)
+detection_s9       49    7.94   1382/1645 (84.01 %)   0/6196 (0.000 %)      9.07   1452/1652 (87.89 %)   0/6176 (0.000 %)
+detection_s11      50    6.77   1614/1636 (98.66 %)   0/6118 (0.000 %)      7.15   1545/1562 (98.91 %)   0/6229 (0.000 %)
+detection_s12      51    11.07  1715/1715 (100.00 %)  0/6125 (0.000 %)      11.05  1686/1686 (100.00 %)  0/6154 (0.000 %)
+detection_w4       52    8.25   1510/1710 (88.30 %)   0/6129 (0.000 %)      10.54  1513/1658 (91.25 %)   0/6182 (0.000 %)
+detection_w5       53    11.01  1680/1727 (97.28 %)   0/6113 (0.000 %)      5.26   1058/1399 (75.63 %)   0/6162 (0.000 %)
+detection_w7       54    11.24  857/857 (100.00 %)    1723/6162 (27.962 %)  5.70   1164/1457 (79.89 %)   0/6177 (0.000 %)
+detection_w8       55    5.30   1117/1538 (72.63 %)   2/6193 (0.032 %)      8.49   1595/1649 (96.73 %)   0/6182 (0.000 %)
+detection_p2s8w4   56    9.82   216/543 (39.78 %)     0/2069 (0.000 %)      10.44  263/563 (46.71 %)     0/2050 (0.000 %)
+detection_p8s12w8  57    5.25   1889/2026 (93.24 %)   0/8147 (0.000 %)      5.78   1975/2085 (94.72 %)   1/8170 (0.012 %)
+detection_p1s10w5  4     10.29  293/303 (96.70 %)     0/2029 (0.000 %)      6.14   278/335 (82.99 %)     0/2046 (0.000 %)
+=================  ====  =====  ====================  ====================  =====  ====================  ====================
 
-Both columns were measured on this revision, with ``make test TESTS=top.detection`` in the simulator and ``make coverage TESTS=top.detection`` under Verilator (the runs of ``make check``), with the band rule of "Stimulus and scoring" and the coarse-scale settings (FIT 4, SLOPE_MARGIN 0x1E) at ``detection_s8``.
+Seven of the 21 runs meet both figures in the simulator and four under Verilator, so the detection target is not met at the recommended settings, on the default build included. Every failing run is listed in the known issues with its figures. The misses are of three kinds.
 
-The two 8-bit runs (``detection_s8`` and ``detection_p2s8w4``) miss the detection figure in both simulators and are listed in the known issues. Both meet the false-truncation figure. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the runs' Vin range. Every other run meets both figures on its seed in both simulators.
+- Below about 8 V in, every run of 9 bits or more but the two of ``detection_s11`` finds only 72.63% to 94.72% of its knees within two samples (the default build 85.81% at 5.40 V and 87.97% at 5.92 V). At PERSIST 2 the ratio test has to pass one sample after the knee as well, where the fit has seen only part of the bend, and a knee of 1.6 is then confirmed a sample late (design review, DR-93). The healthy slope in LSB per sample is smallest at the lowest Vin, where the noise and the margin term weigh most. Runs at higher Vin also miss narrowly (97.28% at WINDOW 5 and 11.01 V, 96.70% for ``detection_p1s10w5`` at 10.29 V).
+- Above about 11.1 V, MAX_ON is 40 clocks or less, and with BLANK 12 and ADC_LAT 4 a pulse can then hold only four useful strobes, one short of the ``3 + PERSIST`` that slope mode needs. Such a pulse runs in peak mode, and the pre-check cuts clean pulses at the knee that the saturating segments taught. This gave 25.96% to 40.97% false cuts, all of them by the pre-check, in four runs from 11.24 V to 11.52 V.
+- At 8-bit samples ``detection_s8`` finds 14.79% (5.42 V) and 39.83% (8.17 V), and ``detection_p2s8w4`` 39.78% and 46.71%, with at most one false cut. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the input range.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
