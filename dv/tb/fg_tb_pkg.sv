@@ -1585,6 +1585,7 @@ package fg_tb_pkg;
       cfg.err_scale = round_real(16.0 * VERR_LSB / DAC_LSB);
 
       // Detection
+      cfg.persist = 1;
       cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
       healthy = (BOARD_VIN_LOW - vout) * real'(SAMPLE_SPACING) * TCLK / (l0 * isense_lsb(sample_width));
       if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin

@@ -522,9 +522,12 @@
       vin = 5.2 + 6.6 * urand();
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
 
-      // Detection fields as recommended, with the knee seeded at the inductor's rating
+      // Detection fields as recommended. Apart from the knees that the test places, the
+      // plant's inductors stay linear up to 100 A, so their rating lies above every code
+      // and KNEE_INIT is the largest one. A lower seed would be taught down by knees that
+      // move from pulse to pulse and then cut clean pulses at a limit no inductor has.
       env.adc.noise_lsb = BOARD_NOISE;
-      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = current_code(10.0, sample_width);
+      for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = cur_max(sample_width);
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
       env.plant.vin_drift_amp = 0.2;
       note($sformatf(
