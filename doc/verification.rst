@@ -265,8 +265,8 @@ strobe_current_fields   writes with pstrb 0x4 or 0x8 alone to every register wit
 latency                 truncation latency on every phase at 300 kHz, 1 MHz and 4 MHz (see below)
 commit_every_pos        a commit at every position of the frame activates on the right wrap
 max_duty_4mhz           maximum duty at PERIOD 112 with the widest dead times, no deferred or dropped start
-blank_knee              a knee inside blanking is cut by the peak backstop
-sat_min_on              truncation against MIN_ON 24
+blank_knee              a knee inside the blanking of a slope-mode cycle is cut at the limit by the pre-check (see Detector settings)
+sat_min_on              truncation against MIN_ON 24, every sure peak hit of a peak-mode pulse cutting it (see Detector settings)
 sample_gaps             dropped and spurious current samples on a saturating rail
 ovp_random              OVP at random points of the cycle under the dead-time monitor
 uvp_ocp_random          UVP and OCP at random points, every gate low, retry after a short hiccup
@@ -278,7 +278,7 @@ ovp_discharge_5v        OVP at 0.75 V under 6 A at 5 V in, after which Vout neve
 precharge_start         enable into a precharged output without OVP or a dip
 start_offsets           start positions for several periods and masks: through a move every start comes PERIOD +- STEP after the one before, and after it every offset is at its target
 dvfs_ramp               reference ramps from 0.55 V to 0.9 V at 5 V and 12 V in, with no truncation
-freq_change             PERIOD changed by commit in both directions while the detector is cutting
+freq_change             PERIOD changed by commit in both directions while the detector is cutting, the step before the return from 4 MHz being the load that six phases cut at the 10 A limit carry at the UVP threshold
 freq_change_pending     the same with a detection pending at the activation
 freq_pending_down       4 MHz to 300 kHz under 22.7 A, with COMMIT written at the first pre-check cut after a step, then regulation and pgood at 300 kHz
 freq_change_commit      300 kHz and 1 MHz to 4 MHz and back under 22.7 A, with one pulse cut just before each activation and its loss taken under the new period
@@ -287,7 +287,7 @@ nl_shortfall            samples with the nonlinear path engaged that find a loss
 sf_gap                  a gap of four periods in the error samples while every cycle is cut lowers the history by one cycle's loss per phase
 nl_shortfall_all        nl_shortfall with the mask fixed, so load steps cut every phase, and every sample's loss checked against the Shortfall rule
 freq_change_commit_all  freq_change_commit with the newest old-period pulse of every phase cut, and the first sample under the new period checked against the rule
-sf_gap_all              sf_gap with every phase saturating at 8 A for the gap only, and the first sample after it checked against the rule
+sf_gap_all              sf_gap with every phase saturating at 8 A for the gap only, and the first sample after it checked against the rule, under the load that the earliest slope cuts of the gap carry at the UVP threshold (16.8 A)
 windup_min_off          at 4 MHz with MIN_OFF 87 samples above the on-time bound hold the history, and the rail returns inside the pgood window
 precharge_levels        starts from 0, 0.40, 0.72 and 0.82 V at 5 V and 12 V in, within the specified start bounds up to RUN
 precharge_4mhz          starts from 0 V at PERIOD 112 and 5 V and 12 V in, no dip or protection, regulation once loaded
@@ -297,7 +297,7 @@ step_*                  3 A to 21 A and back at 5 V, 7.2 V and 12 V in and PERIO
 start_*                 starts at PERIOD 112 to 1500 from 0 V and from precharges below and above the target, unloaded or loaded, against the start bounds (``start_900_072`` and ``start_1500_072`` start unloaded from 0.72 V at 12 V in, where soft start must stay above 0.705 V)
 release_*               releases of 7 A per phase at two, six and eight phases, 5 V and 12 V, PERIOD 1500 and 112, against the release bound
 adc_lat_4mhz            PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
-sat_fault_2ph           two phases saturating together take a saturation fault and latch (two phases)
+sat_fault_2ph           two phases saturating together in RUN take a saturation fault and latch (two phases, with the 8 A knees loaded at RUN)
 empty_set_restart       a commit that leaves no enabled phase unshed faults and keeps the mask, and with PHASE_EN fixed during FAULT_WAIT the frame of its activation in RUN keeps phase 0 running with no second fault
 drop_while_trunc        AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame    a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
@@ -516,11 +516,17 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` runs on the recommended settings of the interface specification, which it takes from the testbench's rail defaults, so that a change there moves this test with every other. It sets no detection field of its own. RATIO follows WINDOW (0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8), PERSIST, CURV_MIN, BASE_SHIFT and KNEE_SHIFT keep their reset values, and KNEE_MARGIN is 2 for the ±2 LSB of sense noise. BASE_BOUND is at least a third of the board's largest baseline, which is 0x100 up to 10-bit samples, 0x200 at 11 bits and 0x400 at 12 bits.
+``detection`` runs on the recommended settings of the interface specification, which it takes from the testbench's rail defaults, so that a change there moves this test with every other. It sets no detection field of its own but KNEE_INIT. RATIO follows WINDOW (0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8), PERSIST is 1, CURV_MIN, BASE_SHIFT and KNEE_SHIFT keep their reset values, and KNEE_MARGIN is 2 for the ±2 LSB of sense noise. BASE_BOUND is at least a third of the board's largest baseline, which is 0x100 up to 10-bit samples, 0x200 at 11 bits and 0x400 at 12 bits.
 
-SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section "Tests and confirmation"), taken at the board's lowest Vin of 5 V, the rail's 1.1 V and the nominal 150 nH. The healthy slope there is 2.3 LSB per sample at 8 bits and 4.6 at 9 bits, so ``detection_s8`` and ``detection_s9`` (WINDOW 6, RATIO 0x11) get FIT 4 and SLOPE_MARGIN 0x1E. In ``detection_p2s8w4`` RATIO 0x13 lifts the threshold by 0.43 LSB per sample, so it keeps FIT 0 and 0x18, as does every build of 10 bits or more. KNEE_INIT is loaded with the inductor's 10 A rating, as the specification asks before the knee may learn, so the knee floor is 7.5 A. INV_L is set for the plant's nominal 150 nH.
+SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section "Tests and confirmation"), taken at the board's lowest Vin of 5 V, the rail's 1.1 V and the nominal 150 nH. The healthy slope there is 2.3 LSB per sample at 8 bits and 4.6 at 9 bits, so ``detection_s8`` and ``detection_s9`` (WINDOW 6, RATIO 0x11) get FIT 4 and SLOPE_MARGIN 0x1E. In ``detection_p2s8w4`` RATIO 0x13 lifts the threshold by 0.43 LSB per sample, so it keeps FIT 0 and 0x18, as does every build of 10 bits or more. Apart from the knees that the test places, the plant's inductors stay linear up to 100 A, so their rating lies above every code and KNEE_INIT is loaded with the largest one. Its floor is then above every sample, so the knee never learns. A lower seed would be taught down by the placed knees, which move from pulse to pulse, and the pre-check, which also acts in slope-mode cycles, would then cut clean pulses at a limit that no inductor has (at a 10 A seed, 78.22% found and 30.6% false on seed 1). INV_L is set for the plant's nominal 150 nH.
 
-``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` keep the reset thresholds, because they measure when a cut lands rather than how often.
+``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` measure when a cut lands rather than how often. They also run at the recommended settings, PERSIST 1 included, and each sets only the fields its case needs:
+
+- ``latency`` loads the largest KNEE_INIT in its slope-mode legs and steep knees (three times the slope), so the slope test cuts at every build. Its 4 MHz leg puts the knee in KNEE_INIT and clears BASE_BOUND and INV_L, so the pre-check predicts no rise and the peak test does the cutting.
+- ``peak_fallback`` loads the plant's 6 A knee into KNEE_INIT, and MAX_ON 5 at PERIOD 112 leaves no post-blanking sample, so every cycle is in peak mode and only the pre-check cuts.
+- ``blank_knee`` sets RATIO out of reach, so no slope test acts, and sets PEAK_BACKSTOP, with 8 A knees in the plant and in KNEE_INIT and the loop held at MAX_ON 81 at 5 V and PERIOD 450. Every pulse ends at the limit, so the rail settles where the six phases' capacity at the limit (interface specification, section Capacity at the limit) meets the resistive load, 0.499 V, and each pulse rises for the on-time of that ripple, 48.3 clocks. BLANK is that rounded up plus one sample spacing (53), so the crossings of the load sweep, which only come earlier as it adds load, lie inside blanking, while the 81-clock on-time keeps at least four useful strobes and the cycle stays in slope mode. A pulse whose crossing of the limit leaves fewer than 3 + PERSIST useful strobes must be cut with its peak at most half a clock of the rise past the knee (the late terms out of the window at 5 V), and a pulse ended short of the limit must leave an on-time in peak mode and end at most ``ceil(410 / R) + 1`` clocks before the crossing, the rule's own rounding plus about a clock of the plant's own terms. Later crossings must be cut by the peak backstop as ``adc_lat_4mhz`` judges its hits. At least 20 pulses must cross inside blanking. In both simulators all 800 pulses did, every one ended short of the limit, and none broke a rule.
+- ``sat_min_on`` clears INV_L and BASE_BOUND, so the pre-check predicts no rise and cancels only pulses that start at the limit, and holds every on-time at MIN_ON and MAX_ON 24 with BLANK 4 and ADC_LAT 1 at 12 V and PERIOD 450. A pulse whose first post-blanking strobe comes 4 or 5 clocks after the rise holds four useful strobes and is in slope mode, where the peak test is off with PEAK_BACKSTOP clear. Every sure peak hit of a peak-mode pulse that can land in the pulse must cut it by its deadline (178 such pulses of 533 in the simulator, 179 under Verilator), and no pulse may be cut without a sample at the knee.
+- ``adc_lat_4mhz`` clears BLANK, BASE_BOUND and INV_L at PERIOD 112 with MAX_ON 7, so every cycle is in peak mode and the peak test cuts at ADC_LAT 1 and 31.
 
 Stimulus and scoring
 ~~~~~~~~~~~~~~~~~~~~
@@ -1108,14 +1114,14 @@ test                     case                                        simulator  
 =======================  ==========================================  ===============  ===============
 nl_shortfall_all         engaged samples that drop a pending loss    13               10
 nl_shortfall_all         largest loss taken                          0.000303 duty    0.000417 duty
-sf_gap_all               first sample after the gap                  0.000441 duty    0.000586 duty
+sf_gap_all               first sample after the gap                  0.000269 duty    0.000232 duty
 freq_change_commit_all   first sample, 300 kHz to 4 MHz              0.000236 duty    0.000250 duty
 freq_change_commit_all   first sample, 4 MHz to 300 kHz              0.000860 duty    0.000847 duty
 freq_change_commit_all   first sample, 1 MHz to 4 MHz                0.000046 duty    0.000046 duty
 freq_change_commit_all   first sample, 4 MHz to 1 MHz                0.000920 duty    0.000930 duty
 =======================  ==========================================  ===============  ===============
 
-Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000899 duty instead of 0.000441. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (308 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,031) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (13 samples off the rule, 9,880 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much.
+Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000395 duty instead of 0.000269. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (264 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,031) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (13 samples off the rule, 9,880 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much.
 
 ``dvfs_light`` runs the ramps of ``dvfs_track`` at PERIOD 112 with a 1 S load only and fails. Vout lies up to 45.2 mV from the reference DAC voltage in the simulator and 45.7 mV under Verilator, against 32 mV, and ``pgood`` falls in every window. The scoreboard finds no mismatch in either simulator (``make test`` and ``make coverage``). In the ramp down at 12 V in the error sits between -16 and -18 for long stretches, so the test also checks that the sample that releases the brake does not arm it again (specification, section "Release brake"). A brake armed by that sample would engage on the next sample and cut MIN_ON pulses of the three active phases. The figures are in ``dv/known_issues.txt``.
 

@@ -1888,9 +1888,55 @@ package fg_tb_pkg;
       end
     endfunction
 
+    // Post-blanking strobes of an on-time of ton clocks that are useful, when the
+    // first comes first_strobe clocks after the rise
+    function int useful_strobes(int first_strobe, int ton, int adc_lat);
+      int count = 0;
+      for (int t = first_strobe; t + adc_lat + TRUNC_LAT < ton; t += SAMPLE_SPACING) count++;
+      return count;
+    endfunction
+
+    // Clocks from a rise to the first post-blanking strobe, on the phase's
+    // strobe grid, which stays put while ADC_LAT does
+    function int first_strobe_offset(int p, longint rise, int blank);
+      int ahead = int'(((rise + blank - env.mon.track[p].last_strobe) % SAMPLE_SPACING +
+                        SAMPLE_SPACING) % SAMPLE_SPACING);
+      return blank + ((SAMPLE_SPACING - ahead) % SAMPLE_SPACING);
+    endfunction
+
+    // Mean current that phases carry in continuous conduction when every pulse
+    // is cut at cut amps. At or under the knee that is the peak-mode figure,
+    // above it the slope-mode one with both slopes sat_ratio times steeper over
+    // the knee.
+    function real limit_capacity(real vout, real cut, real knee, int phases);
+      real resistance = env.plant.dcr[0] + env.plant.rds_on;
+      real period = real'(cfg.period) * TCLK;
+      real diode = env.plant.vdiode * real'(cfg.dt_lh + cfg.dt_hl) * TCLK;
+      real l0 = env.plant.l0[0];
+      real vin = env.plant.vin_nominal;
+      real current = cut;
+      for (int k = 0; k < 60; k++) begin
+        real a = vout + current * resistance;
+        real b = vin - a;
+        if (cut <= knee) begin
+          current = cut - (a * period + diode) * b / (l0 * vin) / 2.0;
+        end else begin
+          real above = (cut - knee) * l0 * vin / (env.plant.sat_ratio[0] * a * b);
+          real drop;
+          if (above > period) above = period;
+          drop = ((period - above) * a + diode) * b / (l0 * vin);
+          current = (above * (cut + knee) / 2.0 + (period - above) * (knee - drop / 2.0)) / period;
+        end
+      end
+      return real'(phases) * current;
+    endfunction
+
     // Every pulse with a sure peak hit that can still land in the pulse must be
-    // cut by it, and nothing else may cut a pulse
-    function void check_peak_rule(int adc_lat, string label, output int must_cut, output int cut);
+    // cut by it, and nothing else may cut a pulse. With peak_mode_only the hit
+    // binds only pulses whose whole on-time is in peak mode, because the peak
+    // test is off in slope mode while PEAK_BACKSTOP is clear.
+    function void check_peak_rule(int adc_lat, string label, output int must_cut, output int cut,
+                                  input bit peak_mode_only = 0);
       int errors = 0;
       must_cut = 0;
       cut = 0;
@@ -1898,10 +1944,13 @@ package fg_tb_pkg;
         fg_pulse_t pulse = env.mon.pulses[k];
         int ton = env.mon.expected_width[pulse.phase];
         longint deadline;
+        bit slope_mode = peak_mode_only && useful_strobes(
+            first_strobe_offset(pulse.phase, pulse.rise, env.mon.blank), ton, adc_lat) >=
+            3 + cfg.persist;
         if (pulse.truncated) cut++;
         if (pulse.first_hit >= 0) begin
           deadline = pulse.first_hit + adc_lat + TRUNC_LAT;
-          if (deadline < pulse.rise + ton) begin
+          if (deadline < pulse.rise + ton && !slope_mode) begin
             must_cut++;
             if (!pulse.truncated || pulse.fall > deadline) begin
               errors++;

@@ -570,21 +570,37 @@
       bit faulted = 0;
       int knee_code;
       real isat = 8.0;
+      real uvp_volts, rise, capacity;
       longint stop;
       max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
       cfg.phase_en = 'h3;
       cfg.peak_backstop = 1;
       cfg.retry_max = 0;
       knee_code = current_code(isat, sample_width);
-      for (int p = 0; p < 2; p++) begin
-        cfg.knee_init[p] = knee_code;
-        env.plant.isat_nominal[p] = isat;
-      end
       env.plant.gload = 17.0;
       reset_dut();
       apply_settings();
+
+      // The knees come in at RUN. Cut at their limit from 0 V, the two phases
+      // charge the output too slowly to pass the UVP threshold by the end of
+      // the soft start, where UVP is armed. In RUN they carry the load above
+      // it, because their capacity at the threshold, with pre-check cuts up to
+      // ceil(410 / R) clocks early, exceeds the load there.
+      uvp_volts = 1.1 - real'(cfg.uvp_th) * VERR_LSB;
+      rise = (env.plant.vin_nominal - uvp_volts) * TCLK / env.plant.l0[0];
+      capacity = limit_capacity(uvp_volts, isat - $ceil(410.0 / (256.0 * rise /
+          isense_lsb(sample_width))) * rise, isat, 2);
+      note($sformatf("capacity %.2f A at the UVP threshold %.3f V against %.2f A", capacity,
+                     uvp_volts, uvp_volts * env.plant.gload));
+      check(capacity > uvp_volts * env.plant.gload, "the knees cannot carry the load above UVP");
       start_up(1.1, 0.0, 60000, ok);
       if (!ok) return;
+      for (int p = 0; p < 2; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = isat;
+        regs.write_phase(p, PH_KNEE_INIT, 32'(knee_code));
+      end
+      regs.commit();
 
       // Shedding armed once both phases cut every cycle
       wait_clocks(5000);

@@ -209,26 +209,107 @@
     endtask
   endclass
 
-  // Knee inside the blanking window: the peak backstop cuts at the first
-  // post-blanking sample. The ratio is set out of reach so only the peak test acts.
+  // Knee inside the blanking window of a slope-mode cycle. The ratio is set out
+  // of reach, so no slope test acts. A pulse whose crossing of the limit leaves
+  // fewer than 3 + PERSIST useful strobes, every crossing inside blanking among
+  // them, is ended at the limit by the pre-check, and the peak backstop cuts
+  // the later crossings.
   class fg_test_blank_knee extends fg_test_base;
+    real isat = 8.0;
+    real limit_amps;
+    real rise_per_clock;
+    real late_amps;
+    int early_bound;
+    int pulses;
+    int in_blank;
+    int at_limit;
+    int prechecked;
+    int must_cut;
+    int errors;
+
     function new(string name = "blank_knee");
       super.new(name);
       budget_clocks = 160000;
     endfunction
 
+    function void flag(string text);
+      errors++;
+      if (errors <= 3) fail(text);
+    endfunction
+
+    // Judge every pulse that has ended, from the plant's history
+    function void judge();
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        int p = pulse.phase;
+        int ton = env.mon.expected_width[p];
+        int first = first_strobe_offset(p, pulse.rise, cfg.blank);
+        int crossing = -1;
+        int early;
+        real last, slope;
+        longint deadline;
+        pulses++;
+
+        // Clocks of hs_on until the plant reaches the limit; for a pulse ended
+        // before that, extended at the rise of its last clock
+        for (int j = 1; j <= pulse.width; j++)
+          if (crossing < 0 && env.hist_il[p][(pulse.rise + j - 1) % HISTORY] >= limit_amps)
+            crossing = j;
+        last = env.hist_il[p][(pulse.rise + pulse.width - 1) % HISTORY];
+        slope = last - env.hist_il[p][(pulse.rise + pulse.width - 2) % HISTORY];
+
+        // Ended short of the limit: only the pre-check may do that, when the
+        // on-time it leaves is in peak mode, and at most early_bound clocks early
+        if (crossing < 0) begin
+          if (!pulse.truncated) continue;
+          early = (slope > 0.0) ? int'($ceil((limit_amps - last) / slope)) - 1 : 1000;
+          if (pulse.width + early + 1 <= cfg.blank && pulse.rise_current < isat) in_blank++;
+          prechecked++;
+          if (useful_strobes(first, pulse.width, cfg.adc_lat) >= 3 + cfg.persist ||
+              early > early_bound)
+            flag($sformatf(
+                 "phase %0d pulse %0d to %0d cut %0d clocks before the limit at %.3f A",
+                 p, pulse.rise, pulse.fall, early, last));
+          continue;
+        end
+
+        // Crossings that leave the slope tests no room end at the limit
+        if (useful_strobes(first, crossing, cfg.adc_lat) < 3 + cfg.persist) begin
+          if (crossing <= cfg.blank && pulse.rise_current < isat) in_blank++;
+          at_limit++;
+          if (!pulse.truncated ||
+              (pulse.peak - isat > late_amps &&
+               !(crossing <= PRECHECK_LAT - cfg.dt_lh && pulse.width <= PRECHECK_LAT - cfg.dt_lh)))
+            flag($sformatf(
+                 "phase %0d pulse %0d to %0d %s past the limit, %.3f A, crossed after %0d clocks",
+                 p, pulse.rise, pulse.fall, pulse.truncated ? "cut" : "uncut", pulse.peak,
+                 crossing));
+          continue;
+        end
+
+        // Later crossings are the peak backstop's
+        if (pulse.first_hit >= 0) begin
+          deadline = pulse.first_hit + cfg.adc_lat + TRUNC_LAT;
+          if (deadline < pulse.rise + ton) begin
+            must_cut++;
+            if (!pulse.truncated || pulse.fall > deadline)
+              flag($sformatf(
+                   "phase %0d: hit strobed at %0d, pulse %0d to %0d, expected low by %0d",
+                   p, pulse.first_hit, pulse.rise, pulse.fall, deadline));
+          end
+        end else if (pulse.truncated && !pulse.ambiguous)
+          flag($sformatf("phase %0d: pulse %0d to %0d cut with no sample at the knee", p,
+                         pulse.rise, pulse.fall));
+      end
+      env.mon.pulses.delete();
+    endfunction
+
     task body();
       bit ok;
-      int must_cut, cut;
-      int  knee_code;
-      int  in_blank = 0;
-      int  bad = 0;
-      real isat = 8.0;
-      // A knee inside blanking cuts the pulse near BLANK + 9 clocks, which
-      // holds Vout near 0.6 V. The resistive load is sized so that this
-      // operating point puts the valley current inside the blanking ramp.
+      int knee_code;
+      real lsb = isense_lsb(sample_width);
+      real vout, capacity, low, high;
       max_hold_rail(5.0, 0.95, 450, 81, 220e-9);
-      cfg.blank = 43;
       cfg.ratio = 'hFF;
       cfg.peak_backstop = 1;
       knee_code = current_code(isat, sample_width);
@@ -238,8 +319,39 @@
       end
       env.plant.gload = real'(num_phases) * (isat + 0.3) / 0.6;
       set_peak_bands(knee_code);
+      env.keep_history = 1;
+      limit_amps = real'(knee_code) * lsb;
+
+      // Every pulse ends at the limit, so the rail settles where the phases'
+      // capacity at the limit meets the resistive load, and each pulse rises
+      // for the on-time of that ripple. BLANK is that on-time rounded up plus
+      // one sample spacing, so the sweep's crossings, which only come earlier
+      // as it adds load, lie inside blanking.
+      low = 0.0;
+      high = 0.95;
+      for (int k = 0; k < 40; k++) begin
+        vout = (low + high) / 2.0;
+        capacity = limit_capacity(vout, limit_amps, limit_amps, num_phases);
+        if (capacity > vout * env.plant.gload) low = vout;
+        else high = vout;
+      end
+      cfg.blank = int'($ceil(((vout + capacity / real'(num_phases) * (env.plant.dcr[0] +
+          env.plant.rds_on)) * real'(cfg.period) + env.plant.vdiode * real'(cfg.dt_lh + cfg.dt_hl)) /
+          env.plant.vin_nominal)) + SAMPLE_SPACING;
+      check(useful_strobes(cfg.blank + SAMPLE_SPACING - 1, 81, cfg.adc_lat) >= 3 + cfg.persist,
+            $sformatf("BLANK %0d leaves the full on-time in peak mode", cfg.blank));
       reset_dut();
       apply_settings();
+
+      // The late terms out of the window at 5 V come to half a clock of the
+      // rise. A noiseless cut comes ceil(410 / R) clocks early from the rule's
+      // rounding, and the plant's own terms may add up to about a clock more.
+      rise_per_clock = (env.plant.vin_nominal - vout) * TCLK / env.plant.l0[0];
+      late_amps = 0.5 * rise_per_clock;
+      early_bound = int'($ceil(410.0 / (256.0 * rise_per_clock / lsb))) + 1;
+      note($sformatf(
+           "the limit carries the load at %.3f V (%.2f A), BLANK %0d, late bound %.3f A, early bound %0d clocks",
+           vout, capacity, cfg.blank, late_amps, early_bound));
       start_up(0.95, 0.0, 60000, ok);
       if (!ok) return;
       wait_clocks(10000);
@@ -252,30 +364,19 @@
       for (int k = 0; k < 40; k++) begin
         env.plant.iload = real'(num_phases) * isat * 0.1 * urand();
         wait_clocks(1500);
+        judge();
       end
-      check_peak_rule(cfg.adc_lat, "blank knee", must_cut, cut);
-      foreach (env.mon.pulses[k]) begin
-        fg_pulse_t pulse = env.mon.pulses[k];
-        if (pulse.knee_index != 0 || pulse.rise_current >= isat) continue;
-        in_blank++;
-        if (!pulse.truncated || pulse.confirm_index != 0) begin
-          bad++;
-          if (bad <= 3)
-            fail($sformatf(
-                 "phase %0d knee in blanking, pulse %0d to %0d not cut at sample 0",
-                 pulse.phase,
-                 pulse.rise,
-                 pulse.fall
-                 ));
-        end
-      end
-      note($sformatf("%0d pulses had the knee inside blanking", in_blank));
+      note($sformatf(
+           "%0d pulses: %0d crossed where the limit rules (%0d inside blanking), %0d ended short of it, %0d had to be cut by the backstop, %0d rule errors",
+           pulses, at_limit, in_blank, prechecked, must_cut, errors));
       check(in_blank >= 20, $sformatf("only %0d pulses had the knee inside blanking", in_blank));
       check(env.mon.latency_violations == 0, env.mon.first_violation);
     endtask
   endclass
 
-  // Saturation with the on-time at MIN_ON: truncation overrides MIN_ON
+  // Saturation with the on-time at MIN_ON: truncation overrides MIN_ON. With
+  // INV_L zero the pre-check predicts no rise and cancels only pulses that
+  // start at the limit.
   class fg_test_sat_min_on extends fg_test_base;
     function new(string name = "sat_min_on");
       super.new(name);
@@ -311,7 +412,13 @@
       env.mon.keep_pulses = 1;
       env.mon.pulses.delete();
       wait_clocks(40000);
-      check_peak_rule(cfg.adc_lat, "min on-time", must_cut, cut);
+
+      // At PERSIST 1 a 24-clock pulse whose first post-blanking strobe comes 4 or
+      // 5 clocks after the rise holds four useful strobes and is in slope mode,
+      // where the peak test is off without PEAK_BACKSTOP. The hit binds only the
+      // others.
+      check_peak_rule(cfg.adc_lat, "min on-time", must_cut, cut, 1);
+      check(must_cut >= 20, $sformatf("only %0d peak-mode pulses had to be cut", must_cut));
       foreach (env.mon.pulses[k]) if (env.mon.pulses[k].width < 24) short_pulses++;
       note($sformatf(
            "%0d pulses shorter than MIN_ON, %0d cancelled",

@@ -86,6 +86,8 @@
 
     task body();
       bit ok;
+      real lsb = isense_lsb(sample_width);
+      real uvp_volts, limit, rise, cut, step;
       // Short dead times: at 4 MHz each clock of dead time costs 0.6% of duty
       rail_defaults(12.0, 0.75, 1500, 150e-9, "vin12");
       cfg.max_on = 112;
@@ -110,7 +112,19 @@
       end
       regs.commit();
       watch(20000, "4 MHz with a 10 A peak limit");
-      change(1500, 12, 4, cur_max(sample_width), 40.0, "to 300 kHz");
+
+      // Every pulse is cut at the limit under the step, so its load must stay
+      // within what the six phases carry there at the UVP threshold. A pre-check
+      // cut may come ceil(410 / R) clocks early, which lowers the cut current.
+      uvp_volts = 0.75 - real'(cfg.uvp_th) * VERR_LSB;
+      limit = real'(cfg.knee_init[0] - cfg.knee_margin) * lsb;
+      rise = (env.plant.vin_nominal - uvp_volts) * TCLK / env.plant.l0[0];
+      cut = limit - $ceil(410.0 / (256.0 * rise / lsb)) * rise;
+      step = $floor(10.0 * (limit_capacity(uvp_volts, cut, limit, num_phases) -
+                            uvp_volts * env.plant.gload - base_load)) / 10.0;
+      note($sformatf("cuts at %.2f A carry %.2f A at the UVP threshold %.3f V, step %.1f A", cut,
+                     limit_capacity(uvp_volts, cut, limit, num_phases), uvp_volts, step));
+      change(1500, 12, 4, cur_max(sample_width), step, "to 300 kHz");
       check_no_faults("end of run");
     endtask
   endclass
@@ -1242,12 +1256,13 @@
   endclass
 
   // sf_gap with every phase cut: the inductors of every phase saturate at
-  // 8 A for the four periods of the gap, below the 11.8 A peak of 24 A at
+  // 8 A for the four periods of the gap, below the peak of the load at
   // PERIOD 1500, and the first sample after the gap takes the least newest
   // loss once per phase
   class fg_test_sf_gap_all extends fg_shortfall_test;
     real vref = 0.75;
     real gap_knee = 8.0;
+    real load;
 
     function new(string name = "sf_gap_all");
       super.new(name);
@@ -1258,6 +1273,7 @@
       bit ok;
       longint from, gap_from, gap_to, first = -1, previous = -1, expected;
       real summed = 0.0;
+      real uvp_volts, cut;
 
       rail_defaults(12.0, vref, 1500, 150e-9, "vin12");
       slow_timing(1500);
@@ -1267,7 +1283,19 @@
       // (nl_shortfall_all covers that), so the path stays off
       cfg.nl_en = 0;
       cfg.aw_shift = 3;
-      env.plant.iload = 24.0;
+
+      // The loop gets no error sample in the gap, so the load must not exceed
+      // what the cut phases carry at the UVP threshold. A slope cut ends the
+      // pulse ADC_LAT + 5 clocks after its sample at the earliest, and that
+      // sample lies at or past the knee, which bounds the cut current from below.
+      uvp_volts = vref - real'(cfg.uvp_th) * VERR_LSB;
+      cut = gap_knee + real'(cfg.adc_lat + TRUNC_LAT) * env.plant.sat_ratio[0] *
+          (env.plant.vin_nominal - uvp_volts) * TCLK / env.plant.l0[0];
+      load = $floor(10.0 * (limit_capacity(uvp_volts, cut, gap_knee, num_phases) -
+                            uvp_volts * env.plant.gload)) / 10.0;
+      note($sformatf("cuts at %.2f A or above carry %.2f A at the UVP threshold %.3f V, load %.1f A",
+                     cut, limit_capacity(uvp_volts, cut, gap_knee, num_phases), uvp_volts, load));
+      env.plant.iload = load;
       start_watch();
       start_log();
       reset_dut();
