@@ -726,6 +726,8 @@ Frames are evaluated on the averages, mask, SHED bits and shed marks of the wrap
 - add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add in the same frame cancels a drop, even when it finds no phase to add. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
+In these rules a phase counts as shed from the frame that resolves its shed, so an add, a nonlinear-path request and the set without AUTO_PHASE leave out a phase whose shed waits for its wrap edge as well as one whose SHED bit is set.
+
 Each phase counts its run of consecutive truncated pulses, and a report changes the run on the edge that ends the report clock. A phase is marked for shedding in every clock in which its run is at least SHED_COUNT and SHED_COUNT is not zero, with the SHED_COUNT active in that clock. The run also counts while SHED_COUNT is zero. A mark stays until a frame takes it, and the frame at W takes the phases marked in clock W or before, so a report in clock W itself reaches only the next frame. Runs and marks are cleared in every clock in which the sequencer does not run. A frame that takes a mark clears that phase's run and mark on the edge that ends W, over any report in clock W, and from then on the phase counts no truncated pulses while its shed waits for its wrap edge and while it is shed. A mark made under an earlier SHED_COUNT is taken like any other. A phase dropped by AUTO_PHASE keeps its run. A frame raises the saturation fault only if the sequencer runs in clock W. Adds, drops and sheds of one frame are resolved together on the mask that remains after every removal (a drop takes the highest-index phase of that mask), starting from the mask in force after the edge of W (or the one still waiting for a commit), while the mean and the trims use the mask of clock W. An add whose run reaches DWELL cancels a drop in the same frame, even when it finds no phase to add, and so does a nonlinear-path request. A drop that would go below MIN_PHASES is cancelled. When the resolved set would be empty, the mask is kept, that frame's sheds are discarded without setting a SHED bit, and the sequencer takes a saturation fault (its kill comes ten clocks after W). Otherwise the resolved mask takes effect at the next wrap edge, and the SHED bits of the shed phases are set on that same edge, so a SHED bit and the mask never overlap. The offsets follow the mask as given under Interleave offsets below. While a commit is in flight, a mask change waits for the activation and takes effect with it.
 
 Current balance

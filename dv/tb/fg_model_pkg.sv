@@ -928,6 +928,7 @@ package fg_model_pkg;
     longint frame_avg[8];
     int frame_mask;
     int frame_shed;
+    int frame_pending;
     int frame_run[8];
     bit frame_running;
     longint frame_y[8];
@@ -3301,6 +3302,8 @@ package fg_model_pkg;
       end
       frame_mask = mask;
       frame_shed = shed_bits;
+      // Sheds that wait for their wrap edge count as shed for the adds
+      frame_pending = mask_pending ? shed_next : 0;
       frame_running = running();
     endfunction
 
@@ -3354,10 +3357,10 @@ package fg_model_pkg;
         if (do_add) add_run = 0;
         if (do_drop) drop_run = 0;
         new_mask = base;
-        if (nl_request) new_mask |= act.phase_en & ~frame_shed & ~shed_set;
+        if (nl_request) new_mask |= act.phase_en & ~frame_shed & ~frame_pending & ~shed_set;
         else if (do_add) begin
           for (int p = 0; p < num_phases; p++) begin
-            if (act.phase_en[p] && !frame_shed[p] && !shed_set[p] && !new_mask[p]) begin
+            if (act.phase_en[p] && !frame_shed[p] && !frame_pending[p] && !shed_set[p] && !new_mask[p]) begin
               new_mask[p] = 1;
               break;
             end
@@ -3380,7 +3383,7 @@ package fg_model_pkg;
         end
       end else begin
         clear_pm_runs();
-        new_mask = act.phase_en & ~frame_shed & ~shed_set;
+        new_mask = act.phase_en & ~frame_shed & ~frame_pending & ~shed_set;
       end
       nl_request = 0;
       new_mask &= (1 << num_phases) - 1;
