@@ -544,8 +544,8 @@ The interleave offset moves, the pre-check's error rule, the ramp lift, the end 
    * - DR-93
      - With PERSIST 2, its reset value and the one the recommended settings keep, a knee of exactly 1.6 times the baseline is confirmed on the second sample after it only when the first sample after it passes the ratio test too. A noiseless fit there reaches 1.18, 1.12, 1.09, 1.06 and 1.05 times the baseline for WINDOW 4 to 8, which is below RATIO at WINDOW 4, 5 and 8 and below RATIO plus the margin at every WINDOW, so at that ratio such a knee is found one sample late.
      - medium
-     - Not fixed in the recommended settings. The detection target is measured at PERSIST 1, the setting that the detection tests state (test plan, section on detection), and the RATIO rule is placed for it. PERSIST 1 at every top-level rail makes two passing tests fail, both as the interface specification predicts, so the recommended settings keep the reset value and a board that needs the two-sample figure at the weakest knees must set PERSIST 1. In ``sf_gap_all`` every cut of the gap lands one sample earlier, at 12.4 A instead of 13.5 A on the 8 A knees. Six phases then carry 21.8 A at the UVP threshold instead of 25.9 A (interface specification, section Capacity at the limit), which is under the 24.75 A load, so Vout falls to 0.612 V by the end of the gap, in which the loop gets no error sample, and UVP trips on the first error sample after it. With PERSIST 2 the same gap ends at 0.662 V. In ``sat_min_on`` the MIN_ON pulses with four useful samples are in slope mode at PERSIST 1, and their confirmations teach the knee from the programmed 6 A (code 240) up to about code 282. The peak-mode pulses between them then cut at the learned knee, so 178 of the 444 pulses that the test's peak rule, taken at the programmed knee, must cut are cut after its deadline. With PERSIST 2 every such pulse is in peak mode and the knee never learns.
-     - Top-level ``detection*`` tests at PERSIST 1 (``make test``, ``make coverage``). No test runs a knee of exactly 1.6 at PERSIST 2.
+     - Fixed in the recommended settings, which now give PERSIST 1. Two tests had rested on PERSIST 2. In ``sf_gap_all`` every cut of the gap lands a sample earlier, at 12.4 A instead of 13.5 A on the 8 A knees, so six phases carry 21.8 A at the UVP threshold instead of 25.9 A (interface specification, section Capacity at the limit), under its 24.75 A load, and the test now takes its load from that formula (DR-110). In ``sat_min_on`` the MIN_ON pulses with four useful samples run in slope mode at PERSIST 1, so the test's peak rule now judges the peak-mode pulses only, and the knee cap of DR-103 keeps their confirmations from teaching the knee above the programmed 6 A.
+     - Top-level ``detection*`` tests at the recommended settings, Vin 5 V to 12 V (``make test``, ``make coverage``). No test runs a knee of exactly 1.6 at PERSIST 2.
 
 Decision bound at 8-bit samples
 -------------------------------
@@ -604,7 +604,7 @@ The two simulators draw different Vin at the same seed. The p2s8w4 figures are t
 Review of the protection mends
 ------------------------------
 
-Six faults of the released block were found by tests written against the interface specification (DR-94 to DR-99). Their mends changed five rules, and those rules were reviewed once by a reviewer who had no part in them and had only the requirements and the plan. Its findings are DR-100 to DR-108. DR-109 was found when the mends were run against the existing tests.
+Six faults of the released block were found by tests written against the interface specification (DR-94 to DR-99). Their mends changed five rules, and those rules were reviewed once by a reviewer who had no part in them and had only the requirements and the plan. Its findings are DR-100 to DR-108. DR-109 to DR-111 were found when the mends were run against the existing tests.
 
 .. list-table::
    :header-rows: 1
@@ -690,3 +690,18 @@ Six faults of the released block were found by tests written against the interfa
      - low
      - Text only. The drop takes the highest phase of the mask left after the sheds, as the design does.
      - Top-level test ``shed_drop_same_frame``.
+   * - DR-109
+     - Under Verilator ``sat_fault_2ph`` marked its two phases one frame apart. The frame after the one that resolved the first shed took a nonlinear-path request, and the text's "every enabled, unshed phase" read the SHED bits of clock W, which the waiting shed sets only on the next edge, so the model added the phase back while the design left it out.
+     - low
+     - Text and model. A phase counts as shed from the frame that resolves its shed, so adds, nonlinear-path requests and the set without AUTO_PHASE leave out a shed that waits for its wrap edge, as the design does.
+     - Top-level test ``sat_fault_2ph`` in both simulators.
+   * - DR-110
+     - With the slope-mode pre-check the detection test failed at every build (78.22% found and 30.6% false on seed 1). Its plant places a knee anywhere on the ramp from pulse to pulse and is otherwise linear up to 100 A, but the test seeded KNEE_INIT at 10 A. The placed knees taught the knee down to its 7.5 A floor, and the pre-check then cut clean pulses that crossed 7.5 A before they had enough useful strobes. At PERSIST 2 and BLANK 12 the same happened above about 11 V in peak mode.
+     - medium
+     - The detection test seeds KNEE_INIT at the largest code, the rating of an inductor that its plant keeps linear, so its figures are those of the slope tests alone. The learned limit in slope-mode cycles is measured where the plant has one knee per inductor (``overload_4m``, ``blank_knee``, ``peak_fallback``).
+     - Top-level ``detection*`` tests (``make test``, ``make coverage``).
+   * - DR-111
+     - Five passing tests failed after the mends, because their stimulus had relied on pulses that ran past the knee. ``sf_gap_all``, ``freq_change`` and ``sat_fault_2ph`` put loads beyond what knee-limited phases carry when every pulse ends at its limit, so UVP tripped, and ``blank_knee`` and ``sat_min_on`` judged cuts by the old mode rule. ``shed_drop_same_frame`` failed in the simulator because its phase with a knee, on a rail held at MAX_ON, settles where it is cut in only some cycles.
+     - medium
+     - The loads of ``sf_gap_all``, ``freq_change`` and ``sat_fault_2ph`` and the blanking of ``blank_knee`` are now worked out from the capacity at the limit in the interface specification, with the cut positions it allows, and ``blank_knee`` and ``sat_min_on`` judge each pulse by whether the plant's crossing of the limit leaves fewer than 3 + PERSIST useful strobes. ``shed_drop_same_frame`` is listed as a known issue until its stimulus has a phase that is cut in every cycle.
+     - The six tests in both simulators (``make test``, ``make coverage``).
