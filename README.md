@@ -25,7 +25,7 @@ Forging-VRC is a digital controller for a buck converter of one to eight interle
 
 - One to eight phases (`NUM_PHASES`), 8- to 12-bit current samples (`SAMPLE_WIDTH`) and a slope window of 4 to 8 samples (`WINDOW`). The default build has six phases, 10-bit samples and a window of six.
 - Counter PWM for 300 kHz to 4 MHz with interleaving, 4-bit sigma-delta dither, programmable dead times, minimum on and off time and a maximum on-time. Commands below the minimum on-time give minimum pulses at the command's density, and a skipped pulse keeps the low side on.
-- Per-phase saturation detection: a sliding least-squares slope and curvature fit with integer weights, a baseline from Vin, the reference and 1/L, a correction taught only by cycles whose early slope lies near the baseline, a ratio margin for sense noise, a cap on the fit length for coarse sense scales, persistence, and a learned knee current held above a floor. Where the on-time is too short for a fit, the knee becomes a peak limit, with a check before each pulse that predicts the current from the rise of the high side and ends the pulse before it reaches the limit. The check takes Vout from the error sample, so it stays right while the rail sags.
+- Per-phase saturation detection: a sliding least-squares slope and curvature fit with integer weights, a baseline from Vin, the reference and 1/L, a correction taught only by cycles whose early slope lies near the baseline, a ratio margin for sense noise, a cap on the fit length for coarse sense scales, persistence, and a learned knee current held between a floor and the loaded value. Where the on-time is too short for a fit, the knee becomes a peak limit, with a check before each pulse that predicts the current from the rise of the high side and ends the pulse before it reaches the limit. The same check guards a longer pulse that starts so near the limit that the slope tests could not cut it, as after every pulse of a phase that is already cut at its limit. The check takes Vout from the error sample, so it stays right while the rail sags.
 - A three-pole, two-zero compensator in duty units with two coefficient sets, a nonlinear load-step path, anti-windup on the delivered duty (the loss that every active phase took, without the balance trim's part, each converted with its own cycle's period), an optional mean of the error for the proportional path, a reference feed-forward for DVFS, a lift of the history that carries a light-load DVFS ramp, and a soft-start preload.
 - Phase add and drop with load, interleave offsets that move in bounded steps when phases leave, proportional-integral current balance on whole-cycle averages with gains scaled by Vin and the period, and shedding of a phase that keeps saturating.
 - Pre-bias start that can follow an output above the target, a soft start that slows down near the target and shapes each phase's first two pulses, DVFS slew, a load-release brake, OVP with a discharge that ends at a negative current limit or a time bound, UVP, OCP and the saturation fault with hiccup or latch, and power good.
