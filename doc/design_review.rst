@@ -664,7 +664,7 @@ Six faults of the released block were found by tests written against the interfa
      - At 5 V and PERIOD 450 a 7 A knee is confirmed on the third sample after it, at about 8.5 A, and learning moved the knee there. After a commit to PERIOD 112 the pre-check then cut at 8.5 A, 2.8 A past the real knee with the saturated slope beyond it.
      - medium
      - The learned knee moves towards the confirming sample or the loaded KNEE_INIT, whichever is lower, so it stays between its floor and the loaded value. KNEE_INIT is the inductor's rating.
-     - Saturation detector unit test ``knee_cap`` (174 confirmations above the loaded knee, none lifts it; the uncapped design fails it), the checker's knee bound.
+     - Saturation detector unit tests ``knee_cap`` (174 confirmations above the loaded knee, none lifts it; the uncapped design fails it) and ``knee_cap_top`` (the same at 12-bit samples and a loaded knee of 5000), the checker's knee bound.
    * - DR-104
      - At PERIOD 112 a slope confirmation and a slope-mode pre-check request can fall in the same clock c, and the text did not say whether the confirmation teaches the knee.
      - low

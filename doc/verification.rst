@@ -99,6 +99,7 @@ learn_steep          cycles saturated from their first sample stay out of teachi
 steep_run            the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
 lock_in              knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
 knee_cap             knees on both sides of a KNEE_INIT inside the ramps: at least 20 confirmations above it, and the knee never rises above the loaded value
+knee_cap_top         the same at 12-bit samples with KNEE_INIT 5000, where the loaded value and the samples use the top bit of the current fields
 first_drop           a cycle that loses its first post-blanking sample does not teach the correction
 drops                dropped samples inside the fit window
 reset_mid            resets in mid-traffic with the peak backstop on

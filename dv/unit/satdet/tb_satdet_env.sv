@@ -2019,6 +2019,9 @@ module tb_satdet_env
         learn_from = 2_000;
         run_clocks = 150_000;
         budget = 160_000;
+        void'($value$plusargs("VALLEY_MIN=%d", valley_min));
+        void'($value$plusargs("VALLEY_MAX=%d", valley_max));
+        void'($value$plusargs("KNEE=%d", knee_init_value));
       end
       "first_drop": begin
         // Steep cycles whose first post-blanking sample is lost must not teach
