@@ -100,12 +100,12 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1200)
-    parser.add_argument("units", nargs="*", help="units whose faults run; all when empty")
+    parser.add_argument("units", nargs="*", help="units or row ids whose faults run; all when empty")
     options = parser.parse_args()
 
     rows = read_table()
     if options.units:
-        rows = [row for row in rows if row[1] in options.units]
+        rows = [row for row in rows if row[0] in options.units or row[1] in options.units]
     if not rows:
         print("no planted fault selected")
         print("0 passed, 1 failed")
