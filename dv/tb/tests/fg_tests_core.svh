@@ -714,11 +714,13 @@
     endtask
   endclass
 
-  // A shed and a drop meeting in one frame evaluation. Phase 2 is cut every
+  // A shed and a drop meeting in one frame evaluation. Phase 2 is cut in every
   // cycle and sheds after SHED_COUNT reports while the mean sits below DROP_TH,
   // so the highest phase is due for a drop. A sweep of DWELL moves the drop
   // across the shed frame. With MIN_PHASES one below the build, a drop in the
-  // same frame as the shed, or after it, must be cancelled.
+  // same frame as the shed, or after it, must be cancelled. The cuts that lead
+  // to the shed are checked too, because the case says nothing when phase 2
+  // escapes its knee now and then.
   class fg_test_shed_drop_same_frame extends fg_test_base;
 
     function new(string name = "shed_drop_same_frame");
@@ -733,6 +735,39 @@
       return frame;
     endfunction
 
+    // A report cut short. A request in the last high clock also counts as a
+    // truncation, but it is one clock from running the pulse uncut.
+    function bit cut_short(fg_cycle c);
+      return c.truncated && c.delivered < c.ton;
+    endfunction
+
+    // Reports cut short among the newest count reports of phase p in model
+    // clocks first to last - 1
+    function int cut_before(int p, longint first, longint last, int count, output int seen);
+      int cut = 0;
+      seen = 0;
+      for (int k = sb.cycles.size() - 1; k >= 0 && seen < count; k--) begin
+        fg_cycle c = sb.cycles[k];
+        if (c.phase != p || !c.reported || c.report_clock < first || c.report_clock >= last)
+          continue;
+        seen++;
+        if (cut_short(c)) cut++;
+      end
+      return cut;
+    endfunction
+
+    // Longest run of reports of phase p cut short from model clock first on
+    function int longest_cut_run(int p, longint first);
+      int run = 0, longest = 0;
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        if (c.phase != p || !c.reported || c.report_clock < first) continue;
+        run = cut_short(c) ? run + 1 : 0;
+        if (run > longest) longest = run;
+      end
+      return longest;
+    endfunction
+
     task trial(int dwell);
       bit ok;
       bit [31:0] raw;
@@ -740,19 +775,36 @@
       int last = num_phases - 1;
       int knee_code = current_code(3.0, sample_width);
       bit [7:0] all = 8'((1 << num_phases) - 1);
+      longint first, shed_clock;
       longint last_start_shed, last_start_drop;
       bit drop_stopped;
 
-      max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
+      // A pulse of phase 2 rises from zero, where the high side's body diode
+      // leaves a current that went negative in the off-time, and crosses the
+      // 3 A knee about 73 clocks in. At MAX_ON 88 the peak test cuts it 82 to 84 clocks
+      // in, from a strobe at least three clocks ahead of the last useful one.
+      // At MAX_ON 81 the crossing fell on the last useful strobe, and about a
+      // quarter of the pulses ran to MAX_ON uncut.
+      max_hold_rail(5.0, 1.1, 450, 88, 220e-9);
       cfg.peak_backstop = 1;
       cfg.knee_init[shed_phase] = knee_code;
       env.plant.isat_nominal[shed_phase] = 3.0;
       env.plant.gload = real'(num_phases) * 6.0 / 0.85;
+
+      // The rail sits far below its reference, where the nonlinear path would
+      // raise an add-all request on every sample and restart the drop run in
+      // every frame. An add whose run reaches DWELL would cancel the drop too.
+      cfg.nl_en = 0;
+      cfg.add_th = cur_max(sample_width);
       reset_dut();
+      first = env.clock - MODEL_CLOCK_OFFSET;
       apply_settings();
       start_up(1.1, 0.0, 60000, ok);
       if (!ok) return;
-      wait_clocks(3000);
+
+      // The held rail rings for about 10,000 clocks after RUN, and while Vout
+      // swings the cuts of phase 2 reach the end of its on-time
+      wait_clocks(15000);
 
       cfg.auto_phase = 1;
       cfg.min_phases = num_phases - 1;
@@ -763,6 +815,26 @@
       for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
       apply_settings();
       wait_clocks(24 * 450);
+
+      // The SHED_COUNT reports that marked phase 2 were all cut short. The
+      // frame that took the mark is one period before the wrap edge of its
+      // SHED bit.
+      shed_clock = -1;
+      foreach (sb.model.sheds[k])
+        if (sb.model.sheds[k].phase == shed_phase && sb.model.sheds[k].clock >= first)
+          shed_clock = sb.model.sheds[k].clock;
+      if (shed_clock >= 0) begin
+        int seen;
+        int cut = cut_before(shed_phase, first, shed_clock - cfg.period, cfg.shed_count, seen);
+        check(cut == cfg.shed_count, $sformatf(
+              "DWELL %0d: phase %0d cut short in %0d of its %0d cycles before the frame of its shed",
+              dwell, shed_phase, cut, seen));
+      end else begin
+        int run = longest_cut_run(shed_phase, first);
+        check(run >= cfg.shed_count, $sformatf(
+              "DWELL %0d: phase %0d cut short in at most %0d cycles in a row, SHED_COUNT %0d", dwell,
+              shed_phase, run, cfg.shed_count));
+      end
 
       regs.read("STATE", raw);
       last_start_shed = env.mon.track[shed_phase].starts[$];
