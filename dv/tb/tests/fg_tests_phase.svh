@@ -961,6 +961,259 @@
     endtask
   endclass
 
+  // PHASE_EN holds phase 1 alone, phase 1 is shed and the mask holds phase 0.
+  // The resolved set is empty, so every frame while the sequencer runs takes
+  // a saturation fault and keeps the mask, and no stop loads the empty set
+  // either. Each restart therefore switches phase 0 until its first frame,
+  // which faults again, until RETRY_MAX latches. Phase 0 starts only in the
+  // clock after a wrap and once the loop is ready, so a restart whose first
+  // frame comes within about 40 clocks of soft start does not switch it.
+  class fg_test_empty_set_latch extends fg_test_base;
+    int shed_phase = 1;
+
+    // Clocks from the wrap clock of a faulting frame to its kill
+    int kill_latency = 10;
+
+    typedef struct {
+      int state;
+      bit [31:0] raw;
+      longint clock;
+    } state_seen_t;
+
+    function new(string name = "empty_set_latch");
+      super.new(name);
+      budget_clocks = 90000;
+    endfunction
+
+    // Phase 0 pulses rising in clocks first to last, and the newest of them
+    function int pulses_between(longint first, longint last, output longint rise,
+                                output longint fall);
+      int count = 0;
+      rise = -1;
+      fall = -1;
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        if (pulse.phase != 0 || pulse.rise < first || pulse.rise > last) continue;
+        count++;
+        rise = pulse.rise;
+        fall = pulse.fall;
+      end
+      return count;
+    endfunction
+
+    // Phase 0 cycles with an on-time that the model starts in clocks first
+    // to last
+    function int model_starts(longint first, longint last);
+      int count = 0;
+      foreach (sb.cycles[k]) begin
+        fg_cycle c = sb.cycles[k];
+        longint start = c.start + MODEL_CLOCK_OFFSET;
+        if (c.phase == 0 && start >= first && start <= last && c.ton > 0) count++;
+      end
+      return count;
+    endfunction
+
+    task body();
+      bit ok;
+      bit [31:0] raw;
+      int state;
+      longint stop, commit_clock, latched_clock;
+      state_seen_t seen[$];
+      int restarts, faults, switched;
+      int shed_entries, sat_entries, other_entries;
+      bit [7:0] shed_bit = 8'(1) << shed_phase;
+
+      if (num_phases < 2) begin
+        note("needs two phases or more");
+        return;
+      end
+
+      // Phases 0 and 1 on a rail held at MAX_ON, phase 1 with a 3 A knee. In
+      // RUN its pulses cross the knee about 73 clocks in and the peak test
+      // cuts every one of them, so it sheds once SHED_COUNT is set.
+      max_hold_rail(5.0, 1.1, 450, 88, 220e-9);
+      cfg.phase_en = 8'h03;
+      cfg.auto_phase = 0;
+      cfg.peak_backstop = 1;
+      cfg.hiccup_time = 4;
+      cfg.knee_init[shed_phase] = current_code(3.0, sample_width);
+      env.plant.isat_nominal[shed_phase] = 3.0;
+      env.plant.gload = 2.0 * 6.0 / 0.85;
+      env.mon.keep_pulses = 1;
+      reset_dut();
+      apply_settings();
+      start_up(1.1, 0.0, 60000, ok);
+      if (!ok) return;
+      wait_clocks(5000);
+      cfg.shed_count = 4;
+      regs.write("PHASE_TIMING", cfg.word("PHASE_TIMING"));
+      regs.commit();
+      stop = env.clock + 20 * cfg.period;
+      do begin
+        regs.read("STATE", raw);
+        wait_clocks(50);
+      end while ((raw[15:8] != 8'h01 || raw[23:16] != shed_bit) && env.clock < stop);
+      check(raw[2:0] == SEQ_RUN && raw[15:8] == 8'h01 && raw[23:16] == shed_bit, $sformatf(
+            "STATE 0x%08h, expected RUN with phase %0d shed and phase 0 alone", raw,
+            shed_phase));
+      if (failed) return;
+      read_status(raw);
+      check(!raw[ST_OVP] && !raw[ST_UVP] && !raw[ST_OCP] && !raw[ST_SAT_FAULT], $sformatf(
+            "STATUS 0x%04h before the commit", raw[15:0]));
+      regs.write("STATUS", 32'hFFFF);
+      shed_entries = 0;
+      other_entries = 0;
+      do begin
+        regs.read("FAULT_LOG", raw);
+        if (raw[31:24] == {CAUSE_SHED, 4'(shed_phase)}) shed_entries++;
+        else if (raw != 0) other_entries++;
+      end while (raw != 0);
+      check(shed_entries == 1 && other_entries == 0, $sformatf(
+            "%0d shed entries of phase %0d and %0d others in the log before the commit",
+            shed_entries, shed_phase, other_entries));
+      wait_clocks(4 * cfg.period);
+
+      // PHASE_EN without phase 0, polled back to back up to the latch
+      cfg.phase_en = shed_bit;
+      regs.write("PHASE_CFG", cfg.word("PHASE_CFG"));
+      regs.write("COMMIT", 1);
+      commit_clock = apb.access_clock;
+      stop = env.clock + 100000;
+      do begin
+        read_state(state, raw);
+        if (seen.size() == 0 || seen[$].state != state) begin
+          state_seen_t entry;
+          entry.state = state;
+          entry.raw = raw;
+          entry.clock = apb.access_clock;
+          seen.push_back(entry);
+        end
+      end while (state != SEQ_LATCHED && state != SEQ_OFF && env.clock < stop);
+      check(state == SEQ_LATCHED, $sformatf("state %0d, no latch within 100,000 clocks",
+                                            state));
+      if (state != SEQ_LATCHED) return;
+      latched_clock = apb.access_clock;
+      wait_clocks(50);
+
+      // RUN, then per retry FAULT_WAIT, PREBIAS and SOFT_START, then LATCHED
+      restarts = 0;
+      faults = 0;
+      switched = 0;
+      check(seen[0].state == SEQ_RUN, $sformatf("state %0d at the commit", seen[0].state));
+      for (int k = 1; k < seen.size(); k++) begin
+        state_seen_t entry = seen[k];
+        int expected = (seen[k-1].state == SEQ_RUN || seen[k-1].state == SEQ_SOFT_START) ?
+            (faults < cfg.retry_max ? SEQ_FAULT_WAIT : SEQ_LATCHED) :
+            seen[k-1].state == SEQ_FAULT_WAIT ? SEQ_PREBIAS : SEQ_SOFT_START;
+        check(entry.state == expected, $sformatf(
+              "state %0d after %0d at clock %0d, expected %0d", entry.state, seen[k-1].state,
+              entry.clock, expected));
+        if (entry.state == SEQ_FAULT_WAIT || entry.state == SEQ_LATCHED) begin
+          int used;
+          faults++;
+          used = faults < cfg.retry_max ? faults : cfg.retry_max;
+          check(entry.raw[27:24] == used && entry.raw[15:8] == 8'h01 &&
+                entry.raw[23:16] == shed_bit, $sformatf(
+                "fault %0d: STATE 0x%08h, expected mask 0x01, SHED 0x%02h and %0d retries used",
+                faults, entry.raw, shed_bit, used));
+        end
+
+        // The frame of the activation faults while phase 0 is in its pulse.
+        // Phase 0 starts in the clock after each wrap clock W.
+        if (seen[k-1].state == SEQ_RUN) begin
+          longint rise, fall, wrap;
+          void'(pulses_between(entry.clock - cfg.period, entry.clock, rise, fall));
+          wrap = rise - 2 - cfg.dt_lh;
+          check(rise >= 0 && wrap - commit_clock >= PREP_CLOCKS &&
+                wrap - commit_clock < PREP_CLOCKS + cfg.period, $sformatf(
+                "RUN: phase 0 pulse from %0d after the commit at %0d, not in the activation frame",
+                rise, commit_clock));
+          check(fall == wrap + kill_latency + 1, $sformatf(
+                "RUN: phase 0 high from %0d to %0d, not cut by the kill of the activation frame",
+                rise, fall));
+        end
+
+        // A restart faults at its first frame, which comes within a period
+        if (seen[k-1].state == SEQ_SOFT_START) begin
+          longint rise, fall;
+          int pulses = pulses_between(seen[k-1].clock - cfg.period, entry.clock, rise, fall);
+          int predicted = model_starts(seen[k-1].clock - cfg.period, entry.clock);
+          restarts++;
+          check(entry.clock - seen[k-1].clock <= cfg.period + kill_latency + 4, $sformatf(
+                "restart %0d: soft start from clock %0d to %0d, longer than a frame", restarts,
+                seen[k-1].clock, entry.clock));
+          check(pulses == predicted && pulses <= 1, $sformatf(
+                "restart %0d: %0d phase 0 pulses, the model predicts %0d", restarts, pulses,
+                predicted));
+          if (pulses == 1) begin
+            switched++;
+            check(fall == rise - 2 - cfg.dt_lh + kill_latency + 1, $sformatf(
+                  "restart %0d: phase 0 high from %0d to %0d, not cut by the kill of its frame",
+                  restarts, rise, fall));
+          end
+          note($sformatf("restart %0d: soft start seen at %0d, STATE 0x%08h at %0d, %s",
+                         restarts, seen[k-1].clock, entry.raw, entry.clock,
+                         pulses == 1 ? $sformatf("phase 0 high from %0d to %0d", rise, fall) :
+                         "phase 0 not started"));
+        end
+      end
+      check(faults == cfg.retry_max + 1 && restarts == cfg.retry_max, $sformatf(
+            "%0d faults and %0d restarts, RETRY_MAX %0d", faults, restarts, cfg.retry_max));
+      check(switched > 0, "no restart switched phase 0, so the case was not reached");
+
+      // Only phase 0 switches after the commit, and only inside the restarts
+      for (int p = 1; p < num_phases; p++)
+        check(env.mon.track[p].last_hs_high < commit_clock &&
+              env.mon.track[p].last_ls_high < commit_clock, $sformatf(
+              "phase %0d switched after the commit, high side last at %0d, low side at %0d", p,
+              env.mon.track[p].last_hs_high, env.mon.track[p].last_ls_high));
+      begin
+        longint rise, fall;
+        int pulses = pulses_between(seen[1].clock, latched_clock, rise, fall);
+        check(pulses == switched, $sformatf(
+              "%0d phase 0 pulses from the first fault to the latch, %0d of them in soft start",
+              pulses, switched));
+      end
+      wait_clocks(2000);
+      check(env.mon.track[0].last_hs_high <= latched_clock &&
+            env.mon.track[0].last_ls_high < seen[1].clock, $sformatf(
+            "phase 0 gates after the first fault: high side last at %0d, low side at %0d",
+            env.mon.track[0].last_hs_high, env.mon.track[0].last_ls_high));
+
+      // Latched on the saturation fault, with the mask and SHED bits kept
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_LATCHED && raw[15:8] == 8'h01 && raw[23:16] == shed_bit &&
+            raw[27:24] == cfg.retry_max, $sformatf(
+            "STATE 0x%08h, expected LATCHED, mask 0x01, SHED 0x%02h and %0d retries", raw,
+            shed_bit, cfg.retry_max));
+      read_status(raw);
+      check(raw[ST_SAT_FAULT] && !raw[ST_OVP] && !raw[ST_UVP] && !raw[ST_OCP], $sformatf(
+            "STATUS 0x%04h, expected SAT_FAULT alone of the faults", raw[15:0]));
+      sat_entries = 0;
+      other_entries = 0;
+      do begin
+        regs.read("FAULT_LOG", raw);
+        if (raw[31:28] == CAUSE_SAT_FAULT && raw[27:24] == 4'hF) sat_entries++;
+        else if (raw != 0) begin
+          other_entries++;
+          note($sformatf("log entry 0x%08h", raw));
+        end
+      end while (raw != 0);
+      check(sat_entries == cfg.retry_max + 1 && other_entries == 0, $sformatf(
+            "%0d saturation faults and %0d other entries in the log, expected %0d and none",
+            sat_entries, other_entries, cfg.retry_max + 1));
+      note($sformatf("%0d restarts, phase 0 switched in %0d, latched at clock %0d", restarts,
+                     switched, latched_clock));
+
+      // Only EN leaves the latch
+      regs.write("CTRL", 0);
+      wait_clocks(50);
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_OFF && raw[27:24] == 0, $sformatf("STATE 0x%08h after EN cleared",
+                                                               raw));
+    endtask
+  endclass
+
   // A truncated report just after a wrap and a clean report of the same
   // phase before the next one. The mark of the first report must hold, so
   // the frame at the next wrap takes it and the shed lands on the wrap edge
@@ -1089,6 +1342,10 @@
       end
       "empty_set_restart": begin
         fg_test_empty_set_restart t = new();
+        return t;
+      end
+      "empty_set_latch": begin
+        fg_test_empty_set_latch t = new();
         return t;
       end
       "shed_mark_held": begin
