@@ -684,7 +684,7 @@ Six faults of the released block were found by tests written against the interfa
      - PHASE_EN holds only phase 1, phase 1 is shed and the mask holds phase 0. Across a stop the empty set leaves the mask at phase 0, so the restart switches a phase that software disabled until the first frame, which then faults.
      - low
      - Not changed. No phase is enabled and unshed, so the rail cannot run. The first frame after each restart takes a saturation fault until RETRY_MAX latches, which tells software to enable a phase or clear a SHED bit.
-     - Not covered by a test.
+     - Top-level test ``empty_set_latch`` in both simulators.
    * - DR-108
      - A shed and a drop in one frame, where the highest active phase is the shed one. The text allowed the drop to take either that phase or the highest phase left.
      - low

@@ -299,6 +299,7 @@ release_*               releases of 7 A per phase at two, six and eight phases, 
 adc_lat_4mhz            PERIOD 112 at ADC_LAT 1 and 31, peak mode and CNT_LATE
 sat_fault_2ph           two phases saturating together in RUN take a saturation fault and latch (two phases, with the 8 A knees loaded at RUN)
 empty_set_restart       a commit that leaves no enabled phase unshed faults and keeps the mask, and with PHASE_EN fixed during FAULT_WAIT the frame of its activation in RUN keeps phase 0 running with no second fault
+empty_set_latch         PHASE_EN holding only a shed phase 1 leaves the mask at phase 0 across every stop, so each restart switches at most phase 0 and faults at its first frame until RETRY_MAX latches, with the mask, the SHED bits and SAT_FAULT kept
 drop_while_trunc        AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame    a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
 balance                 every phase within 5 % of the mean with power stages spread by 20 %
