@@ -681,7 +681,7 @@ Six faults of the released block were found by tests written against the interfa
      - The take clears the run and the mark on the edge that ends W and wins over the report. A report before the shed reaches the plan is cleared with it, so the phase counts nothing until its SHED bit is cleared.
      - Phase unit tests ``shed_mark`` and ``shed_mark_two``.
    * - DR-107
-     - PHASE_EN holds only phase 1, phase 1 is shed and the mask holds phase 0. Across a stop the empty set leaves the mask at phase 0, so the restart switches a phase that software disabled until the first frame, which then faults.
+     - PHASE_EN holds only phase 1, phase 1 is shed and the mask holds phase 0. Across a stop the empty set leaves the mask at phase 0, so a restart whose loop is ready before its first frame switches a phase that software disabled until that frame, which then faults.
      - low
      - Not changed. No phase is enabled and unshed, so the rail cannot run. The first frame after each restart takes a saturation fault until RETRY_MAX latches, which tells software to enable a phase or clear a SHED bit.
      - Top-level test ``empty_set_latch`` in both simulators.
@@ -703,5 +703,5 @@ Six faults of the released block were found by tests written against the interfa
    * - DR-111
      - Five passing tests failed after the mends, because their stimulus had relied on pulses that ran past the knee. ``sf_gap_all``, ``freq_change`` and ``sat_fault_2ph`` put loads beyond what knee-limited phases carry when every pulse ends at its limit, so UVP tripped, and ``blank_knee`` and ``sat_min_on`` judged cuts by the old mode rule. ``shed_drop_same_frame`` failed in the simulator because its phase with a knee, on a rail held at MAX_ON, settles where it is cut in only some cycles.
      - medium
-     - The loads of ``sf_gap_all``, ``freq_change`` and ``sat_fault_2ph`` and the blanking of ``blank_knee`` are now worked out from the capacity at the limit in the interface specification, with the cut positions it allows, and ``blank_knee`` and ``sat_min_on`` judge each pulse by whether the plant's crossing of the limit leaves fewer than 3 + PERSIST useful strobes. ``shed_drop_same_frame`` is listed as a known issue until its stimulus has a phase that is cut in every cycle.
+     - The loads of ``sf_gap_all``, ``freq_change`` and ``sat_fault_2ph`` and the blanking of ``blank_knee`` are now worked out from the capacity at the limit in the interface specification, with the cut positions it allows, and ``blank_knee`` and ``sat_min_on`` judge each pulse by whether the plant's crossing of the limit leaves fewer than 3 + PERSIST useful strobes. ``shed_drop_same_frame`` now holds a longer on-time, so its phase is cut in every cycle, and checks that the reports that mark the phase were cut short. It also keeps the nonlinear path and the adds out, which had restarted its drop run in every frame.
      - The six tests in both simulators (``make test``, ``make coverage``).
