@@ -723,7 +723,7 @@ Each phase averages its current over whole switching cycles, so that the ripple 
 Frames are evaluated on the averages, mask, SHED bits and shed marks of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
 - balance (BAL_EN): the trims are updated from the newest cycle averages, as given under Current balance below;
-- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add in the same frame cancels a drop, even when it finds no phase to add. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
+- add and drop (AUTO_PHASE): after DWELL consecutive frames with M > ADD_TH the lowest-index enabled, unshed, inactive phase is added, and after DWELL consecutive frames with M < DROP_TH the highest-index active phase is dropped, never below MIN_PHASES. Either run count restarts when its condition fails or when it reaches DWELL, even if nothing could be added or the drop was cancelled, and both are held at zero while the sequencer does not run or AUTO_PHASE is clear. Both also restart in a frame that takes a nonlinear-path request, and both are held at zero in every frame in which a phase of the mask of clock W has R_p clear or its reseed mark set in clock W. A phase that has just joined still carries the average of its last time in the mask, and a mean that includes it would count towards a drop right after a load step. The runs therefore start counting from the first frame in which every active phase has a fresh average. For example, at 7.2 V in and PERIOD 450 the three phases that joined at the step from 3 A to 21 A still read 0.3, 0.15 and 0.05 A, the mean stayed below DROP_TH for eight frames, and a phase was dropped at 21 A. DWELL zero acts as one. An add whose run reaches DWELL cancels a drop in the same frame, even when it finds no phase to add. A nonlinear-path request is held until the next evaluation and adds every enabled, unshed phase there. The voltage loop raises it in clock t + VLOOP_LAT for an engaged sample whose valid came in clock t, and the frame at W takes the requests raised in clocks W' + 1 to W, W' being the previous wrap clock, provided the sequencer runs in every clock from the request to W;
 - without AUTO_PHASE the active set is ``PHASE_EN and not SHED``.
 
 In these rules a phase counts as shed from the frame that resolves its shed, so an add, a nonlinear-path request and the set without AUTO_PHASE leave out a phase whose shed waits for its wrap edge as well as one whose SHED bit is set.
