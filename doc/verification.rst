@@ -735,12 +735,15 @@ cover point                                   written in                        
 ``fg_vloop_checker.c_sample_before_preload``  rtl/checkers/fg_vloop_checker.sv  an error sample accepted while the preload is still loading
 ``fg_vloop_checker.c_preload_at_max``         rtl/checkers/fg_vloop_checker.sv  a preload duty clamped at DUTY_MAX
 ``fg_vloop_checker.c_ready_rise``             rtl/checkers/fg_vloop_checker.sv  the loop becoming ready with its first command after a preload
+``fg_vloop_checker.c_history_held``           rtl/checkers/fg_vloop_checker.sv  a sample above the anti-windup bound holding the history
+``fg_vloop_checker.c_ff_taken``               rtl/checkers/fg_vloop_checker.sv  a reference feed-forward taken by an accepted sample in run
 ``fg_phase_checker.c_phase_add``              rtl/checkers/fg_phase_checker.sv  the active phase count rising in run
 ``fg_phase_checker.c_phase_drop``             rtl/checkers/fg_phase_checker.sv  the active phase count falling in run
 ``fg_phase_checker.c_one_phase_running``      rtl/checkers/fg_phase_checker.sv  a single active phase in run
 ``fg_phase_checker.c_all_phases_running``     rtl/checkers/fg_phase_checker.sv  every built phase active in run
 ``fg_phase_checker.c_shed``                   rtl/checkers/fg_phase_checker.sv  a SHED bit set
 ``fg_phase_checker.c_shed_cleared``           rtl/checkers/fg_phase_checker.sv  a clear reaching a set SHED bit
+``fg_phase_checker.c_mark_held``              rtl/checkers/fg_phase_checker.sv  a shed mark held after its run fell below SHED_COUNT
 ``fg_phase_checker.c_trim_nonzero``           rtl/checkers/fg_phase_checker.sv  a nonzero balance trim on phase 0 in run
 ``fg_seq_checker.c_prebias_to_soft_start``    rtl/checkers/fg_seq_checker.sv    soft start entered from pre-bias
 ``fg_seq_checker.c_soft_start_to_run``        rtl/checkers/fg_seq_checker.sv    run entered at the end of the ramp
