@@ -654,6 +654,17 @@ package fg_model_pkg;
     longint clock;
   } fg_shed_t;
 
+  // Frame evaluated while running: the mask in force after its edge, the
+  // marks it took, and whether its drop run reached DWELL and whether an add
+  // or a nonlinear-path request came in the same frame
+  typedef struct {
+    longint wrap;
+    int mask;
+    int sheds;
+    bit drop;
+    bit add;
+  } fg_frame_t;
+
   // One step of a balance update in flight: the integrator read (BAL_READ),
   // the integrator write (BAL_INTEG) or the trim write (BAL_TRIM)
   typedef enum int {
@@ -953,6 +964,7 @@ package fg_model_pkg;
     int shed_run[8];
     bit shed_flag[8];
     fg_shed_t sheds[$];
+    fg_frame_t frames[$];
 
     // Sequencer
     int seq;
@@ -3311,6 +3323,7 @@ package fg_model_pkg;
       longint sum, m8, m, cr;
       int base, new_mask, shed_set, dwell, added;
       bit do_add, do_drop, fresh;
+      fg_frame_t record;
 
       sum = 0;
       for (int p = 0; p < num_phases; p++) if (frame_mask[p]) sum += frame_avg[p];
@@ -3341,6 +3354,11 @@ package fg_model_pkg;
       // phases that PHASE_EN no longer enables
       if (frame_running) frame_run_clock = now;
       base = (mask_pending ? mask_next : mask) & act.phase_en & ~shed_set;
+      record.wrap = now;
+      record.mask = mask_pending ? mask_next : mask;
+      record.sheds = shed_set;
+      record.drop = 0;
+      record.add = 0;
       if (act.auto_phase && frame_running) begin
         dwell = act.dwell == 0 ? 1 : act.dwell;
 
@@ -3356,6 +3374,8 @@ package fg_model_pkg;
         do_drop = drop_run >= dwell;
         if (do_add) add_run = 0;
         if (do_drop) drop_run = 0;
+        record.drop = do_drop;
+        record.add = do_add || nl_request;
         new_mask = base;
         if (nl_request) new_mask |= act.phase_en & ~frame_shed & ~frame_pending & ~shed_set;
         else if (do_add) begin
@@ -3387,6 +3407,7 @@ package fg_model_pkg;
       end
       nl_request = 0;
       new_mask &= (1 << num_phases) - 1;
+      if (frame_running) frames.push_back(record);
 
       if (new_mask == 0) begin
         note($sformatf("frame would empty the mask, sheds %b discarded", shed_set[7:0]));
