@@ -722,6 +722,10 @@
   // to the shed are checked too, because the case says nothing when phase 2
   // escapes its knee now and then.
   class fg_test_shed_drop_same_frame extends fg_test_base;
+    int shed_phase = 2;
+    bit hold_mask;
+    longint first;
+    longint armed;
 
     function new(string name = "shed_drop_same_frame");
       super.new(name);
@@ -768,23 +772,17 @@
       return longest;
     endfunction
 
-    task trial(int dwell);
-      bit ok;
-      bit [31:0] raw;
-      int shed_phase = 2;
-      int last = num_phases - 1;
+    // Held rail with the shed phase saturating, up to the commit that sets
+    // AUTO_PHASE, DWELL and SHED_COUNT together
+    task hold_and_arm(int dwell, int min_phases, output bit ok);
       int knee_code = current_code(3.0, sample_width);
-      bit [7:0] all = 8'((1 << num_phases) - 1);
-      longint first, shed_clock;
-      longint last_start_shed, last_start_drop;
-      bit drop_stopped;
 
-      // A pulse of phase 2 rises from zero, where the high side's body diode
-      // leaves a current that went negative in the off-time, and crosses the
-      // 3 A knee about 73 clocks in. At MAX_ON 88 the peak test cuts it 82 to 84 clocks
-      // in, from a strobe at least three clocks ahead of the last useful one.
-      // At MAX_ON 81 the crossing fell on the last useful strobe, and about a
-      // quarter of the pulses ran to MAX_ON uncut.
+      // A pulse of the shed phase rises from zero, where the high side's body
+      // diode leaves a current that went negative in the off-time, and crosses
+      // the 3 A knee about 73 clocks in. At MAX_ON 88 the peak test cuts it 82
+      // to 84 clocks in, from a strobe at least three clocks ahead of the last
+      // useful one. At MAX_ON 81 the crossing fell on the last useful strobe,
+      // and about a quarter of the pulses ran to MAX_ON uncut.
       max_hold_rail(5.0, 1.1, 450, 88, 220e-9);
       cfg.peak_backstop = 1;
       cfg.knee_init[shed_phase] = knee_code;
@@ -796,6 +794,10 @@
       // every frame. An add whose run reaches DWELL would cancel the drop too.
       cfg.nl_en = 0;
       cfg.add_th = cur_max(sample_width);
+
+      // Under the recommended DROP_TH a slow start can drop the highest phase
+      // before the shed is armed, so AUTO_PHASE can wait for the commit below
+      if (hold_mask) cfg.auto_phase = 0;
       reset_dut();
       first = env.clock - MODEL_CLOCK_OFFSET;
       apply_settings();
@@ -803,23 +805,25 @@
       if (!ok) return;
 
       // The held rail rings for about 10,000 clocks after RUN, and while Vout
-      // swings the cuts of phase 2 reach the end of its on-time
+      // swings the cuts of the shed phase reach the end of its on-time
       wait_clocks(15000);
 
       cfg.auto_phase = 1;
-      cfg.min_phases = num_phases - 1;
+      cfg.min_phases = min_phases;
       cfg.drop_th = cur_max(sample_width);
       cfg.dwell = dwell;
       cfg.shed_count = 4;
       env.mon.keep_starts = 1;
       for (int p = 0; p < num_phases; p++) env.mon.track[p].starts.delete();
+      armed = env.clock - MODEL_CLOCK_OFFSET;
       apply_settings();
-      wait_clocks(24 * 450);
+    endtask
 
-      // The SHED_COUNT reports that marked phase 2 were all cut short. The
-      // frame that took the mark is one period before the wrap edge of its
-      // SHED bit.
-      shed_clock = -1;
+    // The SHED_COUNT reports that marked the shed phase were all cut short.
+    // The frame that took the mark is one period before the wrap edge of its
+    // SHED bit.
+    function void check_premise(int dwell);
+      longint shed_clock = -1;
       foreach (sb.model.sheds[k])
         if (sb.model.sheds[k].phase == shed_phase && sb.model.sheds[k].clock >= first)
           shed_clock = sb.model.sheds[k].clock;
@@ -835,6 +839,20 @@
               "DWELL %0d: phase %0d cut short in at most %0d cycles in a row, SHED_COUNT %0d", dwell,
               shed_phase, run, cfg.shed_count));
       end
+    endfunction
+
+    task trial(int dwell);
+      bit ok;
+      bit [31:0] raw;
+      int last = num_phases - 1;
+      bit [7:0] all = 8'((1 << num_phases) - 1);
+      longint last_start_shed, last_start_drop;
+      bit drop_stopped;
+
+      hold_and_arm(dwell, num_phases - 1, ok);
+      if (!ok) return;
+      wait_clocks(24 * 450);
+      check_premise(dwell);
 
       regs.read("STATE", raw);
       last_start_shed = env.mon.track[shed_phase].starts[$];
@@ -875,6 +893,161 @@
         return;
       end
       for (int dwell = 2; dwell <= 6; dwell++) trial(dwell);
+    endtask
+  endclass
+
+  // The same stimulus with the highest built phase saturating, so the drop
+  // due in the frame of its shed has to pick between the shed phase and the
+  // one below it. The drop takes the highest phase left after the sheds, and
+  // MIN_PHASES two below the build lets it go ahead, so that frame removes two
+  // phases on one wrap edge. Which frame took the shed and which ones took a
+  // drop comes from the model, and the mask and SHED bits that follow from
+  // them are worked out here and read from STATE around every edge.
+  class fg_test_shed_drop_highest extends fg_test_shed_drop_same_frame;
+    int same_frame_trials;
+
+    function new(string name = "shed_drop_highest");
+      super.new(name);
+      budget_clocks = 260000;
+      hold_mask = 1;
+    endfunction
+
+    function int highest(int mask);
+      for (int p = 7; p >= 0; p--) if (mask[p]) return p;
+      return -1;
+    endfunction
+
+    // STATE read 16 clocks before and 8 clocks after a wrap edge, in model clocks
+    task check_edge(string label, longint clock, int mask_before, int shed_before, int mask_after,
+                    int shed_after);
+      bit [31:0] raw;
+      wait_until_clock(clock - 16 + MODEL_CLOCK_OFFSET);
+      regs.read("STATE", raw);
+      check(raw[15:8] == mask_before && raw[23:16] == shed_before, $sformatf(
+            "%s: before its wrap edge at %0d mask 0x%02h and SHED 0x%02h, expected 0x%02h and 0x%02h",
+            label, clock, raw[15:8], raw[23:16], mask_before, shed_before));
+      wait_until_clock(clock + 8 + MODEL_CLOCK_OFFSET);
+      regs.read("STATE", raw);
+      check(raw[15:8] == mask_after && raw[23:16] == shed_after, $sformatf(
+            "%s: after its wrap edge at %0d mask 0x%02h and SHED 0x%02h, expected 0x%02h and 0x%02h",
+            label, clock, raw[15:8], raw[23:16], mask_after, shed_after));
+    endtask
+
+    task highest_trial(int dwell);
+      bit ok;
+      bit [31:0] raw;
+      int all = (1 << num_phases) - 1;
+      int mask, shed_bits;
+      int next = 0;
+      longint stop, landing, last_edge, finish;
+      longint shed_frame = -1, drop_frame = -1;
+      longint leave[8];
+      string order;
+
+      hold_and_arm(dwell, num_phases - 2, ok);
+      if (!ok) return;
+
+      // Expected mask and SHED bits, moved on frame by frame as the model
+      // resolves them. Every resolution lands one period after its frame,
+      // because no commit is in flight once the settings are active.
+      mask = all;
+      shed_bits = 0;
+      last_edge = -1;
+      foreach (leave[p]) leave[p] = -1;
+      stop = env.clock + 24 * 450;
+      while (env.clock < stop) begin
+        wait_clocks(1);
+        while (next < sb.model.frames.size()) begin
+          fg_frame_t frame = sb.model.frames[next];
+          int left = mask & ~frame.sheds;
+          int dropped = -1;
+          string label;
+          next++;
+          if (frame.wrap < armed) continue;
+          check(!frame.add, $sformatf("DWELL %0d: an add in the frame at %0d", dwell, frame.wrap));
+          check((frame.sheds & ~(1 << shed_phase)) == 0, $sformatf(
+                "DWELL %0d: the frame at %0d sheds 0x%02h", dwell, frame.wrap, frame.sheds));
+
+          if (frame.sheds[shed_phase] && shed_frame < 0) shed_frame = frame.wrap;
+          if (frame.drop && !frame.add && popcount8(left) - 1 >= cfg.min_phases) begin
+            dropped = highest(left);
+            left[dropped] = 0;
+            if (drop_frame < 0) drop_frame = frame.wrap;
+          end
+          if (left == mask && frame.sheds == 0) continue;
+
+          label = $sformatf("DWELL %0d: frame at %0d", dwell, frame.wrap);
+          if (frame.sheds != 0) label = {label, $sformatf(" with the shed of 0x%02h", frame.sheds)};
+          if (dropped >= 0) label = {label, $sformatf(" and the drop of phase %0d", dropped)};
+          landing = frame.wrap + cfg.period;
+          check_edge(label, landing, mask, shed_bits, left, shed_bits | frame.sheds);
+          for (int p = 0; p < num_phases; p++) if (mask[p] && !left[p]) leave[p] = landing;
+          mask = left;
+          shed_bits |= frame.sheds;
+          last_edge = landing;
+        end
+      end
+      finish = env.clock - MODEL_CLOCK_OFFSET;
+
+      check_premise(dwell);
+      check(shed_frame >= 0, $sformatf("DWELL %0d: phase %0d never shed", dwell, shed_phase));
+      check(drop_frame >= 0, $sformatf("DWELL %0d: no drop", dwell));
+      if (shed_frame < 0 || drop_frame < 0) begin
+        cfg = new();
+        return;
+      end
+
+      if (drop_frame == shed_frame) begin
+        same_frame_trials++;
+        order = "drop in the frame of the shed";
+      end else if (drop_frame < shed_frame) begin
+        order = "drop before the shed";
+      end else begin
+        order = "drop after the shed";
+      end
+
+      // Phases out of the mask rise last in the frame before their edge, and
+      // the others start in every frame after the last edge. A phase that
+      // parks lowers its low side, which the monitor counts as a start, so
+      // the phases that left are judged by their rises.
+      for (int p = 0; p < num_phases; p++) begin
+        longint rise = env.mon.track[p].rise - MODEL_CLOCK_OFFSET;
+        if (leave[p] >= 0) begin
+          check(rise <= leave[p] && rise > leave[p] - cfg.period, $sformatf(
+                "DWELL %0d: phase %0d rose last at %0d, out of the mask from its edge at %0d",
+                dwell, p, rise, leave[p]));
+          check(env.mon.track[p].last_hs_high < env.clock - 2 * 450, $sformatf(
+                "DWELL %0d: phase %0d out of the mask and still switching", dwell, p));
+        end else begin
+          int starts = 0;
+          foreach (env.mon.track[p].starts[k])
+            if (env.mon.track[p].starts[k] - MODEL_CLOCK_OFFSET > last_edge) starts++;
+          check(starts >= (finish - last_edge) / cfg.period - 1, $sformatf(
+                "DWELL %0d: phase %0d started %0d times in the %0d clocks after the last edge",
+                dwell, p, starts, finish - last_edge));
+          check(env.mon.track[p].last_hs_high >= env.clock - 2 * 450, $sformatf(
+                "DWELL %0d: phase %0d in the mask and not switching", dwell, p));
+        end
+      end
+
+      regs.read("STATE", raw);
+      check(raw[15:8] == mask && raw[23:16] == shed_bits, $sformatf(
+            "DWELL %0d: STATE 0x%08h at the end, expected mask 0x%02h and SHED 0x%02h", dwell, raw,
+            mask, shed_bits));
+      note($sformatf(
+           "DWELL %0d: %s, shed in the frame at %0d, first drop in the frame at %0d, STATE 0x%08h",
+           dwell, order, shed_frame, drop_frame, raw));
+      cfg = new();
+    endtask
+
+    task body();
+      if (num_phases < 3) begin
+        note("needs three phases or more");
+        return;
+      end
+      shed_phase = num_phases - 1;
+      for (int dwell = 1; dwell <= 4; dwell++) highest_trial(dwell);
+      check(same_frame_trials > 0, "no DWELL put the drop in the frame of the shed");
     endtask
   endclass
 
@@ -2190,6 +2363,10 @@
       end
       "shed_drop_same_frame": begin
         fg_test_shed_drop_same_frame t = new();
+        return t;
+      end
+      "shed_drop_highest": begin
+        fg_test_shed_drop_highest t = new();
         return t;
       end
       "uvp_ocp_random": begin
