@@ -689,7 +689,7 @@ Six faults of the released block were found by tests written against the interfa
      - A shed and a drop in one frame, where the highest active phase is the shed one. The text allowed the drop to take either that phase or the highest phase left.
      - low
      - Text only. The drop takes the highest phase of the mask left after the sheds, as the design does.
-     - Top-level test ``shed_drop_same_frame``.
+     - Top-level tests ``shed_drop_same_frame`` and ``shed_drop_highest``. Only ``shed_drop_highest`` tells the two readings apart, because its shed phase is the highest active one, so a drop in the frame of the shed removes the phase below it on the same wrap edge.
    * - DR-109
      - Under Verilator ``sat_fault_2ph`` marked its two phases one frame apart. The frame after the one that resolved the first shed took a nonlinear-path request, and the text's "every enabled, unshed phase" read the SHED bits of clock W, which the waiting shed sets only on the next edge, so the model added the phase back while the design left it out.
      - low

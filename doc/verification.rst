@@ -303,6 +303,7 @@ empty_set_restart       a commit that leaves no enabled phase unshed faults and 
 empty_set_latch         PHASE_EN holding only a shed phase 1 leaves the mask at phase 0 across every stop, so each restart switches at most phase 0 and faults at its first frame until RETRY_MAX latches, with the mask, the SHED bits and SAT_FAULT kept
 drop_while_trunc        AUTO_PHASE drops a phase that is truncating every cycle
 shed_drop_same_frame    a drop in the frame of a shed, or after it, cancelled at MIN_PHASES
+shed_drop_highest       the highest built phase sheds with MIN_PHASES two below the build. A drop in the frame of the shed takes the next phase down on the same wrap edge, and one in an earlier or later frame takes the highest phase of the mask it finds (also ``_p4``)
 balance                 every phase within 5 % of the mean with power stages spread by 20 %
 balance_step            the balance target after load steps at 300 kHz, 1 MHz and 4 MHz (see Current balance)
 balance_mask            drops, adds and a shed under the balance law, with the trims of leaving and joining phases
