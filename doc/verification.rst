@@ -536,9 +536,9 @@ Stimulus and scoring
 
 ``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 5.2 V to 11.8 V with a drift of ±0.2 V, so that the input covers the board's 5 V to 12 V, with the loop pinned at DUTY_MAX, MAX_ON set to 450 / Vin clocks, BLANK 12 and ADC_LAT 4. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
 
-A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
+A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. A cycle whose ramp reaches the top of the sense range by the second sample after its knee sample, or at any sample when it has no knee sample, is neither saturating nor clean, because the sense reads full scale there and the ramp shows no slope. The top is 22.4 A at the test's sense scale. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
-The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A.
+The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A. The same wander takes a phase above the sense range. At 5.70 V under Verilator one phase of ``detection_w7`` ran its pulses up to 39 A, and 78 of its pulses read full scale by their knee sample or had no knee and read it at some sample.
 
 With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts. Each pulse of a dump carries the count of its samples in the band before the knee sample and whether one lay below the band, and the script scores with the band rule. Recordings made before these two fields were added, among them those of the design review, are scored without it. A run with the dump, or with ``+FG_SB_TRACE``, does not repeat the run without it cycle for cycle. At ``detection_p2`` before the band rule, the list run found 473 of 490 knees and the recording 474 of 492, so a recording shows the same behaviour on other cycles.
 

@@ -424,6 +424,7 @@ package fg_tb_pkg;
     int      useful;
     int      band_run;
     bit      low_saturated;
+    bit      clipped;
   } fg_pulse_t;
 
   typedef struct {
@@ -509,6 +510,7 @@ package fg_tb_pkg;
     int useful;
     int band_run;
     bit low_saturated;
+    bit clipped;
     bit saturated;
     longint first_hit;
     bit ambiguous;
@@ -530,6 +532,7 @@ package fg_tb_pkg;
     int max_width = 0;
     real peak_hi[8];
     real peak_lo[8];
+    real sense_top = 1.0e9;
     bit keep_pulses;
     bit keep_starts;
     bit log_pulses;
@@ -677,6 +680,7 @@ package fg_tb_pkg;
           t.useful = 0;
           t.band_run = 0;
           t.low_saturated = 0;
+          t.clipped = 0;
           t.saturated = 0;
           t.first_hit = -1;
           t.ambiguous = 0;
@@ -725,6 +729,9 @@ package fg_tb_pkg;
             t.low_saturated = 1;
           end
         end
+
+        // The sense reads full scale from sense_top up, where a ramp shows no slope
+        if (amps >= sense_top && (t.knee_index < 0 || index <= t.knee_index + 2)) t.clipped = 1;
         t.post_blank++;
         if (expected_width[p] > 0 && now + adc_lat + TRUNC_LAT < t.rise + expected_width[p])
           t.useful++;
@@ -771,6 +778,7 @@ package fg_tb_pkg;
       pulse.useful = t.useful;
       pulse.band_run = t.band_run;
       pulse.low_saturated = t.low_saturated;
+      pulse.clipped = t.clipped;
       pulse.ambiguous = t.ambiguous;
 
       // The record whose predicted fall is this fall ended the pulse. Older open
@@ -931,6 +939,8 @@ package fg_tb_pkg;
       eadc = new();
       vadc = new();
       mon = new(num_phases);
+      mon.sense_top = isense_lsb(sample_width) *
+          (real'((1 << sample_width) - 1 - isense_zero_code(sample_width)) - 0.5);
       clear_window();
       void'($value$plusargs("TRACE_EVERY=%d", trace_every));
       void'($value$plusargs("GATE_TRACE=%d", gate_trace_from));

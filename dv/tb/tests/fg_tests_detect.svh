@@ -518,6 +518,7 @@
     int false_prechecks;
     int late_or_missed;
     int ramp_saturated;
+    int clipped;
     bit knees_on;
 
     function new(string name = "detection");
@@ -537,6 +538,14 @@
         if (pulse.knee_index >= 0 ? pulse.knee_index >= 2 && pulse.band_run < 2
             : pulse.low_saturated) begin
           ramp_saturated++;
+          continue;
+        end
+
+        // A ramp that reaches the top of the sense range by two samples after its knee
+        // sample, or at any sample of a pulse without one, reads full scale there and
+        // shows no slope. The pinned loop lets a phase wander that high.
+        if (pulse.clipped) begin
+          clipped++;
           continue;
         end
 
@@ -689,6 +698,8 @@
            ));
       note($sformatf("%0d pulses saturated on the ramp before the knee sample, not scored",
                      ramp_saturated));
+      note($sformatf("%0d pulses at the top of the sense range by their knee sample, not scored",
+                     clipped));
       note($sformatf(
            "%0d unsaturated cycles, %0d cut (%.3f%%), %0d of them by a pre-check",
            clean,
