@@ -569,34 +569,30 @@ The figures below come from the detection list (``dv/tb/tests_detect.txt``) on t
 =================  ====  =====  ====================  ====================  =====  ====================  ====================
 test               seed  Vin    simulator, within 2   simulator, false      Vin    Verilator, within 2   Verilator, false
 =================  ====  =====  ====================  ====================  =====  ====================  ====================
-detection          1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1559/1654 (94.26 %)   0/6184 (0.000 %)
-detection_seed2    2     10.09  1677/1679 (99.88 %)   0/6161 (0.000 %)      5.92   1294/1471 (87.97 %)   1/6198 (0.016 %)
-detection_seed3    3     5.40   1300/1515 (85.81 %)   0/6155 (0.000 %)      7.20   1533/1636 (93.70 %)   0/6163 (0.000 %)
-detection_p1       41    10.17  326/326 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
-detection_p2       42    5.29   360/449 (80.18 %)     0/2079 (0.000 %)      6.33   526/575 (91.48 %)     0/2029 (0.000 %)
-detection_p3       43    11.26  437/437 (100.00 %)    793/3055 (25.957 %)   6.93   754/825 (91.39 %)     0/3065 (0.000 %)
-detection_p4       44    9.76   1106/1113 (99.37 %)   0/4110 (0.000 %)      11.45  334/335 (99.70 %)     1751/4274 (40.969 %)
-detection_p5       45    11.52  413/413 (100.00 %)    1441/5147 (27.997 %)  5.69   1043/1204 (86.63 %)   1/5162 (0.019 %)
-detection_p7       46    6.70   1779/1924 (92.46 %)   0/7171 (0.000 %)      10.29  1951/1953 (99.90 %)   0/7188 (0.000 %)
-detection_p8       47    9.70   2218/2235 (99.24 %)   0/8207 (0.000 %)      5.72   1788/2064 (86.63 %)   0/8233 (0.000 %)
-detection_s8       48    5.42   222/1501 (14.79 %)    1/6182 (0.016 %)      8.17   660/1657 (39.83 %)    0/6183 (0.000 %)
-detection_s9       49    7.94   1382/1645 (84.01 %)   0/6196 (0.000 %)      9.07   1452/1652 (87.89 %)   0/6176 (0.000 %)
-detection_s11      50    6.77   1614/1636 (98.66 %)   0/6118 (0.000 %)      7.15   1545/1562 (98.91 %)   0/6229 (0.000 %)
+detection          1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1638/1638 (100.00 %)  0/6184 (0.000 %)
+detection_seed2    2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1479/1479 (100.00 %)  1/6193 (0.016 %)
+detection_seed3    3     5.40   1447/1447 (100.00 %)  4/6117 (0.065 %)      7.20   1592/1592 (100.00 %)  0/6163 (0.000 %)
+detection_p1       41    10.17  325/325 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
+detection_p2       42    5.29   427/427 (100.00 %)    0/2079 (0.000 %)      6.33   548/548 (100.00 %)    0/2015 (0.000 %)
+detection_p3       43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   796/796 (100.00 %)    0/3065 (0.000 %)
+detection_p4       44    9.76   1110/1110 (100.00 %)  0/4110 (0.000 %)      11.45  335/335 (100.00 %)    0/4274 (0.000 %)
+detection_p5       45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1145/1145 (100.00 %)  2/5154 (0.039 %)
+detection_p7       46    6.70   1883/1883 (100.00 %)  0/7171 (0.000 %)      10.29  1953/1953 (100.00 %)  0/7188 (0.000 %)
+detection_p8       47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1927/1927 (100.00 %)  0/8220 (0.000 %)
+detection_s8       48    5.42   852/1446 (58.92 %)    2/6183 (0.032 %)      8.17   1456/1647 (88.40 %)   0/6183 (0.000 %)
+detection_s9       49    7.94   1590/1590 (100.00 %)  0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
+detection_s11      50    6.77   1631/1631 (100.00 %)  0/6116 (0.000 %)      7.15   1516/1516 (100.00 %)  0/6229 (0.000 %)
 detection_s12      51    11.07  1715/1715 (100.00 %)  0/6125 (0.000 %)      11.05  1686/1686 (100.00 %)  0/6154 (0.000 %)
-detection_w4       52    8.25   1510/1710 (88.30 %)   0/6129 (0.000 %)      10.54  1513/1658 (91.25 %)   0/6182 (0.000 %)
-detection_w5       53    11.01  1680/1727 (97.28 %)   0/6113 (0.000 %)      5.26   1058/1399 (75.63 %)   0/6162 (0.000 %)
-detection_w7       54    11.24  857/857 (100.00 %)    1723/6162 (27.962 %)  5.70   1164/1457 (79.89 %)   0/6177 (0.000 %)
-detection_w8       55    5.30   1117/1538 (72.63 %)   2/6193 (0.032 %)      8.49   1595/1649 (96.73 %)   0/6182 (0.000 %)
-detection_p2s8w4   56    9.82   216/543 (39.78 %)     0/2069 (0.000 %)      10.44  263/563 (46.71 %)     0/2050 (0.000 %)
-detection_p8s12w8  57    5.25   1889/2026 (93.24 %)   0/8147 (0.000 %)      5.78   1975/2085 (94.72 %)   1/8170 (0.012 %)
-detection_p1s10w5  4     10.29  293/303 (96.70 %)     0/2029 (0.000 %)      6.14   278/335 (82.99 %)     0/2046 (0.000 %)
+detection_w4       52    8.25   1704/1704 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
+detection_w5       53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1435/1436 (99.93 %)   0/6153 (0.000 %)
+detection_w7       54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1409/1409 (100.00 %)  1/6137 (0.016 %)
+detection_w8       55    5.30   1490/1497 (99.53 %)   4/6189 (0.065 %)      8.49   1642/1642 (100.00 %)  0/6182 (0.000 %)
+detection_p2s8w4   56    9.82   496/542 (91.51 %)     0/2069 (0.000 %)      10.44  529/563 (93.96 %)     0/2050 (0.000 %)
+detection_p8s12w8  57    5.25   1972/1972 (100.00 %)  1/8138 (0.012 %)      5.78   2060/2061 (99.95 %)   0/8169 (0.000 %)
+detection_p1s10w5  4     10.29  303/303 (100.00 %)    0/2029 (0.000 %)      6.14   305/305 (100.00 %)    0/2058 (0.000 %)
 =================  ====  =====  ====================  ====================  =====  ====================  ====================
 
-Seven of the 21 runs meet both figures in the simulator and four under Verilator, so the detection target is not met at the recommended settings, on the default build included. Every failing run is listed in the known issues with its figures. The misses are of three kinds.
-
-- Below about 8 V in, every run of 9 bits or more but the two of ``detection_s11`` finds only 72.63% to 94.72% of its knees within two samples (the default build 85.81% at 5.40 V and 87.97% at 5.92 V). At PERSIST 2 the ratio test has to pass one sample after the knee as well, where the fit has seen only part of the bend, and a knee of 1.6 is then confirmed a sample late (design review, DR-93). The healthy slope in LSB per sample is smallest at the lowest Vin, where the noise and the margin term weigh most. Runs at higher Vin also miss narrowly (97.28% at WINDOW 5 and 11.01 V, 96.70% for ``detection_p1s10w5`` at 10.29 V).
-- Above about 11.1 V, MAX_ON is 40 clocks or less, and with BLANK 12 and ADC_LAT 4 a pulse can then hold only four useful strobes, one short of the ``3 + PERSIST`` that slope mode needs. Such a pulse runs in peak mode, and the pre-check cuts clean pulses at the knee that the saturating segments taught. This gave 25.96% to 40.97% false cuts, all of them by the pre-check, in four runs from 11.24 V to 11.52 V.
-- At 8-bit samples ``detection_s8`` finds 14.79% (5.42 V) and 39.83% (8.17 V), and ``detection_p2s8w4`` 39.78% and 46.71%, with at most one false cut. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the input range.
+Every run of 9 bits or more meets both figures in both simulators, from 5.25 V to 11.52 V, and the lowest is 99.53% within two samples (``detection_w8`` at 5.30 V in the simulator) with at most 0.065% false. The two 8-bit runs miss the detection figure and meet the false one. ``detection_s8`` finds 58.92% at 5.42 V and 88.40% at 8.17 V, and ``detection_p2s8w4`` 91.51% at 9.82 V and 93.96% at 10.44 V. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the input range. Both are listed in the known issues.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
