@@ -877,23 +877,23 @@ Verilator checks neither ``or``, ``within`` nor ``[->N]`` in SVA, so any asserti
 Results
 -------
 
-The figures below were measured with ``make coverage`` in the one run of ``make check`` on a clean checkout of this revision, on 8 cores (1,904 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (14 of them under Verilator), so they are reported and not counted. Both targets were met and all 43 planned cover points were hit.
+The figures below were measured with ``make coverage`` in the one run of ``make check`` on a clean checkout of this revision, on 8 cores (2,115 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (14 of them under Verilator), so they are reported and not counted. Both targets were met and all 46 planned cover points were hit.
 
 =======================  ============  =====  ===========  =====
 file                     lines         %      branch arms  %
 =======================  ============  =====  ===========  =====
 fg_dpwm.sv               8/8           100.0  4/4          100.0
 fg_dpwm_phase.sv         192/192       100.0  46/46        100.0
-fg_phase.sv              303/303       100.0  88/88        100.0
+fg_phase.sv              310/310       100.0  92/92        100.0
 fg_phase_avg.sv          86/86         100.0  36/36        100.0
 fg_phase_mean.sv         12/12         100.0  2/2          100.0
-fg_regs.sv               382/382       100.0  43/43        100.0
+fg_regs.sv               385/385       100.0  45/45        100.0
 fg_regs_commit.sv        116/116       100.0  36/36        100.0
 fg_regs_log.sv           41/41         100.0  20/20        100.0
 fg_regs_recip.sv         17/17         100.0  4/4          100.0
 fg_satdet.sv             135/135       100.0  34/34        100.0
 fg_satdet_lane.sv        237/240       98.8   69/70        98.6
-fg_satdet_phase.sv       210/212       99.1   94/96        97.9
+fg_satdet_phase.sv       215/217       99.1   96/98        98.0
 fg_sense.sv              117/117       100.0  40/40        100.0
 fg_seq.sv                152/152       100.0  81/81        100.0
 fg_top.sv                no statement
@@ -904,13 +904,13 @@ fg_vloop_loss.sv         78/78         100.0  28/28        100.0
 fg_vloop_mul.sv          16/16         100.0  no branch
 fg_vloop_preload.sv      72/72         100.0  44/44        100.0
 fg_vloop_window.sv       19/19         100.0  6/6          100.0
-total                    2526/2531     99.8   789/794      99.4
+total                    2541/2546     99.8   797/802      99.4
 =======================  ============  =====  ===========  =====
 
 The waivers of ``dv/coverage_waivers.txt`` take out the points that their reasons give, for fg_phase.sv, fg_regs.sv and fg_seq.sv. The missed points need tests that do not exist yet:
 
 - ``fg_satdet_lane.sv`` lines 647 to 650, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
-- ``fg_satdet_phase.sv`` lines 260 and 261, a teaching mark for the older cycle record, which needs an early slope that arrives after the phase's next start.
+- ``fg_satdet_phase.sv`` lines 262 and 263, a teaching mark for the older cycle record, which needs an early slope that arrives after the phase's next start.
 - ``fg_vloop.sv`` lines 558 and 559, the bare returns of a function, which Verilator counts as branch arms.
 
 Voltage loop and sequencing results
