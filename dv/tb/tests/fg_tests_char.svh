@@ -222,7 +222,7 @@
       bit ok;
       int settle;
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
       start_rail(ok);
@@ -261,7 +261,7 @@
       real mean, vmean, vmin, vmax, worst;
       string text = "";
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
       void'($value$plusargs("LOW=%d", low));

@@ -656,7 +656,7 @@
       longint stopped;
       real isat = 3.0;
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
       max_hold_rail(5.0, 1.1, 450, 81, 220e-9);
@@ -889,7 +889,7 @@
 
     task body();
       if (num_phases < 3) begin
-        note("needs three phases or more");
+        fail("the test needs three phases or more, and this build has fewer");
         return;
       end
       for (int dwell = 2; dwell <= 6; dwell++) trial(dwell);
@@ -1042,7 +1042,7 @@
 
     task body();
       if (num_phases < 3) begin
-        note("needs three phases or more");
+        fail("the test needs three phases or more, and this build has fewer");
         return;
       end
       shed_phase = num_phases - 1;

@@ -30,7 +30,7 @@
       // Two sense LSBs for the floor of the readout and the sampled ripple
       avg_tolerance = 2.0 * isense_lsb(sample_width) + 0.05;
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
       rail_defaults(12.0, 0.75, 450, 150e-9, "vin12");
@@ -495,7 +495,7 @@
       bit ok;
       int periods[3] = '{1500, 450, 112};
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
       rail_defaults(12.0, 0.75, periods[0], 150e-9, "vin12");
@@ -654,7 +654,7 @@
       int all = (1 << num_phases) - 1;
       int shed_phase = 1;
       if (num_phases < 3) begin
-        note("needs three phases or more");
+        fail("the test needs three phases or more, and this build has fewer");
         return;
       end
       start_rail(ok);
@@ -764,7 +764,7 @@
       int mask, shed, next, previous, grown = 0, shrunk = 0;
       int all = (1 << num_phases) - 1;
       if (num_phases < 3) begin
-        note("needs three phases or more");
+        fail("the test needs three phases or more, and this build has fewer");
         return;
       end
       watch_phase = $urandom_range(num_phases - 1, 0);
@@ -868,7 +868,7 @@
       bit busy_in_run;
 
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
 
@@ -1024,7 +1024,7 @@
       bit [7:0] shed_bit = 8'(1) << shed_phase;
 
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
 
@@ -1236,7 +1236,7 @@
       bit shed_logged;
 
       if (num_phases < 2) begin
-        note("needs two phases or more");
+        fail("the test needs two phases or more, and this build has fewer");
         return;
       end
       target = num_phases - 1;
