@@ -774,6 +774,8 @@ package fg_model_pkg;
 
     // PWM
     fg_cycle cur[8];
+    // The last cycle of a parked phase, which still teaches at its next start
+    fg_cycle parked[8];
     fg_cycle by_id[8][16];
     int cyc_id[8];
     int dither[8];
@@ -1076,6 +1078,7 @@ package fg_model_pkg;
         count_trunc[p] = 0;
         count_drop[p] = 0;
         cur[p] = null;
+        parked[p] = null;
         for (int k = 0; k < 16; k++) by_id[p][k] = null;
         cyc_id[p] = 0;
         dither[p] = 0;
@@ -2121,7 +2124,10 @@ package fg_model_pkg;
     endfunction
 
     function void go_idle(int p);
-      if (cur[p] != null) retire(cur[p]);
+      if (cur[p] != null) begin
+        retire(cur[p]);
+        parked[p] = cur[p];
+      end
       cur[p] = null;
       idle[p] = 1;
     endfunction
@@ -2144,7 +2150,10 @@ package fg_model_pkg;
       if (prev != null) begin
         learn_correction(p, prev);
         retire(prev);
+      end else if (parked[p] != null) begin
+        learn_correction(p, parked[p]);
       end
+      parked[p] = null;
 
       c = new();
       c.phase = p;
