@@ -323,6 +323,12 @@ The expected slope of phase p, in Q.4 LSB per sample, is
 
 where VIN is the newest Vin code and VREF the ``vref_code`` output. E_p in clock c uses the newest Vin code whose valid was at clock c - 4 or earlier, ``vref_code`` of clock c - 4 and the active settings of clock c - 4 (``EXP_SLOPE_LAT`` = 4). Until the first Vin valid after reset, the slope tests are disarmed and never confirm, while the peak tests run.
 
+The formula takes Vout as the reference. When the error rule of the pre-check is on and its error sample is low (see Pre-check), E_p of clock c takes the Vout V of that rule instead, as R_p does:
+
+``E_p = min(32767, floor( max(0, VIN - V) * INV_L_p / 4096 ))``
+
+So the baseline follows a rail that has sagged out of its window, where the reference would understate the slope. At 5 V in and 1.1 V out, a rail 100 mV low rises 2.6 % faster than the reference says, which the ratio test would otherwise take as part of a knee. The correction then learns only what Vout does not explain, such as an inductor away from its INV_L.
+
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
 The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
@@ -391,7 +397,7 @@ instead of REF:
 - ``R_p = min(131071, ceil(max(0, VIN - V) * INV_L_p / 1024))``;
 - ``F_p = min(131071, floor(V * INV_L_p / 1024))``,
 
-with VIN and INV_L_p of clock c - 4 as before. Otherwise R_p and F_p are the ones given above, with REF of clock c - 4. E_p and D_p do not depend on the error rule. Here e is positive, so ``e * ERR_SCALE`` is at most 65025 and ``16 VREF`` at most 65520, both in 1/16 reference code, and V is at most REF's largest value (14 bits). V is rounded down, and a lower V raises R_p and lowers F_p, so the rounding can only cut early.
+with VIN and INV_L_p of clock c - 4 as before. Otherwise R_p and F_p are the ones given above, with REF of clock c - 4. E_p takes the same V (see Baseline), and D_p does not depend on the error rule. Here e is positive, so ``e * ERR_SCALE`` is at most 65025 and ``16 VREF`` at most 65520, both in 1/16 reference code, and V is at most REF's largest value (14 bits). V is rounded down, and a lower V raises R_p and lowers F_p, so the rounding can only cut early.
 
 For example, at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102) with ERR_SCALE 0x40, a sample e = 40 (80 mV low) gives ``16 * 1500 - 40 * 64 = 21440``, V = floor(21440 * 102 / 16384) = 133 (0.665 V), against REF = 149.
 

@@ -3,7 +3,8 @@
 // recomputed every clock from the newest Vin code, the reference code and the
 // active settings four clocks earlier. With ERR_SCALE set, a sagging rail is
 // taken at the Vout of the error sample (zero at the code ceiling) for the
-// pre-check's rise and fall, three stages ahead. Each lane decides its samples
+// expected slope and the pre-check's rise and fall, three stages ahead, so the
+// baseline stays right while the rail sags. Each lane decides its samples
 // and sends the truncation requests, knees and corrections out.
 module fg_satdet
   import fg_pkg::*;
@@ -182,8 +183,7 @@ module fg_satdet
     end
   end
 
-  // Stage 2: headroom, and the pre-check's Vout and headroom
-  logic [HEAD_W-1:0] head_2;
+  // Stage 2: Vout and the headroom above it
   logic [HEAD_W-1:0] rise_head_2;
   logic [REF_W-1:0] vout_2;
   logic [DL_W-1:0] dl_2;
@@ -196,7 +196,6 @@ module fg_satdet
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_2 <= '0;
       rise_head_2 <= '0;
       vout_2 <= '0;
       dl_2 <= '0;
@@ -206,7 +205,6 @@ module fg_satdet
         inv_l_2[p] <= '0;
       end
     end else begin
-      head_2 <= (REF_W'(vin_q) > ref_q) ? HEAD_W'(REF_W'(vin_q) - ref_q) : '0;
       rise_head_2 <= (REF_W'(vin_q) > vout_pick) ? HEAD_W'(REF_W'(vin_q) - vout_pick) : '0;
       vout_2 <= vout_pick;
       dl_2 <= dl_q;
@@ -222,8 +220,6 @@ module fg_satdet
 
   localparam int OFF_PART_W = REF_W + HALF_W;
 
-  logic [PART_W-1:0] scaled_hi_3[NUM_PHASES];
-  logic [PART_W-1:0] scaled_lo_3[NUM_PHASES];
   logic [PART_W-1:0] rise_hi_3[NUM_PHASES];
   logic [PART_W-1:0] rise_lo_3[NUM_PHASES];
   logic [OFF_PART_W-1:0] off_hi_3[NUM_PHASES];
@@ -237,8 +233,6 @@ module fg_satdet
       seen_3 <= 1'b0;
       rule_3 <= 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) begin
-        scaled_hi_3[p] <= '0;
-        scaled_lo_3[p] <= '0;
         rise_hi_3[p] <= '0;
         rise_lo_3[p] <= '0;
         off_hi_3[p] <= '0;
@@ -249,8 +243,6 @@ module fg_satdet
       seen_3 <= seen_2;
       rule_3 <= rule_2;
       for (int p = 0; p < NUM_PHASES; p++) begin
-        scaled_hi_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
-        scaled_lo_3[p] <= PART_W'(head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
         rise_hi_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
         rise_lo_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
         off_hi_3[p] <= OFF_PART_W'(vout_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
@@ -260,8 +252,8 @@ module fg_satdet
     end
   end
 
-  // Stage 4: expected slope per phase, Q.4 per sample, and the pre-check's
-  // slopes and dead-time fall with two more fraction bits
+  // Stage 4: expected slope per phase, Q.4 per sample, and the same rise with
+  // two more fraction bits for the pre-check, with its fall and dead-time fall
   logic [EXP_W-1:0] expected[SLOTS];
   logic [FINE_W-1:0] rise_fine[SLOTS];
   logic [SLOTS-1:0] rise_up;
@@ -269,13 +261,11 @@ module fg_satdet
   logic [DEAD_W-1:0] dead_fall[SLOTS];
   logic armed;
   logic rule_4;
-  logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
   logic [EXP_PROD_W-1:0] rise_prod[NUM_PHASES];
   logic [OFF_PROD_W-1:0] off_prod[NUM_PHASES];
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      exp_prod[p]  = (EXP_PROD_W'(scaled_hi_3[p]) << HALF_W) + EXP_PROD_W'(scaled_lo_3[p]);
       rise_prod[p] = (EXP_PROD_W'(rise_hi_3[p]) << HALF_W) + EXP_PROD_W'(rise_lo_3[p]);
       off_prod[p]  = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
     end
@@ -296,7 +286,7 @@ module fg_satdet
       armed  <= seen_3;
       rule_4 <= rule_3;
       for (int p = 0; p < NUM_PHASES; p++) begin
-        expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
+        expected[p] <= rise_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(rise_prod[p] >> INV_L_SHIFT);
         rise_fine[p] <= rise_prod[p][EXP_PROD_W-1] ? '1 : FINE_W'(rise_prod[p] >> PRE_SHIFT);
         rise_up[p] <= !rise_prod[p][EXP_PROD_W-1] && |rise_prod[p][PRE_SHIFT-1:0]
             && !(&rise_prod[p][EXP_PROD_W-2:PRE_SHIFT]);

@@ -1301,13 +1301,15 @@ package fg_model_pkg;
       return none;
     endfunction
 
-    // Expected slope of phase p as seen in clock c
+    // Expected slope of phase p as seen in clock c, from the Vout of the error
+    // rule when it takes one
     function longint expected_slope(int p, longint c);
       fg_model_set s;
-      longint vin, diff, e;
+      longint vin, vout, diff, e;
       s    = active_at(c - EXP_SLOPE_LAT);
       vin  = newest_vin(c - EXP_SLOPE_LAT, 0);
-      diff = vin - ref_codes(s);
+      vout = err_vout(c);
+      diff = vin - ((vout >= 0) ? vout : ref_codes(s));
       if (diff < 0) diff = 0;
       e = (diff * s.inv_l[p]) >>> 12;
       if (e > 32767) e = 32767;

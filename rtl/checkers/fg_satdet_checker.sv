@@ -15,8 +15,7 @@ module fg_satdet_checker
     input logic [ERR_SCALE_W-1:0] err_scale,
     input logic                   near_ref,
     input logic                   count_fall,
-    input logic [      VIN_W-1:0] head,
-    input logic [      VIN_W-1:0] rise_head,
+    input logic [     VOUT_W-1:0] reference,
     input logic                   err_ceiling,
     input logic                   sagged,
     input logic [     VOUT_W-1:0] vout,
@@ -67,6 +66,7 @@ module fg_satdet_checker
   logic signed [BASE_W-1:0] corr_q[NUM_PHASES];
   logic [ERR_RULE_CLOCKS-1:0] scale_zero;
   logic [CEILING_CLOCKS-1:0] ceiling_line;
+  logic [VOUT_W-1:0] reference_q;
 
   assign slot_lane = slot + 1'b1;
 
@@ -79,10 +79,18 @@ module fg_satdet_checker
     end
   end
 
-  // With ERR_SCALE zero the pre-check keeps the reference rule: the rise takes the
-  // expected slope's headroom and the fall is counted only in the window
+  // With ERR_SCALE zero the slopes keep the reference rule: Vout is the
+  // reference and the fall is counted only in the window
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reference_q <= '0;
+    end else begin
+      reference_q <= reference;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      &scale_zero |-> rise_head == head && count_fall == near_ref)
+      &scale_zero |-> vout == reference_q && count_fall == near_ref)
   else $error("error rule acting with ERR_SCALE zero");
 
   // A low sample at the code ceiling takes Vout as zero, four clocks on
@@ -256,8 +264,7 @@ bind fg_satdet fg_satdet_checker #(
     .err_scale  (cfg.active.err_scale),
     .near_ref   (near_ref_q),
     .count_fall (count_fall),
-    .head       (head_2),
-    .rise_head  (rise_head_2),
+    .reference  (ref_q),
     .err_ceiling(err_ceil_q),
     .sagged     (sagged_e3),
     .vout       (vout_2),

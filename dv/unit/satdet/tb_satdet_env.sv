@@ -418,10 +418,10 @@ module tb_satdet_env
     return int'(floor_shift(s * readout_recip(m) + 32768, 16));
   endfunction
 
-  function automatic int expected_of(intake_t entry, int p);
+  function automatic int expected_of(intake_t entry, err_intake_t late, int p);
     longint head;
     longint value;
-    head = entry.vin - ((longint'(entry.vref) * entry.scale) >>> 10);
+    head = entry.vin - pre_vout(entry, late);
     if (head < 0) head = 0;
     value = (head * entry.inv_l[p]) >>> 12;
     if (value > 32767) value = 32767;
@@ -977,7 +977,7 @@ module tb_satdet_env
       m_intake.inv_l[p] = cfg_bus.phase[p].inv_l;
     end
     for (int p = 0; p < NUM_PHASES; p++) begin
-      m_expected[p] = expected_of(m_line[2], p);
+      m_expected[p] = expected_of(m_line[2], m_err_line[4], p);
       m_off_slope[p] = off_slope_of(m_line[2], m_err_line[4], p);
       m_rise_fine[p] = rise_fine_of(m_line[2], m_err_line[4], p);
       m_rise_up[p] = rise_up_of(m_line[2], m_err_line[4], p);
