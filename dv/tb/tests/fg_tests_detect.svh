@@ -2271,10 +2271,219 @@
     endtask
   endclass
 
+  // Capacity at the limit at 12 V in, six phases and every knee at 7 A. The
+  // constant load climbs in small steps until every pulse is cut and the rail
+  // sags out of PG_WIN, and at PERIOD 1500 on until UVP trips. The total loads
+  // at the exit and at the trip are held against the capacity formula with
+  // the mean cut current seen. At PERIOD 112 the cut is the bare peak limit,
+  // so no noise and KNEE_MARGIN 0, and a pre-check cut may come a clock early.
+  class fg_test_capacity_limit extends fg_test_base;
+    real vref = 0.75;
+    real knee_amps = 7.0;
+    real light = 3.0;
+    int period = 1500;
+    bit peak_mode;
+    real first_load;
+    real increment;
+    int step_clocks;
+    int step_limit;
+    int steps_past_exit = 4;
+    int settle_clocks = 30000;
+
+    // Figures of the running step
+    int pulses;
+    int cut;
+    real cut_sum;
+    bit all_cut;
+
+    function new(string name = "capacity_limit");
+      super.new(name);
+      void'($value$plusargs("PERIOD=%d", period));
+      peak_mode = period == PERIOD_MIN;
+      first_load = peak_mode ? 34.0 : 5.0;
+      increment = peak_mode ? 0.025 : 0.1;
+      step_clocks = peak_mode ? 2000 : 6000;
+      step_limit = peak_mode ? 240 : 200;
+      budget_clocks = 300000 + longint'(step_limit) * step_clocks;
+    endfunction
+
+    // Pulses that ended in the step, those cut and their current at the cut
+    function void tally();
+      int phase_pulses[8];
+      int phase_cut[8];
+      pulses = 0;
+      cut = 0;
+      cut_sum = 0.0;
+      for (int p = 0; p < 8; p++) begin
+        phase_pulses[p] = 0;
+        phase_cut[p] = 0;
+      end
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        pulses++;
+        phase_pulses[pulse.phase]++;
+        if (pulse.truncated) begin
+          cut++;
+          phase_cut[pulse.phase]++;
+          cut_sum += pulse.peak;
+        end
+      end
+      all_cut = 1;
+      for (int p = 0; p < num_phases; p++)
+        if (phase_pulses[p] == 0 || phase_cut[p] < phase_pulses[p]) all_cut = 0;
+    endfunction
+
+    // One step at the present load. Left is the clock of the step in which
+    // the sequencer left RUN, or -1.
+    task run_step(output int left);
+      left = -1;
+      env.clear_window();
+      env.mon.pulses.delete();
+      for (int k = 0; k < step_clocks && left < 0; k++) begin
+        @(negedge vif.clk);
+        if (sb.model.seq != SEQ_RUN) left = k;
+      end
+      tally();
+    endtask
+
+    task body();
+      bit ok, tripped = 0;
+      bit [31:0] status = 0;
+      int knee_code, left;
+      int saturated_step = -1, exit_step = -1;
+      int window_cut = 0, after_pulses = 0, after_cut = 0;
+      real pg_volts, uvp_volts, load, vout, rise;
+      real window_sum = 0.0, mean_cut = 0.0;
+      real exit_load = 0.0, exit_total = 0.0, trip_load = 0.0, trip_total = 0.0;
+      real at_ref, at_exit, at_uvp, exit_low, exit_high;
+
+      rail_defaults(12.0, vref, period, 150e-9, recommended_set(12.0));
+      cfg.auto_phase = 0;
+      knee_code = current_code(knee_amps, sample_width);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.knee_init[p] = knee_code;
+        env.plant.isat_nominal[p] = knee_amps;
+      end
+      if (peak_mode) begin
+        cfg.knee_margin = 0;
+        env.adc.noise_lsb = 0;
+      end else env.adc.noise_lsb = BOARD_NOISE;
+      env.plant.iload = light;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(settle_clocks);
+      check_regulation(vref, 0.010, 5000, "at the light load");
+      check_no_faults("before the ramp");
+
+      pg_volts = real'(cfg.pg_win) * VERR_LSB;
+      uvp_volts = vref - real'(cfg.uvp_th) * VERR_LSB;
+
+      // The step to the first load dips the rail, so it settles there before the ramp
+      env.plant.iload = first_load;
+      wait_clocks(settle_clocks);
+      check_regulation(vref, pg_volts, 5000, $sformatf("at %.3f A", first_load));
+      env.mon.keep_pulses = 1;
+
+      // Load ramp. The mean cut current runs from the first step with every
+      // pulse cut to the trip, or in peak mode to the PG_WIN exit. In peak mode
+      // some on-times end a clock short of the limit until past the exit, so
+      // the first step with every pulse cut may come after it, and then that
+      // step alone gives the mean.
+      for (int step = 0; step < step_limit; step++) begin
+        load = first_load + real'(step) * increment;
+        env.plant.iload = load;
+        run_step(left);
+        vout = env.win_mean();
+        note($sformatf("%.3f A: Vout %.4f V, %0d pulses, %0d cut at %.3f A", load, vout, pulses,
+                       cut, cut > 0 ? cut_sum / real'(cut) : 0.0));
+        if (saturated_step < 0 && all_cut) saturated_step = step;
+        if (saturated_step >= 0 &&
+            !(peak_mode && exit_step >= 0 && step > exit_step && step > saturated_step)) begin
+          window_sum += cut_sum;
+          window_cut += cut;
+        end
+
+        // Trip and its cause
+        if (left >= 0) begin
+          tripped = 1;
+          trip_load = load;
+          trip_total = load + uvp_volts * env.plant.gload;
+          read_status(status);
+          note($sformatf("left RUN %0d clocks into the %.3f A step, Vout %.4f V, STATUS 0x%04h",
+                         left, load, env.plant.vout, status[15:0]));
+          break;
+        end
+
+        // The trip step is left out of the cut share, because its kill ends pulses uncut
+        if (exit_step >= 0) begin
+          after_pulses += pulses;
+          after_cut += cut;
+        end
+        if (exit_step < 0 && vout < vref - pg_volts) begin
+          exit_step = step;
+          exit_load = load;
+          exit_total = load + vout * env.plant.gload;
+        end
+        if (peak_mode && exit_step >= 0 && saturated_step >= 0 &&
+            step >= exit_step + steps_past_exit)
+          break;
+      end
+      if (window_cut > 0) mean_cut = window_sum / real'(window_cut);
+      check(window_cut > 0, "no step with every pulse cut");
+      check(exit_step >= 0, $sformatf("the mean Vout stayed within PG_WIN up to %.3f A", load));
+      at_ref = limit_capacity(vref, mean_cut, knee_amps, num_phases);
+      at_exit = limit_capacity(vref - pg_volts, mean_cut, knee_amps, num_phases);
+      at_uvp = limit_capacity(uvp_volts, mean_cut, knee_amps, num_phases);
+
+      // In peak mode the exit lies between the capacities of a cut one clock
+      // early and a cut at the limit, and nothing trips
+      if (peak_mode) begin
+        rise = (env.plant.vin_nominal - vref) * TCLK / env.plant.l0[0];
+        exit_low = limit_capacity(vref - pg_volts, knee_amps - rise, knee_amps, num_phases);
+        exit_high = limit_capacity(vref - pg_volts, knee_amps, knee_amps, num_phases);
+        note($sformatf(
+             "mean cut %.3f A over %0d pulses, capacity %.2f A at %.2f V, PG_WIN exit at %.3f A (%.2f A in all, bounds %.2f to %.2f A), no UVP",
+             mean_cut, window_cut, at_ref, vref, exit_load, exit_total, exit_low, exit_high));
+        check(exit_step >= 0 && exit_total >= 0.98 * exit_low && exit_total <= 1.02 * exit_high,
+              $sformatf("PG_WIN exit at %.2f A in all, expected %.2f to %.2f A", exit_total,
+                        0.98 * exit_low, 1.02 * exit_high));
+        check(!tripped, $sformatf("the sequencer left RUN at %.3f A, STATUS 0x%04h", trip_load,
+                                  status[15:0]));
+        check_no_faults("after the ramp");
+        return;
+      end
+
+      // In slope mode the exit and the trip follow the formula at the mean cut
+      note($sformatf(
+           "mean cut %.3f A over %0d pulses, capacity %.2f A at %.2f V and %.2f A at %.3f V, PG_WIN exit at %.3f A (%.2f A in all, formula %.2f A), UVP at %.3f A (%.2f A in all), %0d of %0d pulses cut in between",
+           mean_cut, window_cut, at_ref, vref, at_uvp, uvp_volts, exit_load, exit_total, at_exit,
+           trip_load, trip_total, after_cut, after_pulses));
+      check(tripped, $sformatf("no UVP up to %.3f A", load));
+      check(!(status[ST_OVP] || status[ST_OCP] || status[ST_SAT_FAULT]),
+            $sformatf("protection other than UVP, STATUS 0x%04h", status[15:0]));
+      check(!tripped || status[ST_UVP],
+            $sformatf("left RUN without UVP, STATUS 0x%04h", status[15:0]));
+      check(tripped && trip_total >= 0.93 * at_uvp && trip_total <= 1.07 * at_uvp, $sformatf(
+            "UVP at %.2f A in all, expected %.2f A +- 7%%", trip_total, at_uvp));
+      check(exit_step >= 0 && exit_total >= 0.9 * at_exit && exit_total <= 1.1 * at_exit,
+            $sformatf("PG_WIN exit at %.2f A in all, expected %.2f A +- 10%%", exit_total, at_exit));
+      check(tripped && trip_total >= 0.9 * at_uvp, $sformatf(
+            "UVP at %.2f A in all, under 90%% of the %.2f A capacity", trip_total, at_uvp));
+      check(after_pulses > 0 && real'(after_cut) >= 0.95 * real'(after_pulses), $sformatf(
+            "%0d of %0d pulses cut between the PG_WIN exit and the trip", after_cut, after_pulses));
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "precheck_band": begin
         fg_test_precheck_band t = new();
+        return t;
+      end
+      "capacity_limit": begin
+        fg_test_capacity_limit t = new();
         return t;
       end
       "overload_4m": begin

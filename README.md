@@ -111,7 +111,7 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - The peak-mode pre-check misses its cut-position target at 5 V in and 300 kHz, where a 135-clock rise held in peak mode by a long blanking time is lower than predicted by the resistive drop, so some cuts come two clocks early. No cut is late anywhere, with Vout inside its window or not. With DIODE at its reset value 0 the body diode makes cuts two clocks early at 5 V at every frequency (`top.precheck_position_*_diode0`, a measurement of the reset value).
 - Load steps at 300 kHz (DR-79, DR-87). The step down from 21 A recovers in 57,359 to 59,017 clocks against 25,000 on three of the five runs in the simulator and in 48,412 to 58,937 clocks on three of five under Verilator, and at 5 V it undershoots by 31.1 mV against 30 in the simulator. The step up meets 12,000 clocks on every run but seed 2 under Verilator (12,434), and `top.nl_step_300k` recovers in 17,752 clocks. Under Verilator `top.nl_step_1m` overshoots 20.5 mV against 20 mV. A trace shows the overshoot comes from the pulses of the nonlinear path itself, not from windup, and three loop rules against it made the figures worse (`top.step_*_300k*`, `top.nl_step_*`).
 - `top.precharge_4mhz` is kept as written with SS_INTERVAL 48 and no taper and misses the regulation window after the start (0.7119 V at 12 V); the recommended ramp meets every start bound at PERIOD 112.
-- `top.sf_gap` puts 24.75 A on six 7 A knees at 12 V in, beyond the capacity at the limit that the specification states (12.7 A at 0.75 V, 20.0 A at the UVP threshold), so UVP and hiccup are its specified outcome. `top.freq_change_commit` was written for the earlier loss rule and is kept as written. `sf_gap_all` and `freq_change_commit_all` test the same cases under the present rule and pass.
+- `top.sf_gap` puts 24.75 A on six 7 A knees at 12 V in, beyond the capacity at the limit that the specification states (8.4 A at 0.75 V and 15.9 A at the UVP threshold, with the cuts at 11.3 A that the recommended PERSIST 1 gives, and 15.3 A in all at the trip in `top.capacity_limit_300k`), so UVP and hiccup are its specified outcome. `top.freq_change_commit` was written for the earlier loss rule and is kept as written. `sf_gap_all` and `freq_change_commit_all` test the same cases under the present rule and pass.
 - Weaknesses of the checks. The gate-level runs are zero-delay, and in them the scoreboard's truncation counts differ in two places (one truncation seen where none is predicted on one phase of `regulate`, and more on-time requests than truncations seen in `sat_min_on`) while every port matches in every clock. The cover task of the shadow-register proof keeps the bus quiet after its first 16 clocks and the other units idle. The detection test pins the loop, so its phases wander, and it leaves unscored a pulse whose ramp was saturated before its knee sample or read full scale of the current sense by two samples after it. Top-level rails that do not test starts use SS_INTERVAL 48 without the taper to fit their clock budgets. No top-level test leaves FAULT_WAIT or clears EN while an OVP discharge still runs (the sequencer unit test `discharge` does).
 
 ## Release 1.0
