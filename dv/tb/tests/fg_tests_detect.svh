@@ -2476,6 +2476,278 @@
     endtask
   endclass
 
+  // The baseline correction across a park, at 12 V in and PERIOD 450 with
+  // every INV_L 13 % low and BASE_SHIFT 5, so a phase's C climbs by one or
+  // two a cycle for about forty cycles. The rail starts on the lower phases,
+  // and the top three join one at a time so that each still learns when it
+  // parks. The first leaves the mask and returns, the second parks when EN
+  // is cleared and the rail restarts, and a UVP cuts the pulse of the third,
+  // which returns after the hiccup. BASE must hold while the phase is parked
+  // and move at its first start after the return, where the parked cycle
+  // teaches.
+  class fg_test_learn_after_park extends fg_test_base;
+    real vref = 0.75;
+    real load = 18.0;
+    real step_load = 320.0;
+    real inv_l_share = 0.87;
+    int trace_starts = 12;
+    int parked_periods = 6;
+    int restart_clocks = 160000;
+
+    function new(string name = "learn_after_park");
+      super.new(name);
+      budget_clocks = 800000;
+    endfunction
+
+    task read_base(int p, output int value);
+      bit [31:0] raw;
+      regs.read_phase(p, PH_BASE, raw);
+      value = int'($signed(raw[15:0]));
+    endtask
+
+    // First rise of hs_on after the one at clock seen, or -1 at the timeout
+    task next_rise(int p, longint seen, int timeout, output longint rise);
+      longint stop = env.clock + timeout;
+      rise = -1;
+      while (env.clock < stop) begin
+        if (env.mon.track[p].rise > seen) begin
+          rise = env.mon.track[p].rise;
+          return;
+        end
+        wait_clocks(1);
+      end
+    endtask
+
+    // BASE once the start behind a rise has made its update
+    task base_after(int p, longint rise, output int value);
+      wait_until_clock(rise + 4);
+      read_base(p, value);
+    endtask
+
+    task set_phase(int p, bit enabled);
+      if (enabled) cfg.phase_en |= 1 << p;
+      else cfg.phase_en &= ~(1 << p);
+      regs.write("PHASE_CFG", cfg.word("PHASE_CFG"));
+      regs.commit();
+    endtask
+
+    // BASE after each of the next starts. C must still move at the last
+    // one, or the park that follows shows nothing.
+    task trace(int p, int starts, inout longint rise, output int value);
+      string text = "";
+      int previous = 0;
+      longint seen;
+      for (int k = 0; k < starts; k++) begin
+        next_rise(p, rise, 3 * cfg.period, seen);
+        if (seen < 0) begin
+          fail($sformatf("phase %0d did not start within %0d clocks", p, 3 * cfg.period));
+          return;
+        end
+        rise = seen;
+        previous = value;
+        base_after(p, rise, value);
+        text = {text, $sformatf(" %0d", value)};
+      end
+      note($sformatf("phase %0d BASE after each start:%s", p, text));
+      check(starts > 1 && value != previous, $sformatf(
+            "phase %0d: BASE settled at %0d before the park", p, value));
+    endtask
+
+    // BASE every period while parked, all equal to the value before the park.
+    // The last cycle teaches only if its pulse reached the sample at n = 3.
+    task hold_parked(int p, int learned, int periods, output int value);
+      check(env.mon.track[p].post_blank >= 4, $sformatf(
+            "phase %0d: the last pulse before the park had %0d post-blanking samples", p,
+            env.mon.track[p].post_blank));
+      for (int k = 0; k < periods; k++) begin
+        wait_clocks(cfg.period);
+        read_base(p, value);
+        check(value == learned, $sformatf(
+              "phase %0d: BASE %0d while parked, %0d before the park", p, value, learned));
+        check(vif.hs_on[p] === 1'b0 && vif.ls_on[p] === 1'b0, $sformatf(
+              "phase %0d: gates hs %b ls %b while parked", p, vif.hs_on[p], vif.ls_on[p]));
+      end
+    endtask
+
+    // Back to RUN after a restart, then pgood and regulation
+    task back_to_run(string when);
+      int seen[$];
+      bit reached;
+      wait_state(SEQ_RUN, restart_clocks, seen, reached);
+      check(reached, $sformatf("%s: no RUN, states %s", when, state_list(seen)));
+      if (!reached) return;
+      wait_clocks(20000);
+      check(vif.pgood === 1'b1, {when, ": no pgood"});
+      check_regulation(vref, 0.010, 5000, when);
+    endtask
+
+    task report_leg(string leg, int p, int learned, int held, int resumed);
+      note($sformatf("%s, phase %0d: BASE %0d before the park, %0d parked, %0d after the return",
+                     leg, p, learned, held, resumed));
+      check(held == learned, $sformatf("%s, phase %0d: BASE went from %0d to %0d while parked",
+                                        leg, p, learned, held));
+      check(resumed != held, $sformatf(
+            "%s, phase %0d: BASE stayed %0d at the first start after the return", leg, p, resumed));
+    endtask
+
+    // Leg 1: out of the mask for several periods and back
+    task leave_mask(int p);
+      longint rise, seen;
+      int learned, held, resumed;
+      set_phase(p, 1);
+      rise = env.mon.track[p].rise;
+      trace(p, trace_starts, rise, learned);
+
+      // The mask drops the phase one frame after the activation, and the
+      // starts until then still update BASE
+      set_phase(p, 0);
+      forever begin
+        next_rise(p, rise, 2 * cfg.period, seen);
+        if (seen < 0) break;
+        rise = seen;
+        base_after(p, rise, learned);
+      end
+      hold_parked(p, learned, parked_periods, held);
+
+      set_phase(p, 1);
+      next_rise(p, rise, 4 * cfg.period, seen);
+      check(seen >= 0, $sformatf("phase %0d did not return to the mask", p));
+      if (seen < 0) return;
+      base_after(p, seen, resumed);
+      report_leg("mask", p, learned, held, resumed);
+      wait_clocks(10000);
+      check_regulation(vref, 0.010, 5000, $sformatf("after phase %0d returned", p));
+    endtask
+
+    // Leg 2: EN cleared right after a start of the phase, then a restart
+    task stop_rail(int p);
+      longint rise, seen;
+      int learned, held, resumed;
+      set_phase(p, 1);
+      rise = env.mon.track[p].rise;
+      trace(p, trace_starts, rise, learned);
+      regs.write("CTRL", 0);
+      wait_clocks(2 * cfg.period);
+      hold_parked(p, learned, parked_periods, held);
+
+      enable_rail();
+      next_rise(p, rise, restart_clocks, seen);
+      check(seen >= 0, $sformatf("phase %0d did not start after EN was set again", p));
+      if (seen < 0) return;
+      base_after(p, seen, resumed);
+      report_leg("EN", p, learned, held, resumed);
+      back_to_run("after the restart");
+      check_no_faults("after the restart");
+    endtask
+
+    // Leg 3: a load step far beyond the rail trips UVP while the phase is in
+    // a pulse raised by the nonlinear path
+    task cut_by_uvp(int p);
+      longint rise, seen, start, fall;
+      int learned, held, resumed;
+      bit [31:0] raw;
+      set_phase(p, 1);
+      rise = env.mon.track[p].rise;
+      trace(p, trace_starts, rise, learned);
+
+      // The first error sample after the step comes eight clocks before the
+      // phase's next start, so the start takes the nonlinear command, and the
+      // fourth comes after the sample at n = 3 of that pulse. The sample is
+      // placed by hand, because the board's gap of 16 to 20 clocks leaves
+      // that window empty in most periods.
+      start = rise - 1 - cfg.dt_lh + cfg.period;
+      wait_until_clock(start - 30);
+      env.eadc.next_valid = start - 8;
+      wait_until_clock(start - 11);
+      env.plant.iload = step_load;
+      next_rise(p, rise, 2 * cfg.period, seen);
+      check(seen == start + 1 + cfg.dt_lh, $sformatf(
+            "phase %0d rose at clock %0d, expected %0d", p, seen, start + 1 + cfg.dt_lh));
+      if (seen < 0) return;
+      rise = seen;
+      base_after(p, rise, learned);
+
+      // The kill ends the pulse with every low side off
+      while (vif.hs_on[p] === 1'b1 && env.clock < rise + cfg.period) wait_clocks(1);
+      fall = env.clock;
+      wait_clocks(2);
+      env.plant.iload = load;
+      note($sformatf("phase %0d: pulse from clock %0d cut at %0d, gates hs %b ls %b", p, rise,
+                     fall, vif.hs_on, vif.ls_on));
+      check(vif.hs_on === '0 && vif.ls_on === '0, $sformatf(
+            "phase %0d: the pulse ended at clock %0d without a cutting kill", p, fall));
+      check(fall - rise > 36, $sformatf(
+            "phase %0d: the kill came %0d clocks into the pulse, before the sample at n = 3", p,
+            fall - rise));
+      read_status(raw);
+      check(raw[ST_UVP] && !raw[ST_OVP] && !raw[ST_OCP] && !raw[ST_SAT_FAULT], $sformatf(
+            "STATUS 0x%04h after the step, expected UVP alone", raw[15:0]));
+      regs.read("STATE", raw);
+      check(raw[2:0] == SEQ_FAULT_WAIT, $sformatf("STATE %0d after the UVP", raw[2:0]));
+
+      // Parked through the whole wait and the pre-bias ramp. No start comes
+      // within PRELOAD_LAT of soft start, so the read before the state shows
+      // SOFT_START is still a parked one.
+      hold_parked(p, learned, parked_periods, held);
+      do begin
+        hold_parked(p, learned, 1, held);
+        regs.read("STATE", raw);
+      end while (raw[2:0] == SEQ_FAULT_WAIT || raw[2:0] == SEQ_PREBIAS);
+
+      next_rise(p, rise, restart_clocks, seen);
+      check(seen >= 0, $sformatf("phase %0d did not start after the hiccup", p));
+      if (seen < 0) return;
+      base_after(p, seen, resumed);
+      report_leg("UVP", p, learned, held, resumed);
+      back_to_run("after the hiccup");
+
+      regs.read("FAULT_LOG", raw);
+      check(raw[31:28] == CAUSE_UVP, $sformatf("first log entry 0x%08h, expected a UVP", raw));
+      regs.read("FAULT_LOG", raw);
+      check(raw == 0, $sformatf("second log entry 0x%08h after the hiccup", raw));
+    endtask
+
+    task body();
+      bit ok;
+      int first;
+      // The rail starts below the top three phases, and one phase alone does
+      // not hold the load within the regulation band
+      if (num_phases < 5) begin
+        fail("the test needs five phases or more, and this build has fewer");
+        return;
+      end
+      rail_defaults(12.0, vref, 450, 150e-9, recommended_set(12.0));
+      cfg.auto_phase = 0;
+      cfg.base_shift = 5;
+
+      // The rounding of a linear ramp leaves Q at -1, 0 or 1, and Q = 1 passes
+      // the curvature test at the reset CURV_MIN, so about one cycle in four
+      // would not teach. CURV_MIN 0x08 needs Q = 2, and every cycle teaches.
+      cfg.curv_min = 'h08;
+      env.adc.noise_lsb = 0;
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.inv_l[p] = round_real(inv_l_share * real'(inv_l_code(150e-9, sample_width)));
+        env.plant.isat_nominal[p] = 100.0;
+      end
+
+      // The top three phases join later, one for each leg
+      first = num_phases - 3;
+      cfg.phase_en = (1 << first) - 1;
+      env.plant.iload = load;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+      wait_clocks(20000);
+      check_regulation(vref, 0.010, 5000, "before the legs");
+      check_no_faults("before the legs");
+
+      leave_mask(first);
+      stop_rail(first + 1);
+      cut_by_uvp(first + 2);
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "precheck_band": begin
@@ -2484,6 +2756,10 @@
       end
       "capacity_limit": begin
         fg_test_capacity_limit t = new();
+        return t;
+      end
+      "learn_after_park": begin
+        fg_test_learn_after_park t = new();
         return t;
       end
       "overload_4m": begin
