@@ -327,21 +327,25 @@ The formula takes Vout as the reference. When the error rule of the pre-check is
 
 ``E_p = min(32767, floor( max(0, VIN - V) * INV_L_p / 4096 ))``
 
-So the baseline follows a rail that has sagged out of its window, where the reference would understate the slope. At 5 V in and 1.1 V out, a rail 100 mV low rises 2.6 % faster than the reference says, which the ratio test would otherwise take as part of a knee. The correction then learns only what Vout does not explain, such as an inductor away from its INV_L.
+So the baseline follows a rail that has sagged out of its window, where the reference would understate the slope. At 5 V in and 0.9 V out, a rail 100 mV low rises 2.4 % faster than the reference says, which the ratio test would otherwise take as part of a knee. The correction then learns only what Vout does not explain, such as an inductor away from its INV_L. Under the error rule E_p takes the error sample and the settings as R_p does (the sample whose valid came in clock c - 7 or earlier, and ERR_SCALE, VREF_SCALE and ``vref_code`` of clock c - 6), with VIN and INV_L_p of clock c - 4. A step of ``vref_code`` therefore reaches E_p four clocks later while the rail is in its window and six clocks later while it is out of it.
+
+At the code ceiling (e = 255), where R_p and F_p take V = 0, E_p takes the V that the formula gives for e = 255 instead. Vout lies at least that far down, so E_p can only come out low there, which costs false truncations rather than late ones. A cycle whose start takes such a sample does not teach the correction (below), because its E_p does not show Vout. For example, at 5 V in towards VREF 1800 (0.9 V) with ERR_SCALE 0x40 and INV_L 777, e = 255 gives V = 77 (0.385 V) and E_p = 175, where V = 0 would give 189, 8 % above the slope of a rail at that Vout.
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
+The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its start did not take an error sample at the code ceiling under the error rule, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
 
 ``B - floor(B / 4) <= F <= B + floor(B / 4)``
 
-The learned knee, the cycle's request and the ratio test take no part. The window is symmetric about the baseline, so noise on F is accepted alike above and below it and does not bias the correction. It also leaves out a cycle that is saturated from its first post-blanking sample, whose early slope is at least 1.6 times the healthy one. For example, with B = 160 (10 LSB per sample) a cycle teaches when F is 120 to 200, and with B = 0 only F = 0 teaches.
+The learned knee, the cycle's request and the ratio test take no part. The window is symmetric about the baseline, so noise on F is accepted alike above and below it and does not bias the correction. It also leaves out a cycle that is saturated from its first post-blanking sample, whose early slope is at least 1.6 times the healthy one, as long as B lies less than 28 % above the healthy slope. For example, with B = 160 (10 LSB per sample) a cycle teaches when F is 120 to 200, and with B = 0 only F = 0 teaches.
 
 The sample at n = 3 must be on the lane before the clock of the phase's next start, or the cycle does not teach. At that start the correction becomes
 
 ``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
 where E_cycle, BASE_SHIFT and BASE_BOUND are the values latched at the finished cycle's start, so a commit between the two starts does not change the update. BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations. A phase that parks, or whose cycle a kill ends, keeps the teaching of its last cycle for its next start, however long it stays idle (after a hiccup, for example).
+
+The correction is an offset in Q.4 LSB per sample, so it holds only near the headroom at which it was learned. An inductor that is a fraction s off the inductance of its INV_L_p needs ``C = s E_p``. When the input falls from 12 V to 5 V at 0.75 V out, E_p falls to 0.38 of its value, and a correction learned at 12 V leaves B about 1.65 s off the healthy slope until cycles at the new input have taught it again. Beyond about 11 % stiffer than INV_L (s = -0.11) B drops out of the teaching window below F, no cycle teaches, and clean cycles are cut. Beyond about 20 % softer (s = 0.2) B lies 28 % or more above the healthy slope, cycles saturated from their first sample then teach, and B can climb towards the saturated slope. A board whose input can move that far while phases run or park must therefore program each INV_L_p within 10 % of its own inductor.
 
 Tests and confirmation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -980,12 +984,12 @@ name            clocks  from, to
 ==============  ======  ================================================================
 TRUNC_LAT       5       confirming sample's valid at the ports, to ``hs_on`` low
 LANE_LAT        3       sample valid at the ports, to the lane
-EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expected slope
+EXP_SLOPE_LAT   4       Vin valid, ``vref_code`` change or activation, to expected slope (six clocks for ``vref_code`` and the settings under the error rule)
 PREP_CLOCKS     32      commit copy, to earliest activation
 VLOOP_LAT       6       accepted error valid, to the duty command
 BAL_LAT         13      wrap clock of a frame evaluation, to the new trim of phase 0 (phase p follows p clocks later)
 PHASE_AVG_LAT   7       N-th sample of a cycle on the lane, to the phase's average
 PRECHECK_LAT    6       start, to the pre-check request
-ERR_RULE_LAT    7       error valid at the ports, to the pre-check's R_p and F_p
+ERR_RULE_LAT    7       error valid at the ports, to E_p and the pre-check's R_p and F_p
 PRELOAD_LAT     20      first clock of SOFT_START, to the preloaded loop history
 ==============  ======  ================================================================

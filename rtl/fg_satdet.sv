@@ -2,9 +2,11 @@
 // The expected on-time slope, the off-time slope and the dead-time fall are
 // recomputed every clock from the newest Vin code, the reference code and the
 // active settings four clocks earlier. With ERR_SCALE set, a sagging rail is
-// taken at the Vout of the error sample (zero at the code ceiling) for the
-// expected slope and the pre-check's rise and fall, three stages ahead, so the
-// baseline stays right while the rail sags. Each lane decides its samples
+// taken at the Vout of the error sample for the expected slope and the
+// pre-check's rise and fall, three stages ahead, so the baseline stays right
+// while the rail sags. At the code ceiling the rise and fall take Vout as zero,
+// which only cuts early, while the expected slope keeps the sample's own Vout,
+// which only errs low. Each lane decides its samples
 // and sends the truncation requests, knees and corrections out.
 module fg_satdet
   import fg_pkg::*;
@@ -139,12 +141,12 @@ module fg_satdet
     end
   end
 
-  // Error rule, stage 2: the lowered reference, stopping at zero. A sample at the
-  // code ceiling gives no upper bound on Vout, so it takes zero as well.
+  // Error rule, stage 2: the lowered reference, stopping at zero
   logic [LOWERED_W-1:0] lowered_e2;
   logic [VREF_SCALE_W-1:0] vref_scale_e2;
   logic rule_e2;
   logic sagged_e2;
+  logic ceiling_e2;
   logic [LOWERED_W-1:0] vref_fine;
 
   assign vref_fine = {vref_e1, {ERR_SCALE_FRAC{1'b0}}};
@@ -155,11 +157,13 @@ module fg_satdet
       vref_scale_e2 <= '0;
       rule_e2 <= 1'b0;
       sagged_e2 <= 1'b0;
+      ceiling_e2 <= 1'b0;
     end else begin
-      lowered_e2 <= (!ceil_e1 && vref_fine > LOWERED_W'(sag_e1)) ? vref_fine - LOWERED_W'(sag_e1) : '0;
+      lowered_e2 <= (vref_fine > LOWERED_W'(sag_e1)) ? vref_fine - LOWERED_W'(sag_e1) : '0;
       vref_scale_e2 <= vref_scale_e1;
       rule_e2 <= rule_e1;
       sagged_e2 <= rule_e1 && low_e1;
+      ceiling_e2 <= rule_e1 && low_e1 && ceil_e1;
     end
   end
 
@@ -167,49 +171,59 @@ module fg_satdet
   logic [REF_W-1:0] vout_e3;
   logic rule_e3;
   logic sagged_e3;
+  logic ceiling_e3;
   logic [VOUT_PROD_W-1:0] vout_prod;
 
   assign vout_prod = VOUT_PROD_W'(lowered_e2) * VOUT_PROD_W'(vref_scale_e2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      vout_e3   <= '0;
-      rule_e3   <= 1'b0;
-      sagged_e3 <= 1'b0;
+      vout_e3    <= '0;
+      rule_e3    <= 1'b0;
+      sagged_e3  <= 1'b0;
+      ceiling_e3 <= 1'b0;
     end else begin
-      vout_e3   <= REF_W'(vout_prod >> VOUT_SHIFT);
-      rule_e3   <= rule_e2;
-      sagged_e3 <= sagged_e2;
+      vout_e3    <= REF_W'(vout_prod >> VOUT_SHIFT);
+      rule_e3    <= rule_e2;
+      sagged_e3  <= sagged_e2;
+      ceiling_e3 <= ceiling_e2;
     end
   end
 
-  // Stage 2: Vout and the headroom above it
+  // Stage 2: Vout of the rise and the headroom above it, and Vout of the fall.
+  // At the ceiling the fall's multiplier takes the sample's own Vout, which
+  // stage 4 takes off the rise for the expected slope.
   logic [HEAD_W-1:0] rise_head_2;
-  logic [REF_W-1:0] vout_2;
+  logic [REF_W-1:0] off_vout_2;
   logic [DL_W-1:0] dl_2;
   logic seen_2;
   logic rule_2;
+  logic ceiling_2;
   logic [INV_L_W-1:0] inv_l_2[NUM_PHASES];
   logic [REF_W-1:0] vout_pick;
+  logic [REF_W-1:0] off_pick;
 
-  assign vout_pick = sagged_e3 ? vout_e3 : ref_q;
+  assign off_pick  = sagged_e3 ? vout_e3 : ref_q;
+  assign vout_pick = ceiling_e3 ? '0 : off_pick;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rise_head_2 <= '0;
-      vout_2 <= '0;
+      off_vout_2 <= '0;
       dl_2 <= '0;
       seen_2 <= 1'b0;
       rule_2 <= 1'b0;
+      ceiling_2 <= 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         inv_l_2[p] <= '0;
       end
     end else begin
       rise_head_2 <= (REF_W'(vin_q) > vout_pick) ? HEAD_W'(REF_W'(vin_q) - vout_pick) : '0;
-      vout_2 <= vout_pick;
+      off_vout_2 <= off_pick;
       dl_2 <= dl_q;
       seen_2 <= seen_q;
       rule_2 <= rule_e3;
+      ceiling_2 <= ceiling_e3;
       inv_l_2 <= inv_l_q;
     end
   end
@@ -227,11 +241,13 @@ module fg_satdet
   logic [DEAD_PROD_W-1:0] dead_3[NUM_PHASES];
   logic seen_3;
   logic rule_3;
+  logic ceiling_3;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_3 <= 1'b0;
       rule_3 <= 1'b0;
+      ceiling_3 <= 1'b0;
       for (int p = 0; p < NUM_PHASES; p++) begin
         rise_hi_3[p] <= '0;
         rise_lo_3[p] <= '0;
@@ -242,18 +258,21 @@ module fg_satdet
     end else begin
       seen_3 <= seen_2;
       rule_3 <= rule_2;
+      ceiling_3 <= ceiling_2;
       for (int p = 0; p < NUM_PHASES; p++) begin
         rise_hi_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
         rise_lo_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
-        off_hi_3[p] <= OFF_PART_W'(vout_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
-        off_lo_3[p] <= OFF_PART_W'(vout_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
+        off_hi_3[p] <= OFF_PART_W'(off_vout_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        off_lo_3[p] <= OFF_PART_W'(off_vout_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
         dead_3[p] <= DEAD_PROD_W'(dl_2) * DEAD_PROD_W'(inv_l_2[p]);
       end
     end
   end
 
   // Stage 4: expected slope per phase, Q.4 per sample, and the same rise with
-  // two more fraction bits for the pre-check, with its fall and dead-time fall
+  // two more fraction bits for the pre-check, with its fall and dead-time fall.
+  // At the ceiling the rise's product holds Vin alone, and the expected slope
+  // takes the fall's product off it.
   logic [EXP_W-1:0] expected[SLOTS];
   logic [FINE_W-1:0] rise_fine[SLOTS];
   logic [SLOTS-1:0] rise_up;
@@ -261,13 +280,24 @@ module fg_satdet
   logic [DEAD_W-1:0] dead_fall[SLOTS];
   logic armed;
   logic rule_4;
+  logic ceiling_4;
   logic [EXP_PROD_W-1:0] rise_prod[NUM_PHASES];
   logic [OFF_PROD_W-1:0] off_prod[NUM_PHASES];
+  logic [OFF_PROD_W:0] ceiling_diff[NUM_PHASES];
+  logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
       rise_prod[p] = (EXP_PROD_W'(rise_hi_3[p]) << HALF_W) + EXP_PROD_W'(rise_lo_3[p]);
-      off_prod[p]  = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
+      off_prod[p] = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
+      ceiling_diff[p] = (OFF_PROD_W + 1)'(rise_prod[p]) - (OFF_PROD_W + 1)'(off_prod[p]);
+      if (!ceiling_3) begin
+        exp_prod[p] = rise_prod[p];
+      end else if (ceiling_diff[p][OFF_PROD_W]) begin
+        exp_prod[p] = '0;
+      end else begin
+        exp_prod[p] = EXP_PROD_W'(ceiling_diff[p]);
+      end
     end
   end
 
@@ -275,6 +305,7 @@ module fg_satdet
     if (!rst_n) begin
       armed   <= 1'b0;
       rule_4  <= 1'b0;
+      ceiling_4 <= 1'b0;
       rise_up <= '0;
       for (int p = 0; p < SLOTS; p++) begin
         expected[p]  <= '0;
@@ -285,13 +316,18 @@ module fg_satdet
     end else begin
       armed  <= seen_3;
       rule_4 <= rule_3;
+      ceiling_4 <= ceiling_3;
       for (int p = 0; p < NUM_PHASES; p++) begin
-        expected[p] <= rise_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(rise_prod[p] >> INV_L_SHIFT);
+        expected[p] <= exp_prod[p][EXP_PROD_W-1] ? EXP_MAX : EXP_W'(exp_prod[p] >> INV_L_SHIFT);
         rise_fine[p] <= rise_prod[p][EXP_PROD_W-1] ? '1 : FINE_W'(rise_prod[p] >> PRE_SHIFT);
         rise_up[p] <= !rise_prod[p][EXP_PROD_W-1] && |rise_prod[p][PRE_SHIFT-1:0]
             && !(&rise_prod[p][EXP_PROD_W-2:PRE_SHIFT]);
-        off_slope[p] <= |off_prod[p][OFF_PROD_W-1:PRE_SHIFT+FINE_W] ? '1
-            : FINE_W'(off_prod[p] >> PRE_SHIFT);
+        if (ceiling_3) begin
+          off_slope[p] <= '0;
+        end else begin
+          off_slope[p] <= |off_prod[p][OFF_PROD_W-1:PRE_SHIFT+FINE_W] ? '1
+              : FINE_W'(off_prod[p] >> PRE_SHIFT);
+        end
         dead_fall[p] <= DEAD_W'(dead_3[p] >> PRE_SHIFT);
       end
     end
@@ -369,6 +405,7 @@ module fg_satdet
         .dead_fall     (dead_fall[l*LANE_PHASES+:LANE_PHASES]),
         .activate      (cfg.activate),
         .near_ref      (count_fall),
+        .ceiling       (ceiling_4),
         .armed         (armed),
         .knee_init     (knee_init[l*LANE_PHASES+:LANE_PHASES]),
         .knee_load     (knee_load[l*LANE_PHASES+:LANE_PHASES]),

@@ -39,6 +39,7 @@ module fg_satdet_phase
     input logic        [   DEAD_W-1:0] dead_fall,
     input logic                        activate,
     input logic                        near_ref,
+    input logic                        ceiling,
     input logic                        armed,
     input logic signed [CUR_MAX_W-1:0] knee_init,
     input logic                        knee_load,
@@ -136,6 +137,7 @@ module fg_satdet_phase
     fresh.rise_up = rise_up;
     fresh.off_slope = off_slope;
     fresh.in_window = near_ref;
+    fresh.ceiling = ceiling;
     fresh.dead_fall = dead_fall;
     fresh.fall_clocks = FALL_CLK_W'(1) + FALL_CLK_W'(active.dt_lh) + FALL_CLK_W'(active.adc_lat);
     fresh.settled = !moved_q;
@@ -188,7 +190,7 @@ module fg_satdet_phase
   assign expected_wide = STEP_W'(newest_q.expected);
   assign up_wide = RSUM_W'(up_q);
   // The finished cycle moved to the older record at the start
-  assign eligible = previous_q.valid && previous_q.armed && previous_q.teach;
+  assign eligible = previous_q.valid && previous_q.armed && previous_q.teach && !previous_q.ceiling;
   assign above = early_q > bound;
   assign below = early_q < -bound;
 

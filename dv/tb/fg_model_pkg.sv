@@ -586,6 +586,7 @@ package fg_model_pkg;
     bit in_window;
     bit err_rule;
     bit err_low;
+    bit err_ceiling;
     longint prev_start = -1;
     bit after_activation;
 
@@ -1308,7 +1309,7 @@ package fg_model_pkg;
       longint vin, vout, diff, e;
       s    = active_at(c - EXP_SLOPE_LAT);
       vin  = newest_vin(c - EXP_SLOPE_LAT, 0);
-      vout = err_vout(c);
+      vout = err_vout(c, 1);
       diff = vin - ((vout >= 0) ? vout : ref_codes(s));
       if (diff < 0) diff = 0;
       e = (diff * s.inv_l[p]) >>> 12;
@@ -2250,6 +2251,7 @@ package fg_model_pkg;
       c.in_window = in_window();
       c.err_rule = err_rule_on(now);
       c.err_low = err_vout(now) >= 0;
+      c.err_ceiling = err_at_ceiling(now);
       c.prev_start = last_start[p];
       c.after_activation = activated[p];
       last_start[p] = now;
@@ -2308,7 +2310,18 @@ package fg_model_pkg;
       return active_at(c - 6).err_scale != 0 && err_rule_at.size() > 0 && err_rule_at[0] <= c - 7;
     endfunction
 
-    function longint err_vout(longint c);
+    // A low sample at the code ceiling under the error rule in clock c
+    function bit err_at_ceiling(longint c);
+      int i;
+      if (!err_rule_on(c)) return 0;
+      i = err_rule_at.size() - 1;
+      while (err_rule_at[i] > c - 7) i--;
+      return err_rule_e[i] > err_rule_win[i] && err_rule_e[i] == VERR_CEILING;
+    endfunction
+
+    // With own set, a sample at the ceiling gives the formula's Vout, which the
+    // expected slope takes, instead of zero
+    function longint err_vout(longint c, bit own = 0);
       fg_model_set s;
       longint e, v;
       int i, idx;
@@ -2317,7 +2330,7 @@ package fg_model_pkg;
       while (err_rule_at[i] > c - 7) i--;
       e = err_rule_e[i];
       if (e <= err_rule_win[i]) return -1;
-      if (e == VERR_CEILING) return 0;
+      if (e == VERR_CEILING && !own) return 0;
       s   = active_at(c - 6);
       idx = vref_hist.size() - 7;
       v   = 16 * longint'((idx >= 0) ? vref_hist[idx] : 0) - e * s.err_scale;
@@ -2475,7 +2488,7 @@ package fg_model_pkg;
     function void learn_correction(int p, fg_cycle c);
       longint delta, bound;
       longint half, spread;
-      if (!c.armed || c.first_count < 4 || !c.curv3_failed) return;
+      if (!c.armed || c.first_count < 4 || !c.curv3_failed || c.err_ceiling) return;
 
       // Early slope within a quarter of the cycle's baseline
       spread = c.baseline >>> 2;

@@ -19,6 +19,8 @@ module fg_satdet_checker
     input logic                   err_ceiling,
     input logic                   sagged,
     input logic [     VOUT_W-1:0] vout,
+    input logic [     VOUT_W-1:0] off_vout,
+    input logic [     VOUT_W-1:0] err_vout,
 
     input logic                   lane_valid[NUM_LANES],
     input logic                   lane_drop [NUM_LANES],
@@ -66,7 +68,6 @@ module fg_satdet_checker
   logic signed [BASE_W-1:0] corr_q[NUM_PHASES];
   logic [ERR_RULE_CLOCKS-1:0] scale_zero;
   logic [CEILING_CLOCKS-1:0] ceiling_line;
-  logic [VOUT_W-1:0] reference_q;
 
   assign slot_lane = slot + 1'b1;
 
@@ -81,19 +82,12 @@ module fg_satdet_checker
 
   // With ERR_SCALE zero the slopes keep the reference rule: Vout is the
   // reference and the fall is counted only in the window
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reference_q <= '0;
-    end else begin
-      reference_q <= reference;
-    end
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      &scale_zero |-> vout == reference_q && count_fall == near_ref)
+      &scale_zero |-> vout == reference && off_vout == reference && count_fall == near_ref)
   else $error("error rule acting with ERR_SCALE zero");
 
-  // A low sample at the code ceiling takes Vout as zero, four clocks on
+  // A low sample at the code ceiling takes Vout as zero for the rise, three
+  // clocks on, while the fall's multiplier keeps the sample's own Vout
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ceiling_line <= '0;
@@ -103,7 +97,7 @@ module fg_satdet_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ceiling_line[CEILING_CLOCKS-1] && sagged |=> vout == '0)
+      ceiling_line[CEILING_CLOCKS-1] && sagged |-> vout == '0 && off_vout == err_vout)
   else $error("error rule took a Vout above zero from a sample at the code ceiling");
 
   // Post-blanking samples of the previous clock, per phase
@@ -267,7 +261,9 @@ bind fg_satdet fg_satdet_checker #(
     .reference  (ref_q),
     .err_ceiling(err_ceil_q),
     .sagged     (sagged_e3),
-    .vout       (vout_2),
+    .vout       (vout_pick),
+    .off_vout   (off_pick),
+    .err_vout   (vout_e3),
     .lane_valid (lane.valid),
     .lane_drop  (lane.drop),
     .lane_phase (lane.phase),

@@ -105,6 +105,7 @@ module tb_satdet_env
   bit m_at_ceiling;
   int pre_sagged;
   int pre_at_ceiling;
+  int ceiling_held;
   cfg_t cfg_now;
   int stale_every;
   int gap_percent;
@@ -228,6 +229,7 @@ module tb_satdet_env
     int fall_clocks;
     bit settled;
     bit in_window;
+    bit ceiling;
     int base;
     int ratio;
     int margin;
@@ -418,10 +420,12 @@ module tb_satdet_env
     return int'(floor_shift(s * readout_recip(m) + 32768, 16));
   endfunction
 
+  // The expected slope takes the sample's own Vout at the code ceiling too,
+  // where the pre-check takes zero
   function automatic int expected_of(intake_t entry, err_intake_t late, int p);
     longint head;
     longint value;
-    head = entry.vin - pre_vout(entry, late);
+    head = entry.vin - (sagged(late) ? lowered_vout(late) : pre_vout(entry, late));
     if (head < 0) head = 0;
     value = (head * entry.inv_l[p]) >>> 12;
     if (value > 32767) value = 32767;
@@ -434,13 +438,17 @@ module tb_satdet_env
     return late.seen && late.err_scale != 0 && late.low;
   endfunction
 
-  function automatic longint pre_vout(intake_t entry, err_intake_t late);
+  function automatic longint lowered_vout(err_intake_t late);
     longint lowered;
-    if (!sagged(late)) return (longint'(entry.vref) * entry.scale) >>> 10;
-    if (late.err == ERR_CEILING) return 0;
     lowered = 16 * longint'(late.vref) - longint'(late.err) * late.err_scale;
     if (lowered < 0) lowered = 0;
     return (lowered * late.vref_scale) >>> 14;
+  endfunction
+
+  function automatic longint pre_vout(intake_t entry, err_intake_t late);
+    if (!sagged(late)) return (longint'(entry.vref) * entry.scale) >>> 10;
+    if (late.err == ERR_CEILING) return 0;
+    return lowered_vout(late);
   endfunction
 
   // Pre-check slopes in 1/256 LSB per clock: the rise floored with its rounding
@@ -804,7 +812,9 @@ module tb_satdet_env
     // Correction snapshot at a start uses the state before this clock's samples
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (pwm_bus.start[p]) begin
-        m_eligible[p] = rec[p][0].valid && rec[p][0].armed && rec[p][0].teach;
+        m_eligible[p] = rec[p][0].valid && rec[p][0].armed && rec[p][0].teach && !rec[p][0].ceiling;
+        if (rec[p][0].valid && rec[p][0].armed && rec[p][0].teach && rec[p][0].ceiling)
+          ceiling_held++;
       end
     end
 
@@ -920,6 +930,7 @@ module tb_satdet_env
         fresh.rise_fine = m_rise_fine[p];
         fresh.rise_up = m_rise_up[p];
         fresh.in_window = m_near_ref || m_rule;
+        fresh.ceiling = m_at_ceiling;
         if (m_sagged) pre_sagged++;
         if (m_at_ceiling) pre_at_ceiling++;
         fresh.dead_fall = m_dead_fall[p];
@@ -1622,6 +1633,7 @@ module tb_satdet_env
     capped_decisions = 0;
     pre_sagged = 0;
     pre_at_ceiling = 0;
+    ceiling_held = 0;
     pre_withheld_sample = 0;
     pre_negative = 0;
     pre_slope_due = 0;
@@ -1904,7 +1916,14 @@ module tb_satdet_env
         run_clocks = (NUM_PHASES == 1) ? 700_000 : (NUM_PHASES == 2) ? 400_000 : 160_000;
         budget = run_clocks + 10_000;
       end
-      "learn": begin
+      "learn", "learn_ceiling": begin
+        // The ceiling variant sags the rail often, half the time to the code
+        // ceiling, whose cycles must not teach
+        if (scenario == "learn_ceiling") begin
+          err_scale = 'h40;
+          sag_percent = 60;
+          ceil_percent = 50;
+        end
         period = 360;
         base_shift = 2;
         base_bound = 'h0200;
@@ -2365,7 +2384,12 @@ module tb_satdet_env
         else if (slope_cycles != 0) reason = "slope mode with four samples";
         else if (peak_requests < 50) reason = "too few peak requests";
       end
-      "learn": begin
+      "learn", "learn_ceiling": begin
+        if (scenario == "learn_ceiling") begin
+          $display("%s: %0d cycles held from teaching at the code ceiling", test_name,
+                   ceiling_held);
+          if (ceiling_held < 20) reason = "too few cycles at the code ceiling";
+        end
         for (int p = 0; p < NUM_PHASES; p++) begin
           int target;
           target = mismatch_target(p);
