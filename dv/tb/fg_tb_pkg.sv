@@ -68,8 +68,9 @@ package fg_tb_pkg;
   // 8 bits, 25 mA at 10 and 6.25 mA at 12.
   localparam real SENSE_SPAN = 25.6;
 
-  // Reference board: the rail's lowest input and the sense noise in LSB
+  // Reference board: the rail's input range and the sense noise in LSB
   localparam real BOARD_VIN_LOW = 5.0;
+  localparam real BOARD_VIN_HIGH = 12.0;
   localparam int BOARD_NOISE = 2;
 
   function automatic real isense_lsb(int sample_width);

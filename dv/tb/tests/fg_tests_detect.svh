@@ -631,11 +631,17 @@
 
     task body();
       bit  ok;
-      real vin;
+      real vin, drift;
       real rate, false_rate;
 
-      // The drift keeps Vin inside the board's 5 V to 12 V
+      // The drift keeps Vin inside the board's 5 V to 12 V. +DETECT_VIN pins the
+      // nominal input, with the drift narrowed to stay in that range.
       vin = 5.2 + 6.6 * urand();
+      void'($value$plusargs("DETECT_VIN=%f", vin));
+      drift = 0.2;
+      if (vin - BOARD_VIN_LOW < drift) drift = vin - BOARD_VIN_LOW;
+      if (BOARD_VIN_HIGH - vin < drift) drift = BOARD_VIN_HIGH - vin;
+      if (drift < 0.0) drift = 0.0;
       max_hold_rail(vin, 1.1, 450, round_real(450.0 / vin), 150e-9);
 
       // Detection fields as recommended. Apart from the knees that the test places, the
@@ -645,7 +651,7 @@
       env.adc.noise_lsb = BOARD_NOISE;
       for (int p = 0; p < num_phases; p++) cfg.knee_init[p] = cur_max(sample_width);
       env.plant.gload = real'(num_phases) * 5.0 / 0.9;
-      env.plant.vin_drift_amp = 0.2;
+      env.plant.vin_drift_amp = drift;
       note($sformatf(
            "Vin %.2f V, MAX_ON %0d, RATIO 0x%02h, SLOPE_MARGIN 0x%02h, FIT %0d, CURV_MIN 0x%02h, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h",
            vin,
