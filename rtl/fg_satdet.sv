@@ -303,8 +303,8 @@ module fg_satdet
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      armed   <= 1'b0;
-      rule_4  <= 1'b0;
+      armed <= 1'b0;
+      rule_4 <= 1'b0;
       ceiling_4 <= 1'b0;
       rise_up <= '0;
       for (int p = 0; p < SLOTS; p++) begin
@@ -314,7 +314,7 @@ module fg_satdet
         dead_fall[p] <= '0;
       end
     end else begin
-      armed  <= seen_3;
+      armed <= seen_3;
       rule_4 <= rule_3;
       ceiling_4 <= ceiling_3;
       for (int p = 0; p < NUM_PHASES; p++) begin

@@ -32,7 +32,7 @@ package fg_satdet_pkg;
     logic                      settled;      // no activation since the previous start
     logic [FALL_CLK_W-2:0]     lag;          // 3 + ADC_LAT, from a strobe to the lane
     logic                      in_window;    // fall counted: in the window or under the error rule
-    logic                      ceiling;      // started on an error sample at the code ceiling, teaches nothing
+    logic                      ceiling;      // started at the error code ceiling, so no teaching
     logic [BASE_W-1:0]         base;
     logic [RB_W-1:0]           ratio_base;
     logic [RATIO_W-1:0]        ratio;
