@@ -46,7 +46,7 @@ Sample lanes
 
 Each current ADC converts one sample every four clocks. fg_sense strobes phase p in the slot that makes its sample come back in slot ``p mod 4``, whatever the programmed ADC latency, so the four phases of a lane always return in four different clocks. A lane therefore carries at most one sample per clock and never needs arbitration or a queue. The price is that a lane must finish everything it does for one phase within the four clocks before that phase's next sample.
 
-Every sample carries a tag taken at its strobe: the phase's cycle id, whether the high side was on, whether it was inside the blanking time and how many strobes of that on-time came before it. Describing the strobe rather than the return matters, because with a long ADC latency a sample taken at the end of the on-time comes back well after the high side has fallen.
+Every sample carries a tag taken at its strobe: the phase's cycle id, whether the high side was on, whether it was inside the blanking time and how many strobes of that on-time came before it. Describing the strobe rather than the return matters, because with a long ADC latency a sample taken at the end of the on-time comes back well after the high side has fallen. An on-time sample that reads code zero is marked as blanked when it reaches the multiply stage, because the converter's floor cuts the ramp off there and a fit across the floor would see a knee. A lightly loaded phase at 300 kHz starts its ramp several amps under the floor, and such false cuts would come in every cycle and hold the phase's current negative, where every ramp starts under the floor again.
 
 The trim is a multiply by the gain and a subtraction of the gain times the offset. The product of gain and offset is prepared at commit time, and the rounding constant is folded into the partial products, so the multiply stage has no adder behind it. Saturation to the lane width waits for the next stage.
 

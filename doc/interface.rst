@@ -274,11 +274,11 @@ field    meaning
 =======  ================================================================================
 cyc      the phase's cycle id (four bits, see the PWM section)
 on       ``hs_on[p]`` was high
-blanked  on, and fewer than BLANK clocks had passed since ``hs_on[p]`` rose
+blanked  on, and fewer than BLANK clocks had passed since ``hs_on[p]`` rose, or the conversion read code zero
 idx      strobes of this phase in this on-time before this one, stopping at 31; zero when not on
 =======  ================================================================================
 
-With ``hs_on[p]`` first high in clock r, a strobe in clock t ≥ r of the same on-time is blanked when ``t - r < BLANK``. BLANK is latched at the phase's start and is zero until the first start after reset. A sample that is on and not blanked is post-blanking. Blanked samples never feed slope, peak or OCP decisions but do feed the phase's average current.
+With ``hs_on[p]`` first high in clock r, a strobe in clock t ≥ r of the same on-time is blanked when ``t - r < BLANK``. BLANK is latched at the phase's start and is zero until the first start after reset. A sample that is on and whose code is zero is blanked too, whenever it was strobed. Code zero is the converter's floor, and a ramp that starts below it reads flat there and then rises, which a fit would take for a knee. At 12 V in and PERIOD 1500 a lightly loaded phase starts its ramp near -7 A, under the -3.2 A floor of the reference board's sense. A sample that is on and not blanked is post-blanking. Blanked samples never feed slope, peak or OCP decisions but do feed the phase's average current. A drop marker carries the tag of its missing conversion and is never blanked for its code.
 
 Trim
 ~~~~

@@ -288,9 +288,22 @@ module fg_sense
       end
     end
 
+    // An on-time conversion at code zero reads the converter's floor, under which
+    // the ramp is cut off, so it is tagged as blanked. A fit across it would see
+    // the ramp bend up where it leaves the floor and confirm a knee that is not
+    // there.
+    tag_t floor_tag;
+
+    always_comb begin
+      floor_tag = slot_tag[check_slot];
+      if (slot_taken[check_slot] && floor_tag.on && code_q == '0) begin
+        floor_tag.blanked = 1'b1;
+      end
+    end
+
     always_ff @(posedge clk) begin
       s2_phase_q[l] <= LANE_BASE | PHASE_IDX_W'(check_slot);
-      s2_tag_q[l]   <= slot_tag[check_slot];
+      s2_tag_q[l]   <= floor_tag;
       s2_sum_q[l]   <= sum;
     end
 

@@ -1615,6 +1615,8 @@ package fg_model_pkg;
           if (s.isense_valid[p]) begin
             it.drop = 0;
             it.code = s.isense_code[p] & ((1 << sample_width) - 1);
+            // An on-time conversion at the converter's floor counts as blanked
+            if (it.on && it.code == 0) it.blanked = 1;
           end else begin
             it.drop = 1;
           end

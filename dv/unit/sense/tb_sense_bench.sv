@@ -299,7 +299,7 @@ module tb_sense_bench
   // Results
   int                           errors;
   longint n_samples, n_drops, n_errs, n_dut_drops, n_dut_errs;
-  longint n_blanked, n_post_blank, n_idx_top, n_pos_sat, n_neg_sat, n_resets;
+  longint n_blanked, n_post_blank, n_idx_top, n_pos_sat, n_neg_sat, n_resets, n_floor;
   longint n_by_lat[ADC_LAT_MAX+1];
 
   function automatic longint trim(input int code, input int gain, input int offset);
@@ -496,6 +496,11 @@ module tb_sense_bench
             e.code = int'(isense_code[p*SAMPLE_WIDTH+:SAMPLE_WIDTH]);
             e.tag = due_tag[p][k];
             e.lat = due_lat[p][k];
+            // An on-time conversion at code zero is tagged as blanked
+            if (e.tag.on && e.code == 0) begin
+              if (!e.tag.blanked) n_floor++;
+              e.tag.blanked = 1'b1;
+            end
             expected[o][l] = e;
           end else if (due) begin
             lane_event_t e;
@@ -585,6 +590,8 @@ module tb_sense_bench
     if (spurious_permille > 0 && n_errs == 0) return "no sample error was exercised";
     if (n_blanked == 0 || n_post_blank == 0)
       return "blanked and post-blanking samples not both seen";
+    if (test_name == "corners" && n_floor == 0)
+      return "no post-blanking conversion at code zero";
     if (test_name == "lat_sweep" || test_name == "lat_reset") begin
       for (int lat = ADC_LAT_MIN; lat <= ADC_LAT_MAX; lat++) begin
         if (n_by_lat[lat] == 0) return $sformatf("no sample at ADC_LAT %0d", lat);
@@ -697,8 +704,8 @@ module tb_sense_bench
         why = $sformatf("%0d assertion failures", dut.u_fg_sense_checker.failures);
       end
       if (why == "" && errors != 0) why = $sformatf("%0d mismatches", errors);
-      $display("samples %0d drops %0d errors %0d resets %0d blanked %0d saturated %0d/%0d",
-               n_samples, n_drops, n_errs, n_resets, n_blanked, n_pos_sat, n_neg_sat);
+      $display("samples %0d drops %0d errors %0d resets %0d blanked %0d saturated %0d/%0d floor %0d",
+               n_samples, n_drops, n_errs, n_resets, n_blanked, n_pos_sat, n_neg_sat, n_floor);
       if (why == "") begin
         $display("PASS %s", report_name);
         $finish;
