@@ -2754,6 +2754,88 @@
     endtask
   endclass
 
+  // A lightly loaded rail at 12 V in and PERIOD 1500, where every phase's ramp
+  // starts several amps under the -3.2 A floor of the sense range. Phase 0's
+  // INV_L is 12 % low, so its real slope lies 14 % above its expected one,
+  // more than RATIO and the margin allow, and BASE_BOUND holds its correction
+  // at zero until the rail runs. From then on the correction must learn from
+  // the ramp above the floor, after which no cycle may be cut, because the
+  // plant has no knee, and every phase must carry its share.
+  class fg_test_floor_ramp extends fg_test_base;
+    real vref = 0.75;
+    real inv_l_share = 0.88;
+    int learn_clocks = 300000;
+    int measure_clocks = 300000;
+
+    function new(string name = "floor_ramp");
+      super.new(name);
+      budget_clocks = 300000 + longint'(learn_clocks) + longint'(measure_clocks);
+    endfunction
+
+    task body();
+      bit ok;
+      int bound;
+      real mean, low, high, valley;
+      int cut, pulses, floor_pulses;
+      bit [31:0] raw;
+
+      rail_defaults(12.0, vref, 1500, 150e-9, recommended_set(12.0));
+      cfg.auto_phase = 0;
+      cfg.inv_l[0] = round_real(inv_l_share * real'(cfg.inv_l[0]));
+      bound = cfg.base_bound;
+      cfg.base_bound = 0;
+      env.plant.iload = 0.0;
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 120000, ok);
+      if (!ok) return;
+
+      // The correction may learn from here on
+      cfg.base_bound = bound;
+      apply_settings();
+      wait_clocks(learn_clocks);
+      regs.read_phase(0, PH_BASE, raw);
+      note($sformatf("phase 0 BASE %0d after %0d clocks of learning", $signed(raw[15:0]),
+                     learn_clocks));
+
+      // Measure
+      env.mon.clear_counts();
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      env.clear_window();
+      wait_clocks(measure_clocks);
+      cut = 0;
+      pulses = 0;
+      floor_pulses = 0;
+      foreach (env.mon.pulses[k]) begin
+        fg_pulse_t pulse = env.mon.pulses[k];
+        pulses++;
+        if (pulse.truncated) cut++;
+        if (pulse.rise_current < -3.2) floor_pulses++;
+      end
+      mean = 0.0;
+      low = 1.0e9;
+      high = -1.0e9;
+      valley = 1.0e9;
+      for (int p = 0; p < num_phases; p++) begin
+        real m = env.phase_mean(p);
+        mean += m / real'(num_phases);
+        if (m < low) low = m;
+        if (m > high) high = m;
+        if (env.il_min[p] < valley) valley = env.il_min[p];
+      end
+      note($sformatf(
+           "%0d pulses, %0d cut, %0d starting under the sense floor, phase means %.2f to %.2f A (mean %.2f A), lowest current %.2f A",
+           pulses, cut, floor_pulses, low, high, mean, valley));
+      check(pulses >= 1000 && floor_pulses >= pulses / 2, $sformatf(
+            "only %0d of %0d pulses started under the sense floor", floor_pulses, pulses));
+      check(cut == 0, $sformatf("%0d of %0d pulses cut with no knee in the plant", cut, pulses));
+      check(high - low < 2.0, $sformatf("phase means spread from %.2f to %.2f A", low, high));
+      check_regulation(vref, 0.010, 5000, "at the end");
+      check_no_faults("at the end");
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "precheck_band": begin
@@ -2766,6 +2848,10 @@
       end
       "learn_after_park": begin
         fg_test_learn_after_park t = new();
+        return t;
+      end
+      "floor_ramp": begin
+        fg_test_floor_ramp t = new();
         return t;
       end
       "overload_4m": begin
