@@ -447,7 +447,8 @@
   // rated. For each of 300 kHz, 1 MHz and 4 MHz the load steps from 10% to 40%
   // and from 30% to 80%, each after 200 cycles at the lower load, and every
   // phase mean over the 40 cycles that follow the first 200 after the step must
-  // lie within 5% of the mean of the phases.
+  // lie within 5% of the mean of the phases. +BAL_LIGHT steps from 10% to the
+  // lowest load of the target, 30%, instead.
   class fg_test_balance_step extends fg_phase_test;
     real rating = 10.0;
     int settle_cycles = 200;
@@ -525,8 +526,11 @@
           cfg.max_on = periods[k];
           apply_settings();
         end
-        load_step(periods[k], 0.1, 0.4);
-        load_step(periods[k], 0.3, 0.8);
+        if ($test$plusargs("BAL_LIGHT")) load_step(periods[k], 0.1, 0.3);
+        else begin
+          load_step(periods[k], 0.1, 0.4);
+          load_step(periods[k], 0.3, 0.8);
+        end
       end
       check_no_faults("end of run");
     endtask
