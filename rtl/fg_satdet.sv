@@ -233,12 +233,14 @@ module fg_satdet
   localparam int PART_W = HEAD_W + HALF_W;
 
   localparam int OFF_PART_W = REF_W + HALF_W;
+  localparam int DEAD_PART_W = DL_W + HALF_W;
 
   logic [PART_W-1:0] rise_hi_3[NUM_PHASES];
   logic [PART_W-1:0] rise_lo_3[NUM_PHASES];
   logic [OFF_PART_W-1:0] off_hi_3[NUM_PHASES];
   logic [OFF_PART_W-1:0] off_lo_3[NUM_PHASES];
-  logic [DEAD_PROD_W-1:0] dead_3[NUM_PHASES];
+  logic [DEAD_PART_W-1:0] dead_hi_3[NUM_PHASES];
+  logic [DEAD_PART_W-1:0] dead_lo_3[NUM_PHASES];
   logic seen_3;
   logic rule_3;
   logic ceiling_3;
@@ -251,9 +253,10 @@ module fg_satdet
       for (int p = 0; p < NUM_PHASES; p++) begin
         rise_hi_3[p] <= '0;
         rise_lo_3[p] <= '0;
-        off_hi_3[p] <= '0;
-        off_lo_3[p] <= '0;
-        dead_3[p] <= '0;
+        off_hi_3[p]  <= '0;
+        off_lo_3[p]  <= '0;
+        dead_hi_3[p] <= '0;
+        dead_lo_3[p] <= '0;
       end
     end else begin
       seen_3 <= seen_2;
@@ -262,9 +265,10 @@ module fg_satdet
       for (int p = 0; p < NUM_PHASES; p++) begin
         rise_hi_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
         rise_lo_3[p] <= PART_W'(rise_head_2) * PART_W'(inv_l_2[p][HALF_W-1:0]);
-        off_hi_3[p] <= OFF_PART_W'(off_vout_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
-        off_lo_3[p] <= OFF_PART_W'(off_vout_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
-        dead_3[p] <= DEAD_PROD_W'(dl_2) * DEAD_PROD_W'(inv_l_2[p]);
+        off_hi_3[p]  <= OFF_PART_W'(off_vout_2) * OFF_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        off_lo_3[p]  <= OFF_PART_W'(off_vout_2) * OFF_PART_W'(inv_l_2[p][HALF_W-1:0]);
+        dead_hi_3[p] <= DEAD_PART_W'(dl_2) * DEAD_PART_W'(inv_l_2[p][INV_L_W-1:HALF_W]);
+        dead_lo_3[p] <= DEAD_PART_W'(dl_2) * DEAD_PART_W'(inv_l_2[p][HALF_W-1:0]);
       end
     end
   end
@@ -283,6 +287,7 @@ module fg_satdet
   logic ceiling_4;
   logic [EXP_PROD_W-1:0] rise_prod[NUM_PHASES];
   logic [OFF_PROD_W-1:0] off_prod[NUM_PHASES];
+  logic [DEAD_PROD_W-1:0] dead_prod[NUM_PHASES];
   logic [OFF_PROD_W:0] ceiling_diff[NUM_PHASES];
   logic [EXP_PROD_W-1:0] exp_prod[NUM_PHASES];
 
@@ -290,6 +295,7 @@ module fg_satdet
     for (int p = 0; p < NUM_PHASES; p++) begin
       rise_prod[p] = (EXP_PROD_W'(rise_hi_3[p]) << HALF_W) + EXP_PROD_W'(rise_lo_3[p]);
       off_prod[p] = (OFF_PROD_W'(off_hi_3[p]) << HALF_W) + OFF_PROD_W'(off_lo_3[p]);
+      dead_prod[p] = (DEAD_PROD_W'(dead_hi_3[p]) << HALF_W) + DEAD_PROD_W'(dead_lo_3[p]);
       ceiling_diff[p] = (OFF_PROD_W + 1)'(rise_prod[p]) - (OFF_PROD_W + 1)'(off_prod[p]);
       if (!ceiling_3) begin
         exp_prod[p] = rise_prod[p];
@@ -328,7 +334,7 @@ module fg_satdet
           off_slope[p] <= |off_prod[p][OFF_PROD_W-1:PRE_SHIFT+FINE_W] ? '1
               : FINE_W'(off_prod[p] >> PRE_SHIFT);
         end
-        dead_fall[p] <= DEAD_W'(dead_3[p] >> PRE_SHIFT);
+        dead_fall[p] <= DEAD_W'(dead_prod[p] >> PRE_SHIFT);
       end
     end
   end
