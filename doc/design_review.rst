@@ -705,3 +705,88 @@ Six faults of the released block were found by tests written against the interfa
      - medium
      - The loads of ``sf_gap_all``, ``freq_change`` and ``sat_fault_2ph`` and the blanking of ``blank_knee`` are now worked out from the capacity at the limit in the interface specification, with the cut positions it allows, and ``blank_knee`` and ``sat_min_on`` judge each pulse by whether the plant's crossing of the limit leaves fewer than 3 + PERSIST useful strobes. ``shed_drop_same_frame`` now holds a longer on-time, so its phase is cut in every cycle, and checks that the reports that mark the phase were cut short. It also keeps the nonlinear path and the adds out, which had restarted its drop run in every frame.
      - The six tests in both simulators (``make test``, ``make coverage``).
+
+Review of the low end of the input
+----------------------------------
+
+The detection runs drew their input from 5.2 V up, so the board's lowest input went unmeasured. Runs of the detection test pinned at 5.0 V with ``+DETECT_VIN=5.0``, which also stops the drift, found DR-112, DR-113, DR-117 and DR-118. They ran in the simulator at seeds 1 to 6 and 101 to 140 for the default build and 1 to 6 for the 8-bit and 9-bit builds, before the list got its ``_5v`` runs. The two rules that their mends changed, the expected slope under the error rule and the teaching of a parked phase, were reviewed once by a reviewer who had no part in them and had only the requirements and the plan. Its findings are DR-114 to DR-116. DR-119 came from the capacity section, whose example still gave the figures of PERSIST 2, and DR-120 from the characterization runs at 300 kHz when their figures were read again. The floor rule that mends DR-120 was reviewed in the same way, and its findings are DR-121 to DR-125.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-112
+     - A detection run at 5.0 V on the default build whose rail tripped and came back through a hiccup of 262,144 clocks. The first cut of one phase after the restart came one sample later than the model predicted. The phase's last cycle before the fault had taught nothing in the model, which dropped the record of a phase that went idle, while the design kept it and taught from it at the first start after the hiccup. The text did not say which.
+     - low
+     - Text and model. A phase that parks, or whose cycle a kill ends, keeps the teaching of its last cycle for its next start, however long it stays idle, as the design does.
+     - Top-level test ``learn_after_park`` (a phase leaves the mask, EN is cleared, and a UVP cuts a pulse after its teaching sample). Against the old model it fails on the three reads of BASE after the returns.
+   * - DR-113
+     - At 5.0 V the default build cut more than 0.1% of its clean cycles on 22 of 46 seeds (0.020% to 0.275%). The cuts came within about 10,000 clocks of the start of a saturating segment, where the pinned rail falls 0.1 V to 0.35 V below its 1.1 V reference as the knees start cutting. The expected slope came from the reference and lay 5% to 9% under the real one, and the correction, which moves an eighth of the way per teaching cycle, had not caught up. At 12 V in the same sag moves the slope by at most 3.2%.
+     - medium
+     - With the error rule on and the error sample more than PG_WIN low, the expected slope takes the Vout of that sample, which the pre-check already used for its rise and fall. The headroom and the product per phase are shared, so the separate reference product goes. With ERR_SCALE zero nothing changes.
+     - Top-level tests ``detection_5v`` and ``detection_w4_5v`` and every ``detection*`` run, in both simulators.
+   * - DR-114
+     - At the error code's ceiling (e = 255, Vout at least 510 mV down) the new rule took V = 0, as the pre-check does. At 5 V in towards 0.9 V that made E_p 189 where a rail at 0.385 V gives 175, 8% high, which delays confirmations, and the correction learned that error (-13 in the reviewer's model) and kept it through the hiccup that follows.
+     - low at BASE_SHIFT 3, medium at 5 to 7
+     - At the ceiling the expected slope takes the Vout that the formula gives for e = 255, so it can only err low, while the pre-check's rise and fall keep V = 0. The expected slope takes the fall's product, formed at that Vout, off the rise's. A cycle that starts on such a sample does not teach.
+     - Detector tests ``learn_ceiling`` (332 cycles held from teaching) and ``precheck_err_ceil`` (756 cycles at the ceiling, the expected slope compared in every clock).
+   * - DR-115
+     - Under the error rule the expected slope takes the reference and settings of clock c - 6, so a step of ``vref_code`` reaches it six clocks later while the rail is out of its window. The latency table, the Baseline section and the architecture still said four clocks.
+     - low
+     - Text only.
+     - Detector test ``precheck_err_ramp``, which moves the reference under the error rule and compares the expected slope in every clock.
+   * - DR-116
+     - The correction is an offset learned at one headroom. An inductor with 20% more or less inductance than its INV_L, corrected at 12 V in, leaves B 33% low (stiff) or 36% high (soft) after the input falls to 5 V. Low, no cycle teaches and 182 clean cycles of 218 were cut in the reviewer's model. High, cycles saturated from their first sample fall inside the teaching window, and with half of them saturated B climbed to the saturated slope and stayed there through 3,000 healthy cycles. A long park makes no difference, because the offset is kept in any case.
+     - high for such a board
+     - Not changed. The interface specification (section Baseline) now states the bound, an inductance about 12% above or 17% under its INV_L for a move from 12 V to 5 V, and asks a board whose input moves that far to program each INV_L within 10% of its inductor. A trim of INV_L learned in proportion to the headroom would remove the bound, at the cost of a reciprocal of the headroom in the teaching step.
+     - No test moves the input of a running rail that far. Listed as a known issue.
+   * - DR-117
+     - At 9-bit samples and 5.0 V ``detection_s9_5v`` finds 92.77% of the knees within two samples. The healthy slope there is 4.6 LSB per sample, and a knee of 1.6 lifts the fit over the newest four by 1.9 LSB per sample two samples after it, where the coarse-scale threshold lies 2.2 above the baseline.
+     - medium
+     - None. The replay of ``dv/scripts/detect_bound.py bound`` on uncut recordings of ``detection_s9`` and ``detection_s9_5v`` pinned at 5.0 V (seeds 49 and 60) finds at best 95.40% at 0.1% false for a ratio test of the required form, and 97.22% for slope and curvature in one compare, which the design does not have. Listed as a known issue.
+     - Top-level test ``detection_s9_5v`` in both simulators.
+   * - DR-118
+     - At 8-bit samples and 5.0 V, after DR-113, ``detection_p2s8w4_5v`` cuts 0.242% of its clean cycles. There B is about 40 Q.4 and the teaching window of B / 4 on either side is about one standard deviation of the early slope (12 Q.4), so the correction wanders by about 3 Q.4 (8%) and runs of it below the healthy slope cut clean cycles. Five seeds at 5.0 V gave 0.048% to 1.041% false for p2s8w4, and four gave at most 0.097% for s8.
+     - medium
+     - None. With the correction held (BASE_SHIFT 5 or more, whose rounded step is then zero at this scale) six seeds each gave no false cut for p2s8w4 and at most 0.033% for s8, but such a setting learns no inductor tolerance, so it is not recommended. Listed as a known issue together with the detection figure.
+     - Top-level tests ``detection_s8_5v`` and ``detection_p2s8w4_5v`` in both simulators.
+   * - DR-119
+     - The capacity example at PERIOD 1500 gave cuts at 12.6 A, 12.7 A carried at 0.75 V and 20.0 A at the UVP threshold, and a rail out of PG_WIN at 12 A and UVP at 19 A. Those were the figures of PERSIST 2. At the recommended PERSIST 1 every slope cut comes a sample earlier.
+     - low
+     - Text only. The cuts land at 11.3 A, six phases carry 8.4 A at 0.75 V and 15.9 A at the UVP threshold, and the test leaves PG_WIN at 8.8 A and trips UVP at 14.7 A of constant load.
+     - Top-level tests ``capacity_limit_300k`` and ``capacity_limit_4m``.
+   * - DR-120
+     - In ``char_step_300k`` one phase was cut in every cycle and carried -6.5 A against a mean of 4.1 A after the step (258% from the mean), and in ``char_spread_300k`` two phases were. At 300 kHz and light load every ramp starts several amps under the -3.2 A floor of the testbench's sense, so its first post-blanking samples read code zero and then the ramp rises. The fit took that corner for a knee, and an early slope across it could not teach, so a phase whose slope lay above the ratio threshold before its correction had learned stayed cut and negative.
+     - high
+     - An on-time conversion at code zero is tagged as blanked, so the window starts on the ramp above the floor and the early slope is taken there. The same runs give 3.4% and no phase cut in every cycle.
+     - Top-level test ``floor_ramp`` (phase 0 with INV_L 12% low and its correction held at zero until the rail runs; without the rule it is cut in every cycle at -6.1 A) and sense unit test ``corners``.
+   * - DR-121
+     - The cycle average takes samples at the sense floor at the floor's value. At 12 V in, PERIOD 1500 and 30% load (18 A) every valley lies near -4.8 A, under the -3.2 A floor, and a softer phase, with more ripple, reads its average higher. Equal averages then leave unequal currents: the worst phase settled 7.77% from the mean against the 5% of the balance target. The existing test stepped to 40% and 80% only, where it meets the target.
+     - medium
+     - Not changed in the design, because the clipped samples carry no value to correct with. The interface specification (section Phase management, cycle average) asks a board to place the floor of its sense below the lowest valley of the loads where the balance must hold. The testbench board keeps its sense, so the miss stands and is listed.
+     - Top-level test ``balance_step_light`` (10% to 30% at 300 kHz, 1 MHz and 4 MHz), listed as a known issue at 300 kHz.
+   * - DR-122
+     - Mode counted "post-blanking strobes", and with the floor rule whether a sample is post-blanking depends on its code, which does not exist when the mode is set four clocks after the start.
+     - low
+     - Text only. A strobe is useful by its timing alone (``t - r >= BLANK``), as the design counts it.
+     - Detector tests ``mode_lat1``, ``mode_lat31`` and ``four_samples``, and every top-level test with the model.
+   * - DR-123
+     - A conversion at code zero among the first four post-blanking ones (for example 1, 0, 4, 7, 11 at 8 bits) restarts the window, and the text did not say whether the cycle then teaches from its later n = 3.
+     - low
+     - Text only. The first four post-blanking conversions must be the samples n = 0 to 3 of one window, or the cycle does not teach, as the design and the model do.
+     - Detector test ``learn`` and the top-level tests against the model.
+   * - DR-124
+     - The recommended NEG_LIMIT of -100 is -2.5 A only at 10 bits. At 8 bits it is -10 A, under the sense floor of -32 codes, so the OVP discharge would always run its 512 clocks.
+     - low
+     - Text only. The table gives -2.5 A in sense codes at each width, as the testbench already sets it.
+     - Top-level test ``hiccup_latch`` at the default build.
+   * - DR-125
+     - A limit above the trimmed full scale of the sense is never reached. An OCP_LIMIT of 25 A on the 10-bit reference board (1000 codes against a full scale of 895) could not trip, and the text gave no such rule for OCP_LIMIT or the peak limit.
+     - low
+     - Text only. OCP_LIMIT and KNEE_INIT - KNEE_MARGIN stay at or under the trimmed full scale.
+     - None. No test programs a limit above full scale.

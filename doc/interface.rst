@@ -333,7 +333,7 @@ At the code ceiling (e = 255), where R_p and F_p take V = 0, E_p takes the V tha
 
 Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
-The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its start did not take an error sample at the code ceiling under the error rule, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
+The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its start did not take an error sample at the code ceiling under the error rule, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count) and are the samples n = 0 to 3 of one window (a conversion at code zero among them ends the window, and the cycle does not teach), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
 
 ``B - floor(B / 4) <= F <= B + floor(B / 4)``
 
@@ -345,7 +345,7 @@ The sample at n = 3 must be on the lane before the clock of the phase's next sta
 
 where E_cycle, BASE_SHIFT and BASE_BOUND are the values latched at the finished cycle's start, so a commit between the two starts does not change the update. BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations. A phase that parks, or whose cycle a kill ends, keeps the teaching of its last cycle for its next start, however long it stays idle (after a hiccup, for example).
 
-The correction is an offset in Q.4 LSB per sample, so it holds only near the headroom at which it was learned. An inductor that is a fraction s off the inductance of its INV_L_p needs ``C = s E_p``. When the input falls from 12 V to 5 V at 0.75 V out, E_p falls to 0.38 of its value, and a correction learned at 12 V leaves B about 1.65 s off the healthy slope until cycles at the new input have taught it again. Beyond about 11 % stiffer than INV_L (s = -0.11) B drops out of the teaching window below F, no cycle teaches, and clean cycles are cut. Beyond about 20 % softer (s = 0.2) B lies 28 % or more above the healthy slope, cycles saturated from their first sample then teach, and B can climb towards the saturated slope. A board whose input can move that far while phases run or park must therefore program each INV_L_p within 10 % of its own inductor.
+The correction is an offset in Q.4 LSB per sample, so it holds only near the headroom at which it was learned. An inductor whose real slope lies a fraction s above E_p (s below zero for an inductor stiffer than its INV_L_p) needs ``C = s E_p``. When the input falls from 12 V to 5 V at 0.75 V out, E_p falls to 0.38 of its value, and a correction learned at 12 V leaves B about ``1.65 s`` of the healthy slope off until cycles at the new input have taught it again. Below about s = -0.11 (inductance 12 % above INV_L_p) B then lies so far under F that no cycle teaches, and clean cycles are cut. Above about s = 0.2 (inductance 17 % under INV_L_p) B lies 28 % or more above the healthy slope, cycles saturated from their first sample then teach, and B can climb towards the saturated slope. A board whose input can move that far while phases run or park must therefore program each INV_L_p within 10 % of its own inductor.
 
 Tests and confirmation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -373,12 +373,12 @@ At a coarse sense scale RATIO no longer lifts the threshold clear of the noise, 
 
 Elsewhere FIT stays 0 and SLOPE_MARGIN is set as in the paragraph before. For example, an 8-bit sense of 100 mA per LSB on a 150 nH phase from 7 V to 1.1 V has h = 3.5. At WINDOW 6 (RATIO 0x11) RATIO adds only 0.22 LSB per sample, so the scale is coarse and FIT is 4 with SLOPE_MARGIN 0x1E. At WINDOW 4 (RATIO 0x13) it adds 0.66, so FIT stays 0 and SLOPE_MARGIN 0x18. At 10 bits h is 14, and FIT 0 and 0x18 hold at every window. RATIO is not raised to 0x13 with the shorter fit, because it would lift the threshold with the healthy slope and lose knees at high Vin, while the noise that the margin holds back does not grow with Vin. Together RATIO 0x11 and 0x1E lift the four-sample threshold by 2.1 LSB per sample at the lowest Vin, close to the 2.2 of WINDOW 4 with its own settings. Even so, at such a scale a knee of 1.6 cannot be told from noise within two samples at 0.1% false in 98% of cycles (see the design review, section "Decision bound at 8-bit samples").
 
-Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start.
+Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start. A sample cannot read above the trimmed full scale of the sense, so a limit above it is never reached, and a board that relies on the peak test keeps KNEE_INIT - KNEE_MARGIN at or under that full scale, as it does OCP_LIMIT.
 
 Mode
 ~~~~
 
-With ``hs_on[p]`` high from clock r for TON clocks, a post-blanking strobe in clock t is useful when ``t + ADC_LAT + 5 < r + TON``, that is, its truncation would shorten the pulse. The cycle is in slope mode when it has at least ``3 + PERSIST`` useful strobes and in peak mode otherwise.
+With ``hs_on[p]`` high from clock r for TON clocks, a strobe in clock t with ``t - r >= BLANK`` is useful when ``t + ADC_LAT + 5 < r + TON``, that is, its truncation would shorten the pulse. Usefulness follows the strobe's timing alone, because the mode is set before any code of the on-time exists, so a strobe whose conversion later reads code zero still counts. The cycle is in slope mode when it has at least ``3 + PERSIST`` useful strobes and in peak mode otherwise.
 
 In peak mode the phase also checks before the pulse, so that it can end the pulse before the predicted current reaches the limit. The prediction starts from the current at the rise of ``hs_on``, which is worked out from the newest off-time sample and the slope at which the current falls until the high side turns on.
 
@@ -505,8 +505,8 @@ N such phases carry N times that mean, and it grows as Vout falls. A larger load
 
 On the reference board of the load-step section (150 nH, 3.6 mOhm, 0.7 V diodes, DT_LH and DT_HL 4) at 12 V in and 0.75 V out with every knee at 7 A:
 
-- At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. In the top-level test ``capacity_limit_4m`` a constant load raised by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 37.3 A, 38.0 A with the 1 S load.
-- At PERIOD 1500 in slope mode, with the recommended PERSIST 1, the cuts land at about 11.3 A. With a = 0.755 V the current spends 205 clocks above the knee and falls to -6.7 A, so a phase carries 1.40 A and six carry 8.4 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.632 V) the valley rises to -4.2 A and six phases carry 15.9 A. In the top-level test ``capacity_limit_300k``, with a constant load raised by 0.1 A every 6,000 clocks, the rail is out of PG_WIN at a constant load of 8.8 A and UVP trips at 14.7 A, each with the 1 S load besides (9.5 A and 15.3 A in all). The trip comes 0.6 A under the formula's 15.9 A, because the formula takes the resistive drop at the mean current and leaves the dead times out. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
+- At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. In the top-level test ``capacity_limit_4m`` a constant load raised by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 37.3 A, 38.0 A with the 1 S load, in both simulators (37.325 A and 38.04 A in the simulator, 37.300 A and 38.02 A under Verilator).
+- At PERIOD 1500 in slope mode, with the recommended PERSIST 1, the cuts land at about 11.3 A. With a = 0.755 V the current spends 205 clocks above the knee and falls to -6.7 A, so a phase carries 1.40 A and six carry 8.4 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.632 V) the valley rises to -4.2 A and six phases carry 15.9 A. In the top-level test ``capacity_limit_300k``, with a constant load raised by 0.1 A every 6,000 clocks, the rail is out of PG_WIN at a constant load of 8.8 A and UVP trips at 14.7 A in the simulator, and at 9.1 A and 15.0 A under Verilator, each with the 1 S load besides (9.5 A and 15.3 A in all in the simulator, 9.8 A and 15.6 A under Verilator). The trip comes 0.6 A under the formula's 15.9 A in the simulator, and 0.5 A under the 16.1 A that the formula gives for the mean cut of 11.37 A under Verilator, because the formula takes the resistive drop at the mean current and leaves the dead times out. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
 
 PWM
 ---
@@ -604,7 +604,7 @@ We hold rather than clamp, because clamping only v[n] lets the fast poles turn t
 Shortfall
 ~~~~~~~~~
 
-The loop counts only the duty that no active phase delivered. While one phase still delivers the whole command, a higher command still raises the output, so the integrator has to keep its action. If the loop took the losses of a few phases out of its history anyway, a steady loss would leave a steady error, because the history only comes back through the integral gain ``b0 + b1 + b2``. For example, on the rail of the top-level testbench at PERIOD 450 with every knee at 7 A, one pulse in 30 is cut by about a clock under 24 A. When the loop counted each cut, the rail settled 37 mV low, and with the rule below it holds 0.743 V (top-level test ``regulate_trunc``, ``make test`` and ``make coverage``).
+The loop counts only the duty that no active phase delivered. While one phase still delivers the whole command, a higher command still raises the output, so the integrator has to keep its action. If the loop took the losses of a few phases out of its history anyway, a steady loss would leave a steady error, because the history only comes back through the integral gain ``b0 + b1 + b2``. For example, on the rail of the top-level testbench at PERIOD 450 with every knee at 7 A, an earlier revision cut about one pulse in 30 under 24 A, and because its loop counted each cut, the rail settled 37 mV low. In the top-level test ``regulate_trunc`` the step from 6 A to 24 A now cuts 82 pulses in the simulator and 83 under Verilator in the 30,000 clocks after it, about one in five phase cycles, and from 20,000 clocks after the step on the highest phase current is 6.68 A and 6.71 A, under the 7 A knee. With the rule below the rail then holds 0.7505 V in the simulator and 0.7503 V under Verilator (``make test`` and ``make coverage``).
 
 Every phase keeps the loss of its newest pulse N_p and one pending loss L_p, both in units of 2^-24 duty and zero after reset. A report of a phase that is in the active mask in the report clock F gives
 
@@ -728,7 +728,7 @@ The undershoot on the step up is set mostly by NL_THRESH (40 mV) and by the time
 Phase management
 ----------------
 
-Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first N samples on the lane whose tag carries that cycle's id, blanked and off-time samples included. N is taken at the cycle's start with the phase's latched PERIOD. It is ``N = floor(PERIOD / 4)`` when the phase's move flag is clear in the start clock and ``N = floor((PERIOD - STEP) / 4)`` when it is set, with ``STEP = floor(PERIOD / 128) + 1``. The move flag of a phase is updated on every wrap edge where offsets may change (see Interleave offsets below). It is set when the phase takes its new offset from the last row of that table and the offset differs from its target G_p, and cleared otherwise. Reset clears it. A phase whose offset moves earlier has cycles of PERIOD - STEP clocks, which hold only floor((PERIOD - STEP) / 4) samples with their id, so the whole count would let no average complete during a move. A phase at its target keeps the whole count, because the samples left out lie near the current's minimum and would raise each phase's average by a share of its own ripple. The cycle that is running when a move begins was started with the whole count and gives no average. At PERIOD 1500 N is 375 (RN 2863311) or 372 (RN 2886402). When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. A phase that returns to the mask begins its next sum at its first start after the return. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
+Each phase averages its current over whole switching cycles, so that the ripple does not depend on where in its cycle a phase happens to be at the frame evaluation. A cycle's sum S adds the trimmed values of the first N samples on the lane whose tag carries that cycle's id, blanked and off-time samples included. A sample at code zero stands for a current at or under the converter's floor, so the average of a phase whose valley lies under the floor comes out high, and by more for a phase with more ripple. The balance then leaves such phases unequal, so a board places the floor of its current sense below the lowest valley over the loads where the balance must hold. On the reference board at 12 V in and PERIOD 1500 the valleys at 30 % load (18 A) lie near -4.8 A, under the -3.2 A floor, and the worst phase settles 7.8 % from the mean (top-level test ``balance_step_light``). N is taken at the cycle's start with the phase's latched PERIOD. It is ``N = floor(PERIOD / 4)`` when the phase's move flag is clear in the start clock and ``N = floor((PERIOD - STEP) / 4)`` when it is set, with ``STEP = floor(PERIOD / 128) + 1``. The move flag of a phase is updated on every wrap edge where offsets may change (see Interleave offsets below). It is set when the phase takes its new offset from the last row of that table and the offset differs from its target G_p, and cleared otherwise. Reset clears it. A phase whose offset moves earlier has cycles of PERIOD - STEP clocks, which hold only floor((PERIOD - STEP) / 4) samples with their id, so the whole count would let no average complete during a move. A phase at its target keeps the whole count, because the samples left out lie near the current's minimum and would raise each phase's average by a share of its own ripple. The cycle that is running when a move begins was started with the whole count and gives no average. At PERIOD 1500 N is 375 (RN 2863311) or 372 (RN 2886402). When the N-th sample arrives, the cycle average in 1/256 units is ``Y = floor(S * RN / 2^22)`` with ``RN = floor(2^30 / N)``, the mean of the N samples summed, and the phase's average follows it as ``A = A + floor((Y - A) / 2^AVG_SHIFT)``. A drop marker is treated as a sample with the marker's tag and the current of the phase's previous real sample on the lane (zero after reset), so a single missing sample does not void a cycle of several hundred samples. A sample with an id that is neither the running sum's nor that of one of the phase's two newest starts voids the running sum, so that cycle gives no average. A new id of one of the two newest starts begins a new sum with the N and RN of that start, and samples after the N-th are ignored. The new average is visible from clock t + 7 when the N-th sample is on the lane in clock t, with the AVG_SHIFT of clock t + 5, and A is updated only if the phase is in the active mask in clock t. A phase out of the mask keeps no sum, so samples taken after it parks never complete an average. A phase that returns to the mask begins its next sum at its first start after the return. Inactive phases keep their last average. The first average after a phase has joined the mask must not start from that stale value, and a load step makes every average stale. Each phase therefore has a reseed mark, and when the mark is set in clock t + 4, A takes Y itself (``A = Y``) instead of moving towards it. The mark of a phase is set on a wrap edge where the phase joins the mask while the sequencer runs in the wrap clock, and the mark of every phase is set on the wrap edge of a frame that takes a nonlinear-path request. The new Y clears the mark on the edge that ends clock t + 4, and a set on the same edge wins. Reset clears every mark, and a start of the sequencer sets none, so the first averages after a start still move from the old values. AVG_TRIM reads ``floor(A / 256)``. The same Y is also kept as the phase's newest cycle average Y_p, and it sets the phase's ready bit R_p. Both are seen from clock t + 5.
 
 Frames are evaluated on the averages, mask, SHED bits and shed marks of the wrap clock W, with the settings active after its edge. With CR the active-count reciprocal, the mean of the active phases is ``M8 = floor(sum(A) * CR / 2^16)`` in 1/256 units and ``M = floor(M8 / 256)``. M8 is kept two bits wider than the average, and ADD_TH and DROP_TH are compared with M as signed 14-bit numbers.
 
@@ -950,7 +950,8 @@ VDEB            4                                       4
 RELEASE_TH      18 (36 mV)                              18
 SS_TAPER        1                                       1
 PRE_TRACK       1                                       1
-OCP_LIMIT       the board's limit                       the board's limit
+OCP_LIMIT       the board's limit, at or under the      the board's limit
+                trimmed full scale
 OCP_DEB         4                                       4
 HICCUP_TIME     1024                                    1024
 RETRY_MAX       3                                       3
@@ -961,7 +962,8 @@ KNEE_MARGIN     2 (±2 LSB of sense noise)               2
 PERSIST         1                                       1
 BASE_BOUND      0x100 (samples of up to 10 bits),       as in the low range
                 0x200 (11 bits), 0x400 (12 bits)
-NEG_LIMIT       -100 (-2.5 A)                           -100
+NEG_LIMIT       -2.5 A in sense codes (-100 at          as in the low range
+                10 bits, -25 at 8 bits, -400 at 12)
 ==============  ======================================  ======================================
 
 MIN_PHASES is half the built phases because the compensator sets are designed for the full phase count. With two phases of six the equivalent inductance is three times the design value, so the loop answers a load step slowly, and the phases that the nonlinear path brings back then all start at a command raised for two. For example, at 5 V in and PERIOD 112 the step from 3 A to 21 A overshot by 26 mV from two phases and by 14 mV from three (top-level test ``step_5v_4m``, ``make test``).
