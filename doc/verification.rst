@@ -65,7 +65,7 @@ smoke            ADC_LAT 4, unity gain, no gaps or spurious valids
 traffic          random ADC_LAT, missing conversions, spurious valids, random gain, offset and BLANK
 lat_sweep        ADC_LAT 1 to 31 and back, changed in mid-traffic
 lat_reset        the same sweep with a reset before each change
-corners          corner codes, gains and offsets, saturation of the trimmed current
+corners          corner codes, gains and offsets, saturation of the trimmed current, and on-time samples at code zero, which must be tagged as blanked
 blanking         frequent BLANK changes and long on-times
 reset_mid        resets of 1 to 8 clocks at random points
 random_init      normal operation after a reset from a random start state
@@ -93,6 +93,7 @@ detect_s8w6          the same at 8 bits and window 6 with the coarse-scale setti
 fit_w6               FIT 4 at window 6, every request and slope readout against the model, at least 1,000 decisions on the capped fit
 fit_random           FIT moved at random from 0 to 15 every 1,500 clocks at window 8, so cycles in flight keep the value of their start
 learn                knee learning and the load of learned knees
+learn_ceiling        the same with the rail sagging under the error rule, half the time to the error code's ceiling, whose cycles must not teach the correction (at least 20 held)
 learn_round          with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
 learn_round_s5       the same at BASE_SHIFT 5
 learn_steep          cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
@@ -321,6 +322,9 @@ precheck_position       where pre-check cuts land against the plant's own crossi
 precheck_before_pulse   starts deferred behind a 4-clock pulse at PERIOD 112, DT_LH 4 and ADC_LAT 12 whose newest sample was strobed in that pulse's DT_LH get no pre-check and run all 8 clocks of MAX_ON, and the test fails when no trial meets the case. The mask change that moves the start comes with a second commit that changes PERIOD, so the offset is loaded at once
 precheck_band           a step from 3 A to 36.5 A at 4 MHz and 12 V in on 7 A knees, inside the band that the limited phases carry only when cycles out of the window count the fall. The rail leaves PG_WIN within 200 clocks, is back within it with pgood high within 20,000 clocks and stays so to 100,000 clocks, and no protection trips
 overload_4m             constant loads of 15 to 40 A at 4 MHz, 12 V in and 0.55 V on 6 A knees, between stretches at 3 A. Every pulse ends at its limit, or within two samples of its knee where its slope tests have room, the learned knee stays within that rise of the real one, and only a UVP that the capacity at the limit predicts may trip (``overload_4m_backstop`` repeats it with PEAK_BACKSTOP set)
+capacity_limit          a constant load raised in small steps on six 7 A knees at 12 V in. At PERIOD 1500 (``_300k``) the rail must leave PG_WIN and trip UVP within 10 % and 7 % of the capacity at the limit that the mean cut current gives, with every pulse cut in between, and at PERIOD 112 (``_4m``) it must leave PG_WIN between the capacities of a cut one clock early and a cut at the limit, with no trip
+learn_after_park        a phase whose correction is still climbing parks by leaving the mask, by EN cleared and by a UVP that cuts its pulse after its teaching sample. BASE must hold while it is parked and move at its first start after the return, and the scoreboard holds every read to the model
+floor_ramp              six phases at 12 V in and PERIOD 1500 with no constant load, so every ramp starts under the sense floor, and phase 0's INV_L 12 % low with its correction held at zero until the rail runs. After learning no pulse may be cut and the phase means must lie within 2 A
 trace_repeat            a short run over every random source of the bench, run again with every trace and dump option, must give the same ports in every clock
 ======================  =======================================================================================
 
@@ -409,16 +413,18 @@ Under Verilator, whose random stream differs, the same six tests passed except `
 
 ``char_step`` runs the same step with its own sequence (300 cycles at the lower load with balance on, then the step). With the final law and setting, seed 1 and six phases, it gives:
 
-======  ==============  ============================
-PERIOD  load step       worst phase from the mean
-======  ==============  ============================
-1500    10 % to 40 %    3.5 %
-450     10 % to 40 %    0.9 %
-112     10 % to 40 %    0.3 %
-450     30 % to 80 %    0.8 %
-======  ==============  ============================
+======  ==============  ====================================  ====================================
+PERIOD  load step       worst phase from the mean, simulator  worst phase from the mean, Verilator
+======  ==============  ====================================  ====================================
+1500    10 % to 40 %    258.0 %                               3.1 %
+450     10 % to 40 %    0.1 %                                 0.3 %
+112     10 % to 40 %    0.2 %                                 0.1 %
+450     30 % to 80 %    0.0 %                                 0.1 %
+======  ==============  ====================================  ====================================
 
-Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator (balance off 166 %, balance on 6.6 % 60 cycles after switching on), and ``char_step_300k`` gives 5.5 % there, which again shows how thin the 300 kHz margin is.
+In the simulator the detector cuts 277 of the 294 pulses of phase 4 (each cut predicted by the model), so that phase carries -6.5 A and the simulator's 1500 figure measures the cuts, not the balance.
+
+Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator, where the detector cuts 520 and 522 of the 656 pulses of phases 0 and 2, so the spread is 274 % with the balance off and 274.2 % 60 cycles after switching on.
 
 Power-stage plant
 ~~~~~~~~~~~~~~~~~
@@ -507,7 +513,7 @@ Every window of every build is within the limit, in both simulators. A window of
 Saturation detection at the top level
 -------------------------------------
 
-The latency and detection targets hold only if they hold at every tested build, on every seed and in both simulators. ``latency`` and ``detection`` therefore run once at each of the 18 builds of the Makefile's ``BUILDS`` list, and twice more at the default build with other seeds. A line's suffix names its build the same way (``latency_p1`` is one phase, ``detection_s8`` is 8-bit samples, ``detection_p8s12w8`` is eight phases, 12 bits and window 8, and ``_seed2`` and ``_seed3`` are the default build). ``detection_p1s10w5`` stays as the case in which the false-confirmation lock-in was first seen. ``peak_fallback`` runs at the default build and at eight phases (``peak_fallback_p8``). Every line also runs under Verilator in ``make coverage``, and a miss there is a miss of the target.
+The latency and detection targets hold only if they hold at every tested build, on every seed and in both simulators. ``latency`` and ``detection`` therefore run once at each of the 18 builds of the Makefile's ``BUILDS`` list, and twice more at the default build with other seeds. Five more ``detection`` runs hold the input at the board's lowest 5.0 V with no drift (``detection_5v`` at the default build, and ``detection_s8_5v``, ``detection_s9_5v``, ``detection_w4_5v`` and ``detection_p2s8w4_5v``), because the random draw rarely lands there and the coarse builds and the sagging rail are hardest at the bottom of the range. A line's suffix names its build the same way (``latency_p1`` is one phase, ``detection_s8`` is 8-bit samples, ``detection_p8s12w8`` is eight phases, 12 bits and window 8, and ``_seed2`` and ``_seed3`` are the default build). ``detection_p1s10w5`` stays as the case in which the false-confirmation lock-in was first seen. ``peak_fallback`` runs at the default build and at eight phases (``peak_fallback_p8``). Every line also runs under Verilator in ``make coverage``, and a miss there is a miss of the target.
 
 Current-sense scale
 ~~~~~~~~~~~~~~~~~~~
@@ -534,11 +540,11 @@ SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section 
 Stimulus and scoring
 ~~~~~~~~~~~~~~~~~~~~
 
-``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 5.2 V to 11.8 V with a drift of ±0.2 V, so that the input covers the board's 5 V to 12 V, with the loop pinned at DUTY_MAX, MAX_ON set to 450 / Vin clocks, BLANK 12 and ADC_LAT 4. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee.
+``detection`` runs at 1 MHz (PERIOD 450) from a random Vin of 5.2 V to 11.8 V with a drift of ±0.2 V, so that the input covers the board's 5 V to 12 V, or at the nominal Vin that ``+DETECT_VIN`` gives, with the drift narrowed to stay inside that range, with the loop pinned at DUTY_MAX, MAX_ON set to 450 / Vin clocks, BLANK 12 and ADC_LAT 4. The run is a series of 50,000-clock segments, each with a new resistive load of 4 to 8 A per phase, which keeps the valley current positive (the plant's inductor also saturates below minus its knee current). In a saturating segment, every cycle gets a knee with a probability of one half. The knee is placed at the rise on the ramp that the plant shows then, somewhere between BLANK + 8 and MAX_ON - ADC_LAT - 17 clocks into the pulse, with a knee slope of 1.6 to 2.5 times the baseline. A clean segment has no knee. From about 11.6 V up, MAX_ON is 38 clocks and leaves no knee with two post-blanking samples before it and two useful ones after it, so such a run scores no saturating cycle. The drawn inputs stay below that (11.52 V is the highest in the list), and no run pins the top of the range.
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. A cycle whose ramp reaches the top of the sense range by the second sample after its knee sample, or at any sample when it has no knee sample, is neither saturating nor clean, because the sense reads full scale there and the ramp shows no slope. The top is 22.4 A at the test's sense scale. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
-The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A. The same wander takes a phase above the sense range. At 5.70 V under Verilator one phase of ``detection_w7`` ran its pulses up to 39 A, and 78 of its pulses read full scale by their knee sample or had no knee and read it at some sample.
+The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A. The same wander takes a phase above the sense range. At 5.70 V under Verilator one phase of ``detection_w7`` ran its pulses up to 39 A, and 76 of its pulses read full scale by their knee sample or had no knee and read it at some sample.
 
 With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts. Each pulse of a dump carries the count of its samples in the band before the knee sample and whether one lay below the band, and the script scores with the band rule. Recordings made before these two fields were added, among them those of the design review, are scored without it. A run with the dump, or with ``+FG_SB_TRACE``, does not repeat the run without it cycle for cycle. At ``detection_p2`` before the band rule, the list run found 473 of 490 knees and the recording 474 of 492, so a recording shows the same behaviour on other cycles.
 
@@ -554,45 +560,50 @@ Clock budgets
 =============  ============  ==========================================================
 test           budget        used
 =============  ============  ==========================================================
-latency        1,200,000     447,000 to 464,000, in three legs
+latency        1,200,000     437,000 to 460,000, in three legs
 detection      2,120,000     718,000 at two phases or more, 1,268,000 at one phase
 peak_fallback  700,000       619,000
 =============  ============  ==========================================================
 
-The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do.
+The budget of ``detection`` is a ceiling of 40 segments. At two phases or more the least segment counts set the length, and at one phase the 2,000 clean cycles do. Under Verilator two runs took one segment more, ``detection_p4`` (768,000 clocks) and ``detection_p1s10w5`` (1,318,000).
 
 Measured figures
 ~~~~~~~~~~~~~~~~
 
 The figures below come from the detection list (``dv/tb/tests_detect.txt``) on this revision, run with ``make test TESTS=top.detection`` in the simulator and with ``make coverage TESTS=top.detection`` under Verilator, at the recommended settings of "Detector settings". Each cell gives the cycles that met the condition out of those counted, and Vin is the run's nominal input, which the two simulators draw differently from the same seed. A run fails when either figure misses its target (98% within two samples, at most 0.1% false).
 
-=================  ====  =====  ====================  ====================  =====  ====================  ====================
-test               seed  Vin    simulator, within 2   simulator, false      Vin    Verilator, within 2   Verilator, false
-=================  ====  =====  ====================  ====================  =====  ====================  ====================
-detection          1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1638/1638 (100.00 %)  0/6184 (0.000 %)
-detection_seed2    2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1479/1479 (100.00 %)  1/6193 (0.016 %)
-detection_seed3    3     5.40   1447/1447 (100.00 %)  4/6117 (0.065 %)      7.20   1592/1592 (100.00 %)  0/6163 (0.000 %)
-detection_p1       41    10.17  325/325 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
-detection_p2       42    5.29   427/427 (100.00 %)    0/2079 (0.000 %)      6.33   548/548 (100.00 %)    0/2015 (0.000 %)
-detection_p3       43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   796/796 (100.00 %)    0/3065 (0.000 %)
-detection_p4       44    9.76   1110/1110 (100.00 %)  0/4110 (0.000 %)      11.45  335/335 (100.00 %)    0/4274 (0.000 %)
-detection_p5       45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1145/1145 (100.00 %)  2/5154 (0.039 %)
-detection_p7       46    6.70   1883/1883 (100.00 %)  0/7171 (0.000 %)      10.29  1953/1953 (100.00 %)  0/7188 (0.000 %)
-detection_p8       47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1927/1927 (100.00 %)  0/8220 (0.000 %)
-detection_s8       48    5.42   852/1446 (58.92 %)    2/6183 (0.032 %)      8.17   1456/1647 (88.40 %)   0/6183 (0.000 %)
-detection_s9       49    7.94   1590/1590 (100.00 %)  0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
-detection_s11      50    6.77   1631/1631 (100.00 %)  0/6116 (0.000 %)      7.15   1516/1516 (100.00 %)  0/6229 (0.000 %)
-detection_s12      51    11.07  1715/1715 (100.00 %)  0/6125 (0.000 %)      11.05  1686/1686 (100.00 %)  0/6154 (0.000 %)
-detection_w4       52    8.25   1704/1704 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
-detection_w5       53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1435/1436 (99.93 %)   0/6153 (0.000 %)
-detection_w7       54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1409/1409 (100.00 %)  1/6137 (0.016 %)
-detection_w8       55    5.30   1490/1497 (99.53 %)   4/6189 (0.065 %)      8.49   1642/1642 (100.00 %)  0/6182 (0.000 %)
-detection_p2s8w4   56    9.82   496/542 (91.51 %)     0/2069 (0.000 %)      10.44  529/563 (93.96 %)     0/2050 (0.000 %)
-detection_p8s12w8  57    5.25   1972/1972 (100.00 %)  1/8138 (0.012 %)      5.78   2060/2061 (99.95 %)   0/8169 (0.000 %)
-detection_p1s10w5  4     10.29  303/303 (100.00 %)    0/2029 (0.000 %)      6.14   305/305 (100.00 %)    0/2058 (0.000 %)
-=================  ====  =====  ====================  ====================  =====  ====================  ====================
+=====================  ====  =====  ====================  ====================  =====  ====================  ====================
+test                   seed  Vin    simulator, within 2   simulator, false      Vin    Verilator, within 2   Verilator, false
+=====================  ====  =====  ====================  ====================  =====  ====================  ====================
+detection              1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1639/1639 (100.00 %)  0/6184 (0.000 %)
+detection_seed2        2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1470/1470 (100.00 %)  2/6193 (0.032 %)
+detection_seed3        3     5.40   1488/1488 (100.00 %)  0/6152 (0.000 %)      7.20   1595/1595 (100.00 %)  0/6163 (0.000 %)
+detection_p1           41    10.17  325/325 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
+detection_p2           42    5.29   410/410 (100.00 %)    1/2074 (0.048 %)      6.33   547/547 (100.00 %)    0/2015 (0.000 %)
+detection_p3           43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   807/807 (100.00 %)    0/3065 (0.000 %)
+detection_p4           44    9.76   1110/1110 (100.00 %)  0/4110 (0.000 %)      11.45  335/335 (100.00 %)    0/4274 (0.000 %)
+detection_p5           45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1152/1152 (100.00 %)  0/5159 (0.000 %)
+detection_p7           46    6.70   1891/1891 (100.00 %)  0/7171 (0.000 %)      10.29  1953/1953 (100.00 %)  0/7188 (0.000 %)
+detection_p8           47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1944/1944 (100.00 %)  1/8225 (0.012 %)
+detection_s8           48    5.42   855/1450 (58.97 %)    9/6184 (0.146 %)      8.17   1473/1651 (89.22 %)   1/6183 (0.016 %)
+detection_s9           49    7.94   1586/1587 (99.94 %)   0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
+detection_s11          50    6.77   1624/1624 (100.00 %)  0/6116 (0.000 %)      7.15   1511/1511 (100.00 %)  0/6229 (0.000 %)
+detection_s12          51    11.07  1715/1715 (100.00 %)  0/6125 (0.000 %)      11.05  1686/1686 (100.00 %)  0/6154 (0.000 %)
+detection_w4           52    8.25   1704/1704 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
+detection_w5           53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1402/1404 (99.86 %)   0/6154 (0.000 %)
+detection_w7           54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1413/1414 (99.93 %)   0/6138 (0.000 %)
+detection_w8           55    5.30   1509/1517 (99.47 %)   0/6190 (0.000 %)      8.49   1642/1642 (100.00 %)  0/6182 (0.000 %)
+detection_p2s8w4       56    9.82   494/542 (91.14 %)     0/2069 (0.000 %)      10.44  529/563 (93.96 %)     0/2050 (0.000 %)
+detection_p8s12w8      57    5.25   1980/1981 (99.95 %)   0/8143 (0.000 %)      5.78   2064/2065 (99.95 %)   0/8169 (0.000 %)
+detection_p1s10w5      4     10.29  303/303 (100.00 %)    0/2029 (0.000 %)      6.14   305/305 (100.00 %)    0/2058 (0.000 %)
+detection_5v           58    5.00   1305/1305 (100.00 %)  0/6140 (0.000 %)      5.00   1354/1354 (100.00 %)  1/6150 (0.016 %)
+detection_s8_5v        59    5.00   694/1401 (49.54 %)    3/6175 (0.049 %)      5.00   644/1382 (46.60 %)    1/6170 (0.016 %)
+detection_s9_5v        60    5.00   1284/1384 (92.77 %)   0/6105 (0.000 %)      5.00   1212/1298 (93.37 %)   2/6101 (0.033 %)
+detection_w4_5v        61    5.00   1248/1251 (99.76 %)   0/6060 (0.000 %)      5.00   1263/1266 (99.76 %)   0/6161 (0.000 %)
+detection_p2s8w4_5v    62    5.00   240/453 (52.98 %)     5/2062 (0.242 %)      5.00   248/502 (49.40 %)     5/2047 (0.244 %)
+=====================  ====  =====  ====================  ====================  =====  ====================  ====================
 
-Every run of 9 bits or more meets both figures in both simulators, from 5.25 V to 11.52 V, and the lowest is 99.53% within two samples (``detection_w8`` at 5.30 V in the simulator) with at most 0.065% false. The two 8-bit runs miss the detection figure and meet the false one. ``detection_s8`` finds 58.92% at 5.42 V and 88.40% at 8.17 V, and ``detection_p2s8w4`` 91.51% at 9.82 V and 93.96% at 10.44 V. The design review (section "Decision bound at 8-bit samples") shows that no decision of the requirements' form reaches 98% at this sense scale at the low end of the input range. Both are listed in the known issues.
+Every run of 10 bits or more meets both figures in both simulators, from 5.0 V to 11.52 V, and the lowest is 99.47% within two samples (``detection_w8`` at 5.30 V in the simulator) with at most 0.048% false. At 9 bits ``detection_s9`` meets both at 7.94 V and 9.07 V, but at 5.0 V ``detection_s9_5v`` finds 92.77% and 93.37% of the knees (simulator, then Verilator), with at most 0.033% false. At 8 bits every run misses the detection figure. ``detection_s8`` finds 58.97% at 5.42 V and 89.22% at 8.17 V, ``detection_p2s8w4`` 91.14% at 9.82 V and 93.96% at 10.44 V, and at 5.0 V ``detection_s8_5v`` finds 49.54% and 46.60% and ``detection_p2s8w4_5v`` 52.98% and 49.40%. The false figure is missed by ``detection_s8`` in the simulator (0.146%) and by ``detection_p2s8w4_5v`` in both (0.242% and 0.244%), and the other 8-bit runs cut at most 0.049%. The design review (section "Decision bound at 8-bit samples", and DR-117 and DR-118) shows that no decision of the requirements' form reaches 98% within two samples at these sense scales at the low end of the input range, and why the correction wanders there. Every miss is listed in the known issues.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
@@ -621,7 +632,7 @@ latency_p2s8w4   26    5, 5, 5    5, 5, 5
 latency_p8s12w8  27    5, 5, 5    5, 5, 5
 ===============  ====  =========  =========
 
-Every cut measured took 5 clocks (TRUNC_LAT). Under Verilator, phase 3 of ``latency_p5`` drifted away from its knee in the 1 MHz leg and reached its five cuts only after the test lowered the knee once.
+Every cut measured took 5 clocks (TRUNC_LAT). No phase of any run needed a lower knee to reach its five cuts, in either simulator.
 
 For the peak-limit fallback, a cut cycle is a pulse cancelled or cut by the pre-check, and "uncut at the knee" counts pulses in which the plant's inductor current reached the knee with no cut. The highest peak of an uncut pulse is against the 6 A knee.
 
@@ -690,21 +701,21 @@ The figures were measured with ``make test`` and ``make coverage`` on these test
 ===================  =========  =====================================  ============================  =====================================================
 test                 run in     result                                 Vout mean                     Vout range, and highest phase current or cuts pending
 ===================  =========  =====================================  ============================  =====================================================
-regulate_trunc       simulator  fail, a pulse was cut before the step  0.7508                        0.6699 to 0.7577 V, 12.169 A
-                     Verilator  fail, a pulse was cut before the step  0.7507                        0.6703 to 0.7565 V, 12.167 A
-regulate_trunc_4m    simulator  fail, a pulse was cut before the step  0.5537                        0.4917 to 0.5679 V, 5.048 A
-                     Verilator  fail, a pulse was cut before the step  0.5533                        0.4931 to 0.5657 V, 5.042 A
-regulate_trunc_300k  simulator  pass                                   0.7526                        0.6450 to 0.7884 V, 16.271 A
-                     Verilator  pass                                   0.7525                        0.6485 to 0.7876 V, 16.266 A
-freq_change_pending  simulator  pass                                   4 MHz 0.7492, 300 kHz 0.7508  0.6995 to 0.7850 V
-                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7511  0.6969 to 0.7901 V
-freq_pending_down    simulator  pass                                   300 kHz 0.7512                3 cut pending, 0.7283 to 0.7912 V
-                     Verilator  pass                                   300 kHz 0.7516                1 cut pending, 0.7253 to 0.7907 V
+regulate_trunc       simulator  pass                                   0.7505                        0.6718 to 0.7555 V, 10.383 A
+                     Verilator  pass                                   0.7503                        0.6705 to 0.7550 V, 10.384 A
+regulate_trunc_4m    simulator  pass                                   0.5517                        0.4972 to 0.5617 V, 5.086 A
+                     Verilator  pass                                   0.5520                        0.4976 to 0.5632 V, 5.088 A
+regulate_trunc_300k  simulator  pass                                   0.7528                        0.6450 to 0.7862 V, 16.271 A
+                     Verilator  pass                                   0.7530                        0.6465 to 0.7862 V, 16.222 A
+freq_change_pending  simulator  pass                                   4 MHz 0.7492, 300 kHz 0.7509  0.6874 to 0.7861 V
+                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7510  0.6850 to 0.7850 V
+freq_pending_down    simulator  pass                                   300 kHz 0.7516                1 cut pending, 0.6919 to 0.7858 V
+                     Verilator  pass                                   300 kHz 0.7526                1 cut pending, 0.6914 to 0.7867 V
 ===================  =========  =====================================  ============================  =====================================================
 
-After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. All three pass in both simulators on the recommended settings, MIN_PHASES half the built phases included. The highest phase current after the step is 12.2 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
+After the step every rail holds its reference within 10 mV with ``pgood`` high and no fault, in both simulators, and both commits with a detection pending regulate. All three pass in both simulators on the recommended settings, MIN_PHASES half the built phases included. The highest phase current after the step is 10.4 A at 1 MHz, because a phase past the 7 A knee saturates and the peak backstop's cut comes ADC_LAT + TRUNC_LAT clocks after its sample.
 
-``precheck_commit`` looks at the first 4 MHz pulse of every phase after a commit from 300 kHz to 4 MHz that lowers the knee to 5 A under 22.7 A. At the activation the phase currents lie anywhere on the 15.6 A ripple of the 300 kHz cycle. In the simulator (``make test TESTS=top.precheck_commit``) two of the six first pulses reached the knee, and the pre-check, which makes its request without the off-time fall in the first cycle after an activation, cut both. The rail then held 0.7492 V at 4 MHz. With the earlier rule, which made no pre-check in that cycle, the same two pulses ran uncut from 6.22 A to 7.38 A and from 8.87 A to 10.03 A.
+``precheck_commit`` looks at the first 4 MHz pulse of every phase after a commit from 300 kHz to 4 MHz that lowers the knee to 5 A under 22.7 A. At the activation the phase currents lie anywhere on the 15.6 A ripple of the 300 kHz cycle. In the simulator (``make test TESTS=top.precheck_commit``) two of the six first pulses reached the knee, and the pre-check, which makes its request without the off-time fall in the first cycle after an activation, cut both. The rail then held 0.7491 V at 4 MHz. With the earlier rule, which made no pre-check in that cycle, the same two pulses ran uncut from 6.22 A to 7.38 A and from 8.87 A to 10.03 A.
 
 Cover points
 ------------
@@ -1114,8 +1125,8 @@ Under the least-loss rule a loss counts only when the newest pulse of every acti
 =======================  ==========================================  ===============  ===============
 test                     case                                        simulator        Verilator
 =======================  ==========================================  ===============  ===============
-nl_shortfall_all         engaged samples that drop a pending loss    13               10
-nl_shortfall_all         largest loss taken                          0.000303 duty    0.000417 duty
+nl_shortfall_all         engaged samples that drop a pending loss    60               51
+nl_shortfall_all         largest loss taken                          0.000395 duty    0.000399 duty
 sf_gap_all               first sample after the gap                  0.000269 duty    0.000232 duty
 freq_change_commit_all   first sample, 300 kHz to 4 MHz              0.000236 duty    0.000250 duty
 freq_change_commit_all   first sample, 4 MHz to 300 kHz              0.000860 duty    0.000847 duty
@@ -1123,7 +1134,7 @@ freq_change_commit_all   first sample, 1 MHz to 4 MHz                0.000046 du
 freq_change_commit_all   first sample, 4 MHz to 1 MHz                0.000920 duty    0.000930 duty
 =======================  ==========================================  ===============  ===============
 
-Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000395 duty instead of 0.000269. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (264 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,031) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (13 samples off the rule, 9,880 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much.
+Every leg of ``freq_change_commit_all`` cuts all six phases before the activation. Converted with the new period, the first loss would be about 13 times larger from 300 kHz and 4 times from 1 MHz, and about 13 and 4 times smaller in the other direction. Taking every loss of the gap would give ``sf_gap_all`` 0.000395 duty instead of 0.000269. With the model following a superseded rule, ``sf_gap_all`` fails its own check under ``+FG_LOSS_SUM`` (264 scoreboard mismatches), ``freq_change_commit_all`` under ``+FG_LOSS_NEW_PERIOD`` (17,052) and ``nl_shortfall_all`` under ``+FG_NL_KEEP_SHORTFALL`` (55 samples off the rule, 9,749 mismatches), all in the simulator. A design that ignored the loss would leave the model's commands by at least one command LSB at the sample that takes it, and each test checks that its rule gives at least that much. In the simulator ``nl_shortfall`` also fails under ``+FG_NL_KEEP_SHORTFALL`` (329 mismatches) and ``windup_min_off`` under ``+FG_BOUND_DUTY_MAX`` (1,938 mismatches and its own check). ``freq_change_commit`` and ``sf_gap`` fail their own checks with or without their switch and with no mismatch, because they cut no pulse before the activation or in the gap, so only the ``_all`` tests tell those two rules apart.
 
 ``dvfs_light`` runs the ramps of ``dvfs_track`` at PERIOD 112 with a 1 S load only and fails. Vout lies up to 45.2 mV from the reference DAC voltage in the simulator and 45.7 mV under Verilator, against 32 mV, and ``pgood`` falls in every window. The scoreboard finds no mismatch in either simulator (``make test`` and ``make coverage``). In the ramp down at 12 V in the error sits between -16 and -18 for long stretches, so the test also checks that the sample that releases the brake does not arm it again (specification, section "Release brake"). A brake armed by that sample would engage on the next sample and cut MIN_ON pulses of the three active phases. The figures are in ``dv/known_issues.txt``.
 
