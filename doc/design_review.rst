@@ -746,24 +746,24 @@ The detection runs drew their input from 5.2 V up, so the board's lowest input w
      - Not changed. The interface specification (section Baseline) now states the bound, an inductance about 12% above or 17% under its INV_L for a move from 12 V to 5 V, and asks a board whose input moves that far to program each INV_L within 10% of its inductor. A trim of INV_L learned in proportion to the headroom would remove the bound, at the cost of a reciprocal of the headroom in the teaching step.
      - No test moves the input of a running rail that far. Listed as a known issue.
    * - DR-117
-     - At 9-bit samples and 5.0 V ``detection_s9_5v`` finds 92.77% of the knees within two samples. The healthy slope there is 4.6 LSB per sample, and a knee of 1.6 lifts the fit over the newest four by 1.9 LSB per sample two samples after it, where the coarse-scale threshold lies 2.2 above the baseline.
+     - At 9-bit samples and 5.0 V ``detection_s9_5v`` finds 92.98% of the knees within two samples in the simulator and 92.63% under Verilator. The healthy slope there is 4.6 LSB per sample, and a knee of 1.6 lifts the fit over the newest four by 1.9 LSB per sample two samples after it, where the coarse-scale threshold lies 2.2 above the baseline.
      - medium
      - None. The replay of ``dv/scripts/detect_bound.py bound`` on uncut recordings of ``detection_s9`` and ``detection_s9_5v`` pinned at 5.0 V (seeds 49 and 60) finds at best 95.40% at 0.1% false for a ratio test of the required form, and 97.22% for slope and curvature in one compare, which the design does not have. Listed as a known issue.
      - Top-level test ``detection_s9_5v`` in both simulators.
    * - DR-118
-     - At 8-bit samples and 5.0 V, after DR-113, ``detection_p2s8w4_5v`` cuts 0.242% of its clean cycles. There B is about 40 Q.4 and the teaching window of B / 4 on either side is about one standard deviation of the early slope (12 Q.4), so the correction wanders by about 3 Q.4 (8%) and runs of it below the healthy slope cut clean cycles. Five seeds at 5.0 V gave 0.048% to 1.041% false for p2s8w4, and four gave at most 0.097% for s8.
+     - At 8-bit samples and 5.0 V, after DR-113, ``detection_p2s8w4_5v`` cuts 0.145% of its clean cycles in the simulator and 0.147% under Verilator. There B is about 40 Q.4 and the teaching window of B / 4 on either side is about one standard deviation of the early slope (12 Q.4), so the correction wanders by about 3 Q.4 (8%) and runs of it below the healthy slope cut clean cycles. Five seeds at 5.0 V gave 0.048% to 1.041% false for p2s8w4, and four gave at most 0.097% for s8.
      - medium
      - None. With the correction held (BASE_SHIFT 5 or more, whose rounded step is then zero at this scale) six seeds each gave no false cut for p2s8w4 and at most 0.033% for s8, but such a setting learns no inductor tolerance, so it is not recommended. Listed as a known issue together with the detection figure.
      - Top-level tests ``detection_s8_5v`` and ``detection_p2s8w4_5v`` in both simulators.
    * - DR-119
      - The capacity example at PERIOD 1500 gave cuts at 12.6 A, 12.7 A carried at 0.75 V and 20.0 A at the UVP threshold, and a rail out of PG_WIN at 12 A and UVP at 19 A. Those were the figures of PERSIST 2. At the recommended PERSIST 1 every slope cut comes a sample earlier.
      - low
-     - Text only. The cuts land at 11.3 A, six phases carry 8.4 A at 0.75 V and 15.9 A at the UVP threshold, and the test leaves PG_WIN at 8.8 A and trips UVP at 14.7 A of constant load.
+     - Text only. The cuts land at 11.3 A, six phases carry 8.4 A at 0.75 V and 15.9 A at the UVP threshold, and the test leaves PG_WIN at 9.3 A and trips UVP at 14.9 A of constant load in the simulator (9.0 A and 14.9 A under Verilator).
      - Top-level tests ``capacity_limit_300k`` and ``capacity_limit_4m``.
    * - DR-120
      - In ``char_step_300k`` one phase was cut in every cycle and carried -6.5 A against a mean of 4.1 A after the step (258% from the mean), and in ``char_spread_300k`` two phases were. At 300 kHz and light load every ramp starts several amps under the -3.2 A floor of the testbench's sense, so its first post-blanking samples read code zero and then the ramp rises. The fit took that corner for a knee, and an early slope across it could not teach, so a phase whose slope lay above the ratio threshold before its correction had learned stayed cut and negative.
      - high
-     - An on-time conversion at code zero is tagged as blanked, so the window starts on the ramp above the floor and the early slope is taken there. The same runs give 3.4% and no phase cut in every cycle.
+     - An on-time conversion at code zero is tagged as blanked, so the window starts on the ramp above the floor and the early slope is taken there. In the same runs no phase is cut in every cycle. ``char_step_300k`` leaves the worst phase 3.4% from the mean in the simulator and 3.1% under Verilator, and ``char_spread_300k`` cuts at most four pulses of any phase.
      - Top-level test ``floor_ramp`` (phase 0 with INV_L 12% low and its correction held at zero until the rail runs; without the rule it is cut in every cycle at -6.1 A) and sense unit test ``corners``.
    * - DR-121
      - The cycle average takes samples at the sense floor at the floor's value. At 12 V in, PERIOD 1500 and 30% load (18 A) every valley lies near -4.8 A, under the -3.2 A floor, and a softer phase, with more ripple, reads its average higher. Equal averages then leave unequal currents: the worst phase settled 7.77% from the mean against the 5% of the balance target. The existing test stepped to 40% and 80% only, where it meets the target.

@@ -506,7 +506,7 @@ N such phases carry N times that mean, and it grows as Vout falls. A larger load
 On the reference board of the load-step section (150 nH, 3.6 mOhm, 0.7 V diodes, DT_LH and DT_HL 4) at 12 V in and 0.75 V out with every knee at 7 A:
 
 - At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. In the top-level test ``capacity_limit_4m`` a constant load raised by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 37.3 A, 38.0 A with the 1 S load, in both simulators (37.325 A and 38.04 A in the simulator, 37.300 A and 38.02 A under Verilator).
-- At PERIOD 1500 in slope mode, with the recommended PERSIST 1, the cuts land at about 11.3 A. With a = 0.755 V the current spends 205 clocks above the knee and falls to -6.7 A, so a phase carries 1.40 A and six carry 8.4 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.632 V) the valley rises to -4.2 A and six phases carry 15.9 A. In the top-level test ``capacity_limit_300k``, with a constant load raised by 0.1 A every 6,000 clocks, the rail is out of PG_WIN at a constant load of 8.8 A and UVP trips at 14.7 A in the simulator, and at 9.1 A and 15.0 A under Verilator, each with the 1 S load besides (9.5 A and 15.3 A in all in the simulator, 9.8 A and 15.6 A under Verilator). The trip comes 0.6 A under the formula's 15.9 A in the simulator, and 0.5 A under the 16.1 A that the formula gives for the mean cut of 11.37 A under Verilator, because the formula takes the resistive drop at the mean current and leaves the dead times out. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
+- At PERIOD 1500 in slope mode, with the recommended PERSIST 1, the cuts land at 11.3 A to 11.4 A. At 11.3 A, with a = 0.755 V, the current spends 205 clocks above the knee and falls to -6.7 A, so a phase carries 1.40 A and six carry 8.4 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.632 V) the valley rises to -4.2 A and six phases carry 15.9 A. In the top-level test ``capacity_limit_300k``, with a constant load raised by 0.1 A every 6,000 clocks, the rail is out of PG_WIN at a constant load of 9.3 A and UVP trips at 14.9 A in the simulator, and at 9.0 A and 14.9 A under Verilator, each with the 1 S load besides (10.0 A and 15.5 A in all in the simulator, 9.7 A and 15.5 A under Verilator). The trip comes 0.5 A under the 16.0 A that the formula gives for the mean cut of 11.335 A in the simulator, and 0.6 A under the 16.1 A that it gives for the mean cut of 11.367 A under Verilator. The formula gives the mean of ideal ramps and takes the resistive drop at the mean current, while UVP acts on a Vout sample that the ripple of the output also moves. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
 
 PWM
 ---

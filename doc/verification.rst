@@ -416,15 +416,15 @@ Under Verilator, whose random stream differs, the same six tests passed except `
 ======  ==============  ====================================  ====================================
 PERIOD  load step       worst phase from the mean, simulator  worst phase from the mean, Verilator
 ======  ==============  ====================================  ====================================
-1500    10 % to 40 %    258.0 %                               3.1 %
+1500    10 % to 40 %    3.4 %                                 3.1 %
 450     10 % to 40 %    0.1 %                                 0.3 %
 112     10 % to 40 %    0.2 %                                 0.1 %
 450     30 % to 80 %    0.0 %                                 0.1 %
 ======  ==============  ====================================  ====================================
 
-In the simulator the detector cuts 277 of the 294 pulses of phase 4 (each cut predicted by the model), so that phase carries -6.5 A and the simulator's 1500 figure measures the cuts, not the balance.
+No phase is cut in every cycle. The scoreboard sees three pulses end short in the simulator (one each on phases 0, 4 and 5) and three under Verilator (one on phase 0 and two on phase 2), out of 287 to 729 cycles per phase, so both 1500 figures measure the balance.
 
-Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator, where the detector cuts 520 and 522 of the 656 pulses of phases 0 and 2, so the spread is 274 % with the balance off and 274.2 % 60 cycles after switching on.
+Under Verilator, with the law before the review and 255 and 200 in the tests' setting, the five ``balance_step`` tests other than ``_p8`` passed with a worst leg of 3.8 % (``_s3``, 300 kHz, 10 % to 40 %), and ``_p8`` gave 3.9 % and 1.4 % at 300 kHz before the same OVP. With that law, ``char_spread_300k`` under Verilator left a balance-off spread of 270 % at 300 kHz, and switching the balance on from there moved trims by up to TRIM_MAX in one frame, so a phase truncated and the rail tripped UVP. With the final law and setting it passes under Verilator, where the detector cuts 4 and 1 of the 656 pulses of phases 0 and 2 and no phase is cut in every cycle. The worst phase lies 4.0 % from the mean at 40 % load with the balance off and 3.0 % about 60 cycles after switching it on (3.1 % and 3.5 % in the simulator, with 4 and 1 cuts on phases 1 and 4).
 
 Power-stage plant
 ~~~~~~~~~~~~~~~~~
@@ -469,7 +469,7 @@ balance_step_p8  8       6     simulator  3.50        0.58        0.28      0.13
                                Verilator  2.88        0.32        0.27      0.06      0.14      0.12
 ===============  ======  ====  =========  ==========  ==========  ========  ========  ========  ========
 
-Every case of every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.67 % at seed 2 in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.31 % and at 4 MHz 0.23 %.
+Every step to 40 % and 80 % at every build meets the target in both simulators, and the scoreboard found no mismatch in any run, so the trims follow the specified law bit-exactly. The margin is smallest at 300 kHz after the step from 10 % to 40 % (3.67 % at seed 2 in the simulator), where the whole-cycle currents still wander a little with the loop's command. Without the loop's error mean (ERR_AVG 0) the same leg gave 3.25 % in the simulator but 6.34 % under Verilator for seed 1, so the error mean is part of the setting. At 1 MHz the worst figure is 0.28 % and at 4 MHz 0.16 %. ``balance_step_light`` steps from 10 % to 30 %, the lowest load of the target, and misses it at 300 kHz with 7.77 % in the simulator and 8.04 % under Verilator, while 1 MHz and 4 MHz stay within 0.32 %. At 12 V in and PERIOD 1500 the ripple of each phase is about 15.7 A, so at 3 A per phase every valley lies near -4.8 A, under the -3.2 A floor of the testbench's sense, and the clipped samples raise the cycle average of a phase with more ripple more (design review, DR-121).
 
 The balance law is also checked apart from the reference model. With ``+BAL_DUMP`` the model writes one line per frame with the inputs that the specification names (the Y_p, R_p and mask of the wrap clock, the truncated flags of the frame, the Vin code, the settings active after the wrap edge and the integrators and trims of clock W + 6 + p) and the integrators and trims that it holds after the edge that ends W + 20. ``check_balance.py`` works the frame update out again from the interface specification ("Current balance"), with its own count reciprocal, and a frame that differs in any integrator or trim fails the test. With ``make test`` each ``balance_step`` test compared 2,691 frames (2,677 to 2,683 of them with a balancing set), ``balance_mask`` 413 and each ``shed_hold`` test 567, and no frame differed. ``make coverage`` runs the same check under Verilator, with the same frame counts and no difference. The check takes a sequencer in soft start as running, as the model does, because the specification does not say which states "the sequencer runs" covers. That reading decides the 35 to 147 frames of each test whose wrap clock falls in soft start. No frame of these tests stops the sequencer or clears BAL_EN between W and W + 20, so the rule that drops the later writes of such a frame is checked by the scoreboard alone. The Y_p, R_p and truncated flags come from the model's own averaging and reports, so this check does not cover them.
 
@@ -544,7 +544,7 @@ Stimulus and scoring
 
 A cycle counts as saturating when its knee sample (the first post-blanking sample at or above the knee current) has at least two post-blanking samples before it and two useful samples after it, and those two samples lie in the plant's unsaturated band, above minus the knee current. It is detected when the confirming sample is the knee sample or one of the two after it. A cycle with no knee sample, or one cut by a request from before its knee sample, counts as clean, and a cut of a clean cycle is a false truncation. A cycle without a knee sample that had a sample below the band is not clean. A cycle whose ramp reaches the top of the sense range by the second sample after its knee sample, or at any sample when it has no knee sample, is neither saturating nor clean, because the sense reads full scale there and the ramp shows no slope. The top is 22.4 A at the test's sense scale. The run goes on until it holds at least 300 saturating and 2,000 clean cycles and at least 6 saturating and 8 clean segments, so one miss is at most 0.33% against the 2% allowance and one false cut at most 0.05% against 0.1%.
 
-The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A. The same wander takes a phase above the sense range. At 5.70 V under Verilator one phase of ``detection_w7`` ran its pulses up to 39 A, and 76 of its pulses read full scale by their knee sample or had no knee and read it at some sample.
+The band matters because the plant's inductor saturates below minus its knee current too, and at every current when the knee current is zero or below. The loop is pinned and every on-time is MAX_ON, so nothing balances the phases, and a cut takes up to about 3 A off its phase. In saturating segments the phase currents therefore wander, and the knee, which is placed from the current at the rise, can land at or below zero. Such a pulse ramps at the saturated slope from its start, so there is no bend at its knee sample for a slope detector to find, and it is scored like a pulse saturated from its first sample, neither saturating nor clean. For example, at Vin 7.07 V ``detection_p2`` saw the current at the first post-blanking sample range from -9.7 A to 13 A. The body diode conducts through DT_LH while the current is negative and pulls such a phase back up. With the recommended dead time of 4 it pulls half as long as with the reset value of 8, so the runs with DT_LH 4 have more of these pulses. In recordings of ``detection_p2`` (simulator, ``+SAT_DUMP``), 32 of the 492 cycles scored as saturating under the earlier rule had a knee current at or below zero with both dead times at 4, against 6 of 524 with the pinned rail's dead times set to 8 for the recording. In ``detection_p8s12w8`` the counts were 64 of 2,198 and 17 of 2,271. Every cycle that the earlier rule scored late or missed in these four recordings (18, 4, 41 and 10) was one of them, or came out of the lower saturation within a sample of its knee sample with a knee current below 0.2 A. The same wander takes a phase above the sense range. At 5.70 V under Verilator 10 pulses of ``detection_w7`` read full scale by their knee sample or had no knee and read it at some sample.
 
 With ``+SAT_DUMP=FILE`` the test also writes every scored pulse and its post-blanking samples, with the trimmed current, the model's baseline and the plant's knee sample, and ``+SAT_DUMP_NOCUT`` sets RATIO out of reach so that every on-time runs to its end. The test lists use neither. The decision bound of the design review (section "Decision bound at 8-bit samples") was computed from such recordings with ``dv/scripts/detect_bound.py``, whose ``check`` mode first replays the specified rule against the design's own cuts. Each pulse of a dump carries the count of its samples in the band before the knee sample and whether one lay below the band, and the script scores with the band rule. Recordings made before these two fields were added, among them those of the design review, are scored without it. A run with the dump, or with ``+FG_SB_TRACE``, does not repeat the run without it cycle for cycle. At ``detection_p2`` before the band rule, the list run found 473 of 490 knees and the recording 474 of 492, so a recording shows the same behaviour on other cycles.
 
@@ -576,34 +576,34 @@ The figures below come from the detection list (``dv/tb/tests_detect.txt``) on t
 test                   seed  Vin    simulator, within 2   simulator, false      Vin    Verilator, within 2   Verilator, false
 =====================  ====  =====  ====================  ====================  =====  ====================  ====================
 detection              1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1639/1639 (100.00 %)  0/6184 (0.000 %)
-detection_seed2        2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1470/1470 (100.00 %)  2/6193 (0.032 %)
-detection_seed3        3     5.40   1488/1488 (100.00 %)  0/6152 (0.000 %)      7.20   1595/1595 (100.00 %)  0/6163 (0.000 %)
+detection_seed2        2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1513/1513 (100.00 %)  0/6193 (0.000 %)
+detection_seed3        3     5.40   1550/1550 (100.00 %)  0/6152 (0.000 %)      7.20   1615/1615 (100.00 %)  0/6163 (0.000 %)
 detection_p1           41    10.17  325/325 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
-detection_p2           42    5.29   410/410 (100.00 %)    1/2074 (0.048 %)      6.33   547/547 (100.00 %)    0/2015 (0.000 %)
-detection_p3           43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   807/807 (100.00 %)    0/3065 (0.000 %)
+detection_p2           42    5.29   450/450 (100.00 %)    0/2079 (0.000 %)      6.33   550/550 (100.00 %)    0/2015 (0.000 %)
+detection_p3           43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   814/814 (100.00 %)    0/3065 (0.000 %)
 detection_p4           44    9.76   1110/1110 (100.00 %)  0/4110 (0.000 %)      11.45  335/335 (100.00 %)    0/4274 (0.000 %)
-detection_p5           45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1152/1152 (100.00 %)  0/5159 (0.000 %)
-detection_p7           46    6.70   1891/1891 (100.00 %)  0/7171 (0.000 %)      10.29  1953/1953 (100.00 %)  0/7188 (0.000 %)
-detection_p8           47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1944/1944 (100.00 %)  1/8225 (0.012 %)
-detection_s8           48    5.42   855/1450 (58.97 %)    9/6184 (0.146 %)      8.17   1473/1651 (89.22 %)   1/6183 (0.016 %)
-detection_s9           49    7.94   1586/1587 (99.94 %)   0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
-detection_s11          50    6.77   1624/1624 (100.00 %)  0/6116 (0.000 %)      7.15   1511/1511 (100.00 %)  0/6229 (0.000 %)
+detection_p5           45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1272/1272 (100.00 %)  1/5109 (0.020 %)
+detection_p7           46    6.70   1894/1894 (100.00 %)  0/7171 (0.000 %)      10.29  1953/1953 (100.00 %)  0/7188 (0.000 %)
+detection_p8           47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1993/1993 (100.00 %)  0/8224 (0.000 %)
+detection_s8           48    5.42   853/1418 (60.16 %)    32/6188 (0.517 %)     8.17   1473/1651 (89.22 %)   1/6183 (0.016 %)
+detection_s9           49    7.94   1587/1588 (99.94 %)   0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
+detection_s11          50    6.77   1631/1631 (100.00 %)  0/6118 (0.000 %)      7.15   1535/1535 (100.00 %)  0/6229 (0.000 %)
 detection_s12          51    11.07  1715/1715 (100.00 %)  0/6125 (0.000 %)      11.05  1686/1686 (100.00 %)  0/6154 (0.000 %)
-detection_w4           52    8.25   1704/1704 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
-detection_w5           53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1402/1404 (99.86 %)   0/6154 (0.000 %)
-detection_w7           54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1413/1414 (99.93 %)   0/6138 (0.000 %)
-detection_w8           55    5.30   1509/1517 (99.47 %)   0/6190 (0.000 %)      8.49   1642/1642 (100.00 %)  0/6182 (0.000 %)
+detection_w4           52    8.25   1705/1705 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
+detection_w5           53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1456/1458 (99.86 %)   0/6157 (0.000 %)
+detection_w7           54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1510/1510 (100.00 %)  0/6172 (0.000 %)
+detection_w8           55    5.30   1533/1539 (99.61 %)   2/6194 (0.032 %)      8.49   1641/1641 (100.00 %)  0/6182 (0.000 %)
 detection_p2s8w4       56    9.82   494/542 (91.14 %)     0/2069 (0.000 %)      10.44  529/563 (93.96 %)     0/2050 (0.000 %)
-detection_p8s12w8      57    5.25   1980/1981 (99.95 %)   0/8143 (0.000 %)      5.78   2064/2065 (99.95 %)   0/8169 (0.000 %)
-detection_p1s10w5      4     10.29  303/303 (100.00 %)    0/2029 (0.000 %)      6.14   305/305 (100.00 %)    0/2058 (0.000 %)
-detection_5v           58    5.00   1305/1305 (100.00 %)  0/6140 (0.000 %)      5.00   1354/1354 (100.00 %)  1/6150 (0.016 %)
-detection_s8_5v        59    5.00   694/1401 (49.54 %)    3/6175 (0.049 %)      5.00   644/1382 (46.60 %)    1/6170 (0.016 %)
-detection_s9_5v        60    5.00   1284/1384 (92.77 %)   0/6105 (0.000 %)      5.00   1212/1298 (93.37 %)   2/6101 (0.033 %)
-detection_w4_5v        61    5.00   1248/1251 (99.76 %)   0/6060 (0.000 %)      5.00   1263/1266 (99.76 %)   0/6161 (0.000 %)
-detection_p2s8w4_5v    62    5.00   240/453 (52.98 %)     5/2062 (0.242 %)      5.00   248/502 (49.40 %)     5/2047 (0.244 %)
+detection_p8s12w8      57    5.25   2061/2061 (100.00 %)  0/8147 (0.000 %)      5.78   2117/2118 (99.95 %)   1/8170 (0.012 %)
+detection_p1s10w5      4     10.29  303/303 (100.00 %)    0/2029 (0.000 %)      6.14   303/303 (100.00 %)    0/2058 (0.000 %)
+detection_5v           58    5.00   1459/1459 (100.00 %)  0/6169 (0.000 %)      5.00   1391/1391 (100.00 %)  1/6195 (0.016 %)
+detection_s8_5v        59    5.00   710/1407 (50.46 %)    9/6166 (0.146 %)      5.00   712/1445 (49.27 %)    1/6111 (0.016 %)
+detection_s9_5v        60    5.00   1338/1439 (92.98 %)   2/6124 (0.033 %)      5.00   1244/1343 (92.63 %)   3/6174 (0.049 %)
+detection_w4_5v        61    5.00   1275/1276 (99.92 %)   0/6065 (0.000 %)      5.00   1285/1286 (99.92 %)   0/6151 (0.000 %)
+detection_p2s8w4_5v    62    5.00   239/464 (51.51 %)     3/2062 (0.145 %)      5.00   227/478 (47.49 %)     3/2035 (0.147 %)
 =====================  ====  =====  ====================  ====================  =====  ====================  ====================
 
-Every run of 10 bits or more meets both figures in both simulators, from 5.0 V to 11.52 V, and the lowest is 99.47% within two samples (``detection_w8`` at 5.30 V in the simulator) with at most 0.048% false. At 9 bits ``detection_s9`` meets both at 7.94 V and 9.07 V, but at 5.0 V ``detection_s9_5v`` finds 92.77% and 93.37% of the knees (simulator, then Verilator), with at most 0.033% false. At 8 bits every run misses the detection figure. ``detection_s8`` finds 58.97% at 5.42 V and 89.22% at 8.17 V, ``detection_p2s8w4`` 91.14% at 9.82 V and 93.96% at 10.44 V, and at 5.0 V ``detection_s8_5v`` finds 49.54% and 46.60% and ``detection_p2s8w4_5v`` 52.98% and 49.40%. The false figure is missed by ``detection_s8`` in the simulator (0.146%) and by ``detection_p2s8w4_5v`` in both (0.242% and 0.244%), and the other 8-bit runs cut at most 0.049%. The design review (section "Decision bound at 8-bit samples", and DR-117 and DR-118) shows that no decision of the requirements' form reaches 98% within two samples at these sense scales at the low end of the input range, and why the correction wanders there. Every miss is listed in the known issues.
+Every run of 10 bits or more meets both figures in both simulators, from 5.0 V to 11.52 V, and the lowest is 99.61% within two samples (``detection_w8`` at 5.30 V in the simulator) with at most 0.032% false, in the same run. At 9 bits ``detection_s9`` meets both at 7.94 V and 9.07 V, but at 5.0 V ``detection_s9_5v`` finds 92.98% and 92.63% of the knees (simulator, then Verilator), with at most 0.049% false. At 8 bits every run misses the detection figure. ``detection_s8`` finds 60.16% at 5.42 V and 89.22% at 8.17 V, ``detection_p2s8w4`` 91.14% at 9.82 V and 93.96% at 10.44 V, and at 5.0 V ``detection_s8_5v`` finds 50.46% and 49.27% and ``detection_p2s8w4_5v`` 51.51% and 47.49%. The false figure is missed in the simulator by ``detection_s8`` (0.517%) and ``detection_s8_5v`` (0.146%), and by ``detection_p2s8w4_5v`` in both (0.145% and 0.147%). The same two runs cut 0.016% under Verilator, and ``detection_p2s8w4`` cuts no clean cycle. The design review (section "Decision bound at 8-bit samples", and DR-117 and DR-118) shows that no decision of the requirements' form reaches 98% within two samples at these sense scales at the low end of the input range, and why the correction wanders there. Every miss is listed in the known issues.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
@@ -888,7 +888,7 @@ Verilator checks neither ``or``, ``within`` nor ``[->N]`` in SVA, so any asserti
 Results
 -------
 
-The figures below were measured with ``make coverage`` in the one run of ``make check`` on a clean checkout of this revision, on 8 cores (2,115 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (14 of them under Verilator), so they are reported and not counted. Both targets were met and all 46 planned cover points were hit.
+The figures below were measured with ``make coverage`` in the one run of ``make check`` on a clean checkout of this revision, on 8 cores (2,015 s for the whole check). Every test of the lists ran under Verilator. Those that passed were merged, and those that failed are the ones listed in ``dv/known_issues.txt`` (18 of them under Verilator), so they are reported and not counted. Both targets were met and all 46 planned cover points were hit.
 
 =======================  ============  =====  ===========  =====
 file                     lines         %      branch arms  %
@@ -902,10 +902,10 @@ fg_regs.sv               385/385       100.0  45/45        100.0
 fg_regs_commit.sv        116/116       100.0  36/36        100.0
 fg_regs_log.sv           41/41         100.0  20/20        100.0
 fg_regs_recip.sv         17/17         100.0  4/4          100.0
-fg_satdet.sv             135/135       100.0  34/34        100.0
+fg_satdet.sv             152/152       100.0  36/36        100.0
 fg_satdet_lane.sv        237/240       98.8   69/70        98.6
-fg_satdet_phase.sv       215/217       99.1   96/98        98.0
-fg_sense.sv              117/117       100.0  40/40        100.0
+fg_satdet_phase.sv       216/218       99.1   96/98        98.0
+fg_sense.sv              121/121       100.0  42/42        100.0
 fg_seq.sv                152/152       100.0  81/81        100.0
 fg_top.sv                no statement
 fg_vloop.sv              235/235       100.0  72/74        97.3
@@ -915,13 +915,13 @@ fg_vloop_loss.sv         78/78         100.0  28/28        100.0
 fg_vloop_mul.sv          16/16         100.0  no branch
 fg_vloop_preload.sv      72/72         100.0  44/44        100.0
 fg_vloop_window.sv       19/19         100.0  6/6          100.0
-total                    2541/2546     99.8   797/802      99.4
+total                    2563/2568     99.8   801/806      99.4
 =======================  ============  =====  ===========  =====
 
 The waivers of ``dv/coverage_waivers.txt`` take out the points that their reasons give, for fg_phase.sv, fg_regs.sv and fg_seq.sv. The missed points need tests that do not exist yet:
 
-- ``fg_satdet_lane.sv`` lines 647 to 650, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
-- ``fg_satdet_phase.sv`` lines 262 and 263, a teaching mark for the older cycle record, which needs an early slope that arrives after the phase's next start.
+- ``fg_satdet_lane.sv`` lines 648 to 651, the saturation of the ratio and curvature thresholds. It needs a threshold outside the signed ``CUR_W + 4`` bit range.
+- ``fg_satdet_phase.sv`` lines 264 and 265, a teaching mark for the older cycle record, which needs an early slope that arrives after the phase's next start.
 - ``fg_vloop.sv`` lines 558 and 559, the bare returns of a function, which Verilator counts as branch arms.
 
 Voltage loop and sequencing results
