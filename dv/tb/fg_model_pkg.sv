@@ -2312,13 +2312,20 @@ package fg_model_pkg;
       return active_at(c - 6).err_scale != 0 && err_rule_at.size() > 0 && err_rule_at[0] <= c - 7;
     endfunction
 
-    // A low sample at the code ceiling under the error rule in clock c
-    function bit err_at_ceiling(longint c);
+    // Index of the error sample that the rule takes in clock c, or -1 while the
+    // rule is off
+    function int err_rule_index(longint c);
       int i;
-      if (!err_rule_on(c)) return 0;
+      if (!err_rule_on(c)) return -1;
       i = err_rule_at.size() - 1;
       while (err_rule_at[i] > c - 7) i--;
-      return err_rule_e[i] > err_rule_win[i] && err_rule_e[i] == VERR_CEILING;
+      return i;
+    endfunction
+
+    // A low sample at the code ceiling under the error rule in clock c
+    function bit err_at_ceiling(longint c);
+      int i = err_rule_index(c);
+      return i >= 0 && err_rule_e[i] > err_rule_win[i] && err_rule_e[i] == VERR_CEILING;
     endfunction
 
     // With own set, a sample at the ceiling gives the formula's Vout, which the
@@ -2327,9 +2334,8 @@ package fg_model_pkg;
       fg_model_set s;
       longint e, v;
       int i, idx;
-      if (!err_rule_on(c)) return -1;
-      i = err_rule_at.size() - 1;
-      while (err_rule_at[i] > c - 7) i--;
+      i = err_rule_index(c);
+      if (i < 0) return -1;
       e = err_rule_e[i];
       if (e <= err_rule_win[i]) return -1;
       if (e == VERR_CEILING && !own) return 0;

@@ -812,9 +812,10 @@ module tb_satdet_env
     // Correction snapshot at a start uses the state before this clock's samples
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (pwm_bus.start[p]) begin
-        m_eligible[p] = rec[p][0].valid && rec[p][0].armed && rec[p][0].teach && !rec[p][0].ceiling;
-        if (rec[p][0].valid && rec[p][0].armed && rec[p][0].teach && rec[p][0].ceiling)
-          ceiling_held++;
+        bit taught;
+        taught = rec[p][0].valid && rec[p][0].armed && rec[p][0].teach;
+        m_eligible[p] = taught && !rec[p][0].ceiling;
+        if (taught && rec[p][0].ceiling) ceiling_held++;
       end
     end
 
