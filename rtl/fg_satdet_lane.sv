@@ -72,6 +72,7 @@ module fg_satdet_lane
   localparam int GAP_W = SUM_W + 3;
   localparam int ROUND_HALF = 32768;
   localparam int HALF_W = 1 << SHIFT_W;
+  localparam int ADJ_W = CORR_FRAC_W + 3;
   localparam logic signed [THR_W-1:0] THR_MAX = {1'b0, {(THR_W - 1) {1'b1}}};
   localparam logic signed [THR_W-1:0] THR_MIN = {1'b1, {(THR_W - 1) {1'b0}}};
 
@@ -124,6 +125,7 @@ module fg_satdet_lane
     logic signed [SUM_W-1:0] s;
     logic signed [RCP_W-1:0] recip;
     logic signed [EXP_W+1:0] ec;
+    logic [CORR_FRAC_W-1:0]  frac;
     logic [MT_W-1:0]         margin_term;
     logic [BASE_W-1:0]       base;
     logic [SHIFT_W-1:0]      base_shift;
@@ -150,40 +152,43 @@ module fg_satdet_lane
     logic signed [PIECE_W-1:0] prod_mid;
     logic signed [PART_W-1:0]  prod_lo;
     logic signed [EXP_W+1:0]   ec;
+    logic signed [ADJ_W-1:0]   adj;
     logic [BASE_W:0]           teach_lo;
     logic [BASE_W:0]           teach_hi;
     logic [SHIFT_W-1:0]        base_shift;
   } stage2_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0]       slot;
-    logic                    open;
-    logic [CYC_W-1:0]        cyc;
-    logic [NUM_W-1:0]        m;
-    logic [NUM_W-1:0]        m_following;
-    logic                    decision;
-    logic                    slope_en;
-    logic                    run_ok;
-    logic                    curv_recent;
-    logic                    teach_due;
-    logic [KR_W-1:0]         ratio_k;
-    logic                    ratio_up;
-    logic [KC_W-1:0]         curv_k;
-    logic                    curv_up;
-    logic signed [SUM_W-1:0] part;
-    logic [MARGIN_W-1:0]     margin;
-    logic signed [SUM_W-1:0] quad;
-    logic                    teach;
-    logic signed [GAP_W-1:0] gap;
-    logic signed [GAP_W-1:0] early;
-    logic [BASE_W:0]         teach_lo;
-    logic [BASE_W:0]         teach_hi;
-    logic [SHIFT_W-1:0]      base_shift;
+    logic [SLOT_W-1:0]        slot;
+    logic                     open;
+    logic [CYC_W-1:0]         cyc;
+    logic [NUM_W-1:0]         m;
+    logic [NUM_W-1:0]         m_following;
+    logic                     decision;
+    logic                     slope_en;
+    logic                     run_ok;
+    logic                     curv_recent;
+    logic                     teach_due;
+    logic [KR_W-1:0]          ratio_k;
+    logic                     ratio_up;
+    logic [KC_W-1:0]          curv_k;
+    logic                     curv_up;
+    logic signed [SUM_W-1:0]  part;
+    logic [MARGIN_W-1:0]      margin;
+    logic signed [SUM_W-1:0]  quad;
+    logic                     teach;
+    logic signed [GAP_W-1:0]  gap;
+    logic signed [STEP_W-1:0] corr_t;
+    logic signed [GAP_W-1:0]  early;
+    logic [BASE_W:0]          teach_lo;
+    logic [BASE_W:0]          teach_hi;
+    logic [SHIFT_W-1:0]       base_shift;
   } stage3_t;
 
   cycle_t newest[LANE_PHASES];
   cycle_t previous[LANE_PHASES];
   logic signed [BASE_W-1:0] corr_int[LANE_PHASES];
+  logic [CORR_FRAC_W-1:0] frac_int[LANE_PHASES];
   logic [LANE_PHASES-1:0] precheck;
 
   thr_t thr_q;
@@ -376,6 +381,7 @@ module fg_satdet_lane
       p1.recip <= recip;
       p1.ec <= (EXP_W + 2)'(eq_a ? set_a.expected : set_b.expected)
           + (EXP_W + 2)'(corr_int[slot_d]);
+      p1.frac <= frac_int[slot_d];
       p1.margin_term <= margin_term;
       p1.base <= eq_a ? set_a.base : set_b.base;
       p1.base_shift <= eq_a ? set_a.base_shift : set_b.base_shift;
@@ -483,11 +489,17 @@ module fg_satdet_lane
       {1'b0, p1.recip[RCP_LO_W-1:0]}
   )) + PART_W'(ROUND_HALF);
 
-  // Half of the correction step's divisor, taken off E + C so that the shift in
-  // stage 4 rounds to nearest instead of down. A shift of zero gets no offset.
+  // The correction is kept in 1/128 of its Q.4 unit as its integer part C and
+  // fraction f of C + 1/2, so that C is the correction rounded to Q.4. The step
+  // 128 (F - E - C) - f + 64 + H, shifted right, is split into the shifted
+  // first term and the shifted rest, which is formed here. H is half of the
+  // step's divisor, so that the shift rounds to nearest instead of down, and a
+  // shift of zero gets none.
   logic [HALF_W-1:0] round_half;
+  logic signed [ADJ_W-1:0] adj_sum;
 
   assign round_half = (HALF_W'(1) << p1.base_shift) >> 1;
+  assign adj_sum = ADJ_W'(CORR_HALF) + ADJ_W'(round_half) - ADJ_W'(p1.frac);
 
   // Window size constants of the next sample
   logic [NORM_W-1:0] ratio_norm_next;
@@ -528,7 +540,8 @@ module fg_satdet_lane
       p2.prod_top <= prod_top;
       p2.prod_mid <= prod_mid;
       p2.prod_lo <= prod_lo;
-      p2.ec <= p1.ec - (EXP_W + 2)'($signed({1'b0, round_half}));
+      p2.ec <= p1.ec;
+      p2.adj <= adj_sum >>> p1.base_shift;
       p2.teach_lo <= (BASE_W + 1)'(p1.base) - (BASE_W + 1)'(p1.base >> 2);
       p2.teach_hi <= (BASE_W + 1)'(p1.base) + (BASE_W + 1)'(p1.base >> 2);
       p2.base_shift <= p1.base_shift;
@@ -553,7 +566,7 @@ module fg_satdet_lane
   logic signed [SLOPE_W-1:0] slope_q4;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The early slope less E_cycle + C - H. Subtracting a multiple of 2^16 leaves
+  // The early slope less E_cycle + C. Subtracting a multiple of 2^16 leaves
   // the readout's own rounding alone.
   assign readout_sum = (PROD_W'(p2.prod_top) <<< (RCP_LO_W + S_LO_W))
       + (PROD_W'(p2.prod_mid) <<< RCP_LO_W) + PROD_W'(p2.prod_lo);
@@ -630,6 +643,7 @@ module fg_satdet_lane
       p3.quad <= quad_next;
       p3.teach <= p2.teach;
       p3.gap <= GAP_W'(gap_sum >>> SLOPE_RECIP_SHIFT);
+      p3.corr_t <= STEP_W'($signed({corr_int[p2.slot], frac_int[p2.slot]})) + STEP_W'(p2.adj);
       p3.early <= GAP_W'(readout_sum >>> SLOPE_RECIP_SHIFT);
       p3.teach_lo <= p2.teach_lo;
       p3.teach_hi <= p2.teach_hi;
@@ -669,8 +683,7 @@ module fg_satdet_lane
   )) - (KR_W + 1)'($signed(
       {1'b0, adjust}
   ));
-  assign early_step = STEP_W'((GAP_W + 1)'(corr_int[p3.slot])
-      + (GAP_W + 1)'(p3.gap >>> p3.base_shift));
+  assign early_step = p3.corr_t + (STEP_W'(p3.gap) <<< (SHIFT_W'(CORR_FRAC_W) - p3.base_shift));
 
   // Early slope inside the teaching window around the cycle's baseline
   logic signed [GAP_W-1:0] window_lo;
@@ -742,6 +755,7 @@ module fg_satdet_lane
         .newest       (newest[j]),
         .previous     (previous[j]),
         .corr         (corr_int[j]),
+        .corr_frac    (frac_int[j]),
         .knee         (knee[j]),
         .precheck     (precheck[j])
     );

@@ -58,11 +58,12 @@ module fg_satdet_phase
     input logic        [  CYC_W-1:0] early_cyc,
     input logic signed [ STEP_W-1:0] early_step,
 
-    output cycle_t                      newest,
-    output cycle_t                      previous,
-    output logic signed [   BASE_W-1:0] corr,
-    output logic signed [CUR_MAX_W-1:0] knee,
-    output logic                        precheck
+    output cycle_t                        newest,
+    output cycle_t                        previous,
+    output logic signed [     BASE_W-1:0] corr,
+    output logic        [CORR_FRAC_W-1:0] corr_frac,
+    output logic signed [  CUR_MAX_W-1:0] knee,
+    output logic                          precheck
 );
 
   localparam int MODE_W = 9;
@@ -89,6 +90,7 @@ module fg_satdet_phase
   logic eligible;
   logic signed [STEP_W-1:0] early_q;
   logic signed [BASE_W-1:0] corr_q;
+  logic [CORR_FRAC_W-1:0] frac_q;
   logic signed [CUR_MAX_W-1:0] knee_q;
   logic signed [CUR_MAX_W-1:0] floor_q;
   logic [TON_W-1:0] ton_q;
@@ -168,53 +170,65 @@ module fg_satdet_phase
     end
   end
 
-  // Correction and baseline, three clocks after the start. The expected slope is
-  // added to every clamp candidate in parallel to keep one adder on the path. The
-  // pre-check's rise R, the finer expected slope rounded up plus four times the
-  // correction, is formed the same way.
-  localparam int RSUM_W = STEP_W + 3;
+  // Correction and baseline, three clocks after the start. The correction is held
+  // as C + 1/2 in 1/128 of Q.4, the step from the lane included, so its integer
+  // part is C rounded to Q.4 and its clamp bounds are +-BASE_BOUND + 1/2. The
+  // expected slope is added to every clamp candidate in parallel to keep one
+  // adder on the path. The pre-check's rise R, the finer expected slope rounded
+  // up plus four times the correction, is formed the same way.
+  localparam int RSUM_W = STEP_INT_W + 3;
+  localparam logic signed [STEP_W-1:0] HALF_T = STEP_W'(CORR_HALF);
 
-  logic signed [STEP_W-1:0] bound;
-  logic signed [STEP_W-1:0] expected_wide;
+  logic signed [STEP_INT_W-1:0] bound;
+  logic signed [STEP_W-1:0] bound_t;
+  logic signed [STEP_INT_W-1:0] expected_wide;
   logic signed [RSUM_W-1:0] up_wide;
   logic above;
   logic below;
+  logic signed [BASE_W-1:0] early_int;
   logic signed [BASE_W-1:0] corr_next;
-  logic signed [STEP_W:0] base_sum;
+  logic [CORR_FRAC_W-1:0] frac_next;
+  logic signed [STEP_INT_W:0] base_sum;
   logic signed [RSUM_W-1:0] rise_sum;
   logic [BASE_W-1:0] base_next;
   logic [PRE_BASE_W-1:0] up_q;
   logic [PRE_BASE_W-1:0] pre_base_q;
 
-  assign bound = STEP_W'(previous_q.base_bound);
-  assign expected_wide = STEP_W'(newest_q.expected);
+  assign bound = STEP_INT_W'(previous_q.base_bound);
+  assign bound_t = (STEP_W'(bound) <<< CORR_FRAC_W) + HALF_T;
+  assign expected_wide = STEP_INT_W'(newest_q.expected);
   assign up_wide = RSUM_W'(up_q);
   // The finished cycle moved to the older record at the start
   assign eligible = previous_q.valid && previous_q.armed && previous_q.teach && !previous_q.ceiling;
-  assign above = early_q > bound;
-  assign below = early_q < -bound;
+  assign above = early_q > bound_t;
+  assign below = early_q < HALF_T + HALF_T - bound_t;
+  assign early_int = BASE_W'(early_q >>> CORR_FRAC_W);
 
   always_comb begin
     if (!eligible) begin
       corr_next = corr_q;
-      base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(corr_q);
+      frac_next = frac_q;
+      base_sum  = (STEP_INT_W + 1)'(expected_wide) + (STEP_INT_W + 1)'(corr_q);
       rise_sum  = up_wide + (RSUM_W'(corr_q) <<< 2);
     end else if (above) begin
       corr_next = BASE_W'(bound);
-      base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(bound);
+      frac_next = CORR_HALF;
+      base_sum  = (STEP_INT_W + 1)'(expected_wide) + (STEP_INT_W + 1)'(bound);
       rise_sum  = up_wide + (RSUM_W'(bound) <<< 2);
     end else if (below) begin
       corr_next = BASE_W'(-bound);
-      base_sum  = (STEP_W + 1)'(expected_wide) - (STEP_W + 1)'(bound);
+      frac_next = CORR_HALF;
+      base_sum  = (STEP_INT_W + 1)'(expected_wide) - (STEP_INT_W + 1)'(bound);
       rise_sum  = up_wide - (RSUM_W'(bound) <<< 2);
     end else begin
-      corr_next = BASE_W'(early_q);
-      base_sum  = (STEP_W + 1)'(expected_wide) + (STEP_W + 1)'(early_q);
-      rise_sum  = up_wide + (RSUM_W'(early_q) <<< 2);
+      corr_next = early_int;
+      frac_next = early_q[CORR_FRAC_W-1:0];
+      base_sum  = (STEP_INT_W + 1)'(expected_wide) + (STEP_INT_W + 1)'(early_int);
+      rise_sum  = up_wide + (RSUM_W'(early_int) <<< 2);
     end
   end
 
-  assign base_next = base_sum[STEP_W] ? '0 : BASE_W'(base_sum);
+  assign base_next = base_sum[STEP_INT_W] ? '0 : BASE_W'(base_sum);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -299,12 +313,14 @@ module fg_satdet_phase
     if (!rst_n) begin
       early_q <= '0;
       corr_q  <= '0;
+      frac_q  <= CORR_HALF;
     end else begin
       if (early_valid) begin
         early_q <= early_step;
       end
       if (since[2]) begin
         corr_q <= corr_next;
+        frac_q <= frac_next;
       end
     end
   end
@@ -548,6 +564,7 @@ module fg_satdet_phase
   assign newest = newest_q;
   assign previous = previous_q;
   assign corr = corr_q;
+  assign corr_frac = frac_q;
   assign knee = knee_q;
   assign precheck = fire_pre;
 

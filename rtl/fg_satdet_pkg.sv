@@ -7,7 +7,10 @@ package fg_satdet_pkg;
   localparam int RB_W = RATIO_W + BASE_W + 1;  // RATIO times baseline, plus the margin term
   localparam int MT_W = MARGIN_W + 5;  // SLOPE_MARGIN times its window weight
   localparam int LIMIT_W = CUR_MAX_W + 1;  // KNEE - KNEE_MARGIN
-  localparam int STEP_W = 20;  // correction after an early slope, before the clamp
+  localparam int CORR_FRAC_W = 7;  // fraction bits of the correction below Q.4
+  localparam logic [CORR_FRAC_W-1:0] CORR_HALF = 7'd64;  // half of Q.4, in those bits
+  localparam int STEP_INT_W = 20;  // correction after an early slope, before the clamp, Q.4
+  localparam int STEP_W = STEP_INT_W + CORR_FRAC_W;  // the same in 1/128 of Q.4
   localparam int PRE_SHIFT = INV_L_SHIFT - 2;  // pre-check slopes keep two more fraction bits
   localparam int FINE_W = EXP_W + 2;  // pre-check slopes, 1/256 LSB per clock
   localparam int DEAD_W = VIN_W + DT_W + INV_L_W - PRE_SHIFT;  // dead-time fall, 1/256 LSB

@@ -832,7 +832,13 @@ package fg_model_pkg;
     longint knee_floor[8];
     longint knee_ceiling[8];
     bit knee_taught[8];
+    // Correction in 1/128 of Q.4, and rounded to Q.4 as the baseline uses it.
+    // The design's register takes a new correction three clocks after the
+    // start, so BASE reads the one before until corr_from.
+    longint corr_fine[8];
     longint corr[8];
+    longint corr_before[8];
+    longint corr_from[8];
     longint last_off_x[8];
     longint vin_first = -1;
     longint vin_at[$];
@@ -1111,7 +1117,10 @@ package fg_model_pkg;
         knee_floor[p] = knee_floor_of(act.knee_init[p]);
         knee_ceiling[p] = act.knee_init[p];
         knee_taught[p] = 0;
+        corr_fine[p] = 0;
         corr[p] = 0;
+        corr_before[p] = 0;
+        corr_from[p] = 0;
         last_off_x[p] = 0;
         avg[p] = 0;
         trim[p] = 0;
@@ -1422,7 +1431,7 @@ package fg_model_pkg;
         off = (a - ADDR_PHASE_BASE) % PHASE_STRIDE;
         case (off)
           PH_BASE: begin
-            value = 32'(corr[p]) & 32'hFFFF;
+            value = 32'(now >= corr_from[p] ? corr[p] : corr_before[p]) & 32'hFFFF;
             return 1;
           end
 
@@ -2502,11 +2511,15 @@ package fg_model_pkg;
       spread = c.baseline >>> 2;
       if (c.early_slope < c.baseline - spread || c.early_slope > c.baseline + spread) return;
 
-      // Rounded to nearest, with the finished cycle's settings
-      half  = (c.base_shift == 0) ? 0 : longint'(1) << (c.base_shift - 1);
-      delta = floor_div(c.early_slope - c.expected - corr[p] + half, longint'(1) << c.base_shift);
-      bound   = c.base_bound > 32767 ? 32767 : c.base_bound;
-      corr[p] = clamp(corr[p] + delta, -bound, bound);
+      // In 1/128 of Q.4, rounded to nearest, with the finished cycle's settings
+      half = (c.base_shift == 0) ? 0 : longint'(1) << (c.base_shift - 1);
+      delta = floor_div(128 * (c.early_slope - c.expected) - corr_fine[p] + half,
+                        longint'(1) << c.base_shift);
+      bound = c.base_bound > 32767 ? 32767 : c.base_bound;
+      corr_before[p] = corr[p];
+      corr_from[p] = now + 4;
+      corr_fine[p] = clamp(corr_fine[p] + delta, -128 * bound, 128 * bound);
+      corr[p] = floor_div(corr_fine[p] + 64, 128);
       note($sformatf(
            "phase %0d learns from cycle %0d: early slope %0d expected %0d correction %0d",
            p,

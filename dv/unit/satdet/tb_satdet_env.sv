@@ -287,6 +287,7 @@ module tb_satdet_env
   int m_floor[NUM_PHASES];
   int m_ceiling[NUM_PHASES];
   int m_corr[NUM_PHASES];
+  longint m_corr_fine[NUM_PHASES];  // in 1/128 of Q.4; m_corr is it rounded to Q.4
   int m_off[NUM_PHASES];
   int m_off_clock[NUM_PHASES];
   int m_off_cyc[NUM_PHASES];
@@ -519,6 +520,7 @@ module tb_satdet_env
       m_floor[p] = knee_floor(m_knee[p]);
       m_ceiling[p] = KNEE_RESET;
       m_corr[p] = 0;
+      m_corr_fine[p] = 0;
       m_off[p] = 0;
       m_off_clock[p] = -1000;
       m_off_cyc[p] = 0;
@@ -853,9 +855,9 @@ module tb_satdet_env
     for (int p = 0; p < NUM_PHASES; p++) begin
       if (now_clock == m_start_clock[p] + 3) begin
         if (m_eligible[p]) begin
-          int step;
-          int bound;
-          int value;
+          longint step;
+          longint bound;
+          longint value;
           int mismatch;
           int half;
           bound = rec[p][1].base_bound;
@@ -866,11 +868,13 @@ module tb_satdet_env
             taught_mismatch[p] += mismatch;
             taught_corr[p] += m_corr[p];
           end
-          step  = int'(floor_shift(longint'(mismatch) - m_corr[p] + half, rec[p][1].base_shift));
-          value = m_corr[p] + step;
-          if (value > bound) value = bound;
-          if (value < -bound) value = -bound;
-          m_corr[p] = value;
+          step = floor_shift(128 * longint'(mismatch) - m_corr_fine[p] + half,
+                             rec[p][1].base_shift);
+          value = m_corr_fine[p] + step;
+          if (value > 128 * bound) value = 128 * bound;
+          if (value < -128 * bound) value = -128 * bound;
+          m_corr_fine[p] = value;
+          m_corr[p] = int'(floor_shift(value + 64, 7));
         end
         rec[p][0].base = rec[p][0].expected + m_corr[p];
         if (rec[p][0].base < 0) rec[p][0].base = 0;
