@@ -1578,7 +1578,6 @@ package fg_tb_pkg;
     // recommended one for its input tests that set, and gets it in both slots.
     function void rail_defaults(real vin, real vout, int period, real l0, string coef_set);
       int coef[6];
-      real healthy;
       cfg.period = period;
       cfg.phase_en = (1 << num_phases) - 1;
       cfg.vref_scale = vref_scale_code();
@@ -1597,15 +1596,7 @@ package fg_tb_pkg;
 
       // Detection
       cfg.persist = 1;
-      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
-      healthy = (BOARD_VIN_LOW - vout) * real'(SAMPLE_SPACING) * TCLK / (l0 * isense_lsb(sample_width));
-      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin
-        cfg.fit = 4;
-        cfg.slope_margin = round_real(48.0 * $sqrt(real'(BOARD_NOISE * (BOARD_NOISE + 1)) / 15.0));
-      end else begin
-        cfg.fit = 0;
-        cfg.slope_margin = 'h18;
-      end
+      detection_scale(vout, l0);
       cfg.base_bound = (sample_width >= 12) ? 'h400 : (sample_width == 11) ? 'h200 : 'h100;
 
       // Loop
@@ -1680,6 +1671,27 @@ package fg_tb_pkg;
       env.mon.dt_lh_min = cfg.dt_lh;
       env.mon.dt_hl_min = cfg.dt_hl;
       env.adc.latency = cfg.adc_lat;
+    endfunction
+
+    // Detection fields that follow the sense scale, from the healthy slope at
+    // the board's lowest Vin of its stiffest inductor: RATIO by WINDOW, FIT and
+    // SLOPE_MARGIN where RATIO's lift is under a third of an LSB per sample,
+    // and BASE_SHIFT where the teaching window is under two standard deviations
+    // of the early slope on either side.
+    function void detection_scale(real vout, real l_max);
+      real healthy, sigma;
+      sigma = $sqrt(real'(BOARD_NOISE * (BOARD_NOISE + 1)) / 15.0);
+      healthy = (BOARD_VIN_LOW - vout) * real'(SAMPLE_SPACING) * TCLK /
+          (l_max * isense_lsb(sample_width));
+      cfg.ratio = 16 + (48 * (3 * window - 5)) / (10 * window * (window * window - 1) / 6);
+      if (real'(cfg.ratio - 16) * healthy < 16.0 / 3.0) begin
+        cfg.fit = 4;
+        cfg.slope_margin = round_real(48.0 * sigma);
+      end else begin
+        cfg.fit = 0;
+        cfg.slope_margin = 'h18;
+      end
+      cfg.base_shift = (healthy < 8.0 * sigma) ? 6 : 3;
     endfunction
 
     // Start ramp of the recommended settings

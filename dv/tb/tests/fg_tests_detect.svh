@@ -2836,6 +2836,141 @@
     endtask
   endclass
 
+  // False truncations of a regulating rail with no knee in its plant, at the
+  // recommended settings: 0.75 V from +CLEAN_VIN (5.0 V unless given) at
+  // +PERIOD (1500 unless given), every built phase in the mask, inductors and
+  // resistances spread 20 % with each INV_L matched to its own inductor, the
+  // board's sense noise, and a constant 30 % load. The sense floor lies at
+  // -8 A, under every valley, so the ramps start above it. After the rail has
+  // settled, every cut pulse is a false truncation, and at most 0.1 % of the
+  // pulses may be cut. The run is read in blocks of eight periods, which give
+  // the worst spread of the phase currents over eight cycles and the range of
+  // each phase's correction.
+  class fg_test_clean_cut extends fg_test_base;
+    real vref = 0.75;
+    real vin = 5.0;
+    real floor_amps = 8.0;
+    real share_amps = 10.0;
+    real spread = 0.2;
+    real inv_l_share = 1.0;
+    int period = 1500;
+    int settle_clocks = 100000;
+    int measure_clocks = 2000000;
+
+    function new(string name = "clean_cut");
+      super.new(name);
+      void'($value$plusargs("PERIOD=%d", period));
+      void'($value$plusargs("CLEAN_VIN=%f", vin));
+      void'($value$plusargs("SPREAD=%f", spread));
+      void'($value$plusargs("INV_L_SHARE=%f", inv_l_share));
+      budget_clocks = 300000 + longint'(settle_clocks) + longint'(measure_clocks);
+    endfunction
+
+    task body();
+      bit ok;
+      int block, blocks;
+      int pulses, cut;
+      int phase_pulses[8];
+      int phase_cut[8];
+      int base_low[8];
+      int base_high[8];
+      real unbalance, worst_unbalance, mean, l_max;
+      longint worst_clock;
+      bit [31:0] raw;
+
+      rail_defaults(vin, vref, period, 150e-9, recommended_set(vin));
+      cfg.auto_phase = 0;
+      env.adc.noise_lsb = BOARD_NOISE;
+      env.plant.spread(spread);
+      l_max = 0.0;
+      for (int p = 0; p < num_phases; p++) if (env.plant.l0[p] > l_max) l_max = env.plant.l0[p];
+      detection_scale(vref, l_max);
+      env.adc.zero_code = current_code(floor_amps, sample_width);
+      env.mon.sense_top = isense_lsb(sample_width) *
+          (real'((1 << sample_width) - 1 - env.adc.zero_code) - 0.5);
+      for (int p = 0; p < num_phases; p++) begin
+        cfg.offset[p] = env.adc.zero_code;
+        cfg.inv_l[p] = round_real(inv_l_share * real'(inv_l_code(env.plant.l0[p], sample_width)));
+        cfg.knee_init[p] = cur_max(sample_width);
+        env.plant.isat_nominal[p] = 100.0;
+        base_low[p] = 32767;
+        base_high[p] = -32768;
+        phase_pulses[p] = 0;
+        phase_cut[p] = 0;
+      end
+      env.plant.iload = 0.3 * share_amps * real'(num_phases);
+      env.plant.gload = 1.0;
+      note($sformatf(
+           "Vin %.2f V, PERIOD %0d, load %.2f A and 1 S, RATIO 0x%02h, SLOPE_MARGIN 0x%02h, FIT %0d, PERSIST %0d, BASE_SHIFT %0d, BASE_BOUND 0x%04h, KNEE_MARGIN %0d",
+           vin, period, env.plant.iload, cfg.ratio, cfg.slope_margin, cfg.fit, cfg.persist,
+           cfg.base_shift, cfg.base_bound, cfg.knee_margin < BOARD_NOISE ? BOARD_NOISE
+           : cfg.knee_margin));
+      reset_dut();
+      apply_settings();
+      start_up(vref, 0.3, 200000, ok);
+      if (!ok) return;
+      wait_clocks(settle_clocks);
+      check_regulation(vref, 0.010, 5000, "settled");
+      check_no_faults("settled");
+
+      env.mon.clear_counts();
+      env.mon.keep_pulses = 1;
+      env.mon.pulses.delete();
+      blocks = measure_clocks / (8 * period);
+      worst_unbalance = 0.0;
+      worst_clock = 0;
+      pulses = 0;
+      cut = 0;
+      for (block = 0; block < blocks; block++) begin
+        env.clear_window();
+        wait_clocks(8 * period);
+        mean = 0.0;
+        for (int p = 0; p < num_phases; p++) mean += env.phase_mean(p) / real'(num_phases);
+        unbalance = 0.0;
+        for (int p = 0; p < num_phases; p++) begin
+          real off = env.phase_mean(p) - mean;
+          if (off < 0.0) off = -off;
+          if (mean > 0.0 && off / mean > unbalance) unbalance = off / mean;
+          regs.read_phase(p, PH_BASE, raw);
+          if ($signed(raw[15:0]) < base_low[p]) base_low[p] = $signed(raw[15:0]);
+          if ($signed(raw[15:0]) > base_high[p]) base_high[p] = $signed(raw[15:0]);
+        end
+        if (unbalance > worst_unbalance) begin
+          worst_unbalance = unbalance;
+          worst_clock = env.clock;
+        end
+        foreach (env.mon.pulses[k]) begin
+          fg_pulse_t pulse = env.mon.pulses[k];
+          pulses++;
+          phase_pulses[pulse.phase]++;
+          if (pulse.truncated) begin
+            cut++;
+            phase_cut[pulse.phase]++;
+            if (cut <= 5)
+              note($sformatf("cut without a knee: %s request, phase %0d rise %0d width %0d, peak %.2f A",
+                             pulse.cut.name(), pulse.phase, pulse.rise, pulse.width, pulse.peak));
+          end
+        end
+        env.mon.pulses.delete();
+      end
+      for (int p = 0; p < num_phases; p++)
+        note($sformatf("phase %0d: L %.1f nH, INV_L %0d, %0d pulses, %0d cut, BASE %0d to %0d",
+                       p, 1.0e9 * env.plant.l0[p], cfg.inv_l[p], phase_pulses[p], phase_cut[p],
+                       base_low[p], base_high[p]));
+      note($sformatf(
+           "%0d pulses, %0d cut (%.3f%%), worst spread of the phase currents over eight cycles %.2f%% (clock %0d)",
+           pulses, cut, pulses > 0 ? 100.0 * real'(cut) / real'(pulses) : 0.0,
+           100.0 * worst_unbalance, worst_clock));
+      check(pulses >= num_phases * (measure_clocks / period) * 9 / 10, $sformatf(
+            "only %0d pulses in %0d clocks", pulses, measure_clocks));
+      check(real'(cut) <= 0.001 * real'(pulses), $sformatf(
+            "false truncations %.3f%% (%0d of %0d pulses), limit 0.1%%",
+            pulses > 0 ? 100.0 * real'(cut) / real'(pulses) : 0.0, cut, pulses));
+      check_regulation(vref, 0.010, 5000, "at the end");
+      check_no_faults("at the end");
+    endtask
+  endclass
+
   function automatic fg_test_base create_detect_test(string name);
     case (name)
       "precheck_band": begin
@@ -2852,6 +2987,10 @@
       end
       "floor_ramp": begin
         fg_test_floor_ramp t = new();
+        return t;
+      end
+      "clean_cut": begin
+        fg_test_clean_cut t = new();
         return t;
       end
       "overload_4m": begin
