@@ -73,7 +73,7 @@ Saturation detection
 
 The window grows from four samples to WINDOW inside each on-time and then slides. A sample confirms a knee when the ratio test has passed on PERSIST consecutive samples and the curvature test has passed at least once within the run or the window before it. The ratio test compares the fitted slope with the baseline, and the curvature test shows that the ramp bends upward inside the window rather than being steep from the start. We ask for curvature only once because a bend stays inside a four-sample window for at most three samples, and asking for it on every sample of a four-sample run would never confirm. The ratio threshold also carries a margin in LSB per sample that shrinks with the noise of the fit as the window grows. A four-sample fit is about three times noisier than an eight-sample one, and a ratio alone that suits the long window lets noise confirm on the first decision samples of every on-time. The two settings split the work. A long window lags a fresh knee, so RATIO is set lower for a longer WINDOW to keep detection within two samples, and SLOPE_MARGIN is set from the sense noise. The interface specification gives the rule for both. At a coarse sense scale RATIO lifts the threshold too little above the noise, and a long fit then lags the knee by more than the margin can allow for. FIT caps the fit at the newest samples (four on such a board) while the window still slides over WINDOW samples, so the curvature rule and the readouts keep their meaning. The cap is looked up from the cycle's record in the first stage after the lane and only changes which constants the precompute uses, so the decision stays an add and a compare at edge 4.
 
-The baseline is the slope that a healthy inductor should show. It is computed from the Vin telemetry, the reference code scaled into Vin units and a programmed 1/L per phase, so a DVFS step moves it within four clocks, or six while the rail is out of its window under the error rule. With ERR_SCALE set, a rail that has sagged out of its window is taken at the Vout of its error sample instead, the same Vout that the pre-check uses below, so one headroom and one product per phase serve both. At the top of the error code the pre-check takes Vout as zero, and the expected slope instead takes the fall's product, formed at the sample's own Vout, off the rise's, so it can only err low, and such a cycle teaches nothing. At 5 V in a sag of 100 mV makes the ramp about 2.6 % steeper than the reference says, and the ratio test would count that towards a knee while the correction catches up. A learned correction per phase follows the early slope of clean cycles, which absorbs inductor tolerance. A phase that parks keeps its last cycle's teaching until it starts again. A cycle teaches the correction only when its early window shows no bend and its early slope lies within a quarter of the present baseline. We keep the window symmetric on purpose. A one-sided test, or one that leaves out cycles by their current, keeps only the cycles whose noise happened to pull the slope down, and the baseline then sinks until noise confirms. A cycle that is saturated from its first sample has an early slope at least 1.6 times the healthy one, so it falls outside the window and cannot drag the baseline up, as long as the baseline is less than 28 % high. The correction is an offset learned at one headroom, so a large change of input leaves it off in proportion to the inductor's error, and the interface specification bounds that error for boards whose input moves.
+The baseline is the slope that a healthy inductor should show. It is computed from the Vin telemetry, the reference code scaled into Vin units and a programmed 1/L per phase, so a DVFS step moves it within four clocks, or six while the rail is out of its window under the error rule. With ERR_SCALE set, a rail that has sagged out of its window is taken at the Vout of its error sample instead, the same Vout that the pre-check uses below, so one headroom and one product per phase serve both. At the top of the error code the pre-check takes Vout as zero, and the expected slope instead takes the fall's product, formed at the sample's own Vout, off the rise's, so it can only err low, and such a cycle teaches nothing. At 5 V in a sag of 100 mV makes the ramp about 2.6 % steeper than the reference says, and the ratio test would count that towards a knee while the correction catches up. A learned correction per phase follows the early slope of clean cycles, which absorbs inductor tolerance. The correction keeps seven bits below the baseline's, so that it can average over many cycles. At a coarse sense scale the teaching window spans only about one standard deviation of the early slope, so the taught mean barely follows the slope and a fast correction wanders several percent under it, where noise passes the ratio test. There the recommended BASE_SHIFT is 6, and a correction kept in whole baseline units would not move at all. A phase that parks keeps its last cycle's teaching until it starts again. A cycle teaches the correction only when its early window shows no bend and its early slope lies within a quarter of the present baseline. We keep the window symmetric on purpose. A one-sided test, or one that leaves out cycles by their current, keeps only the cycles whose noise happened to pull the slope down, and the baseline then sinks until noise confirms. A cycle that is saturated from its first sample has an early slope at least 1.6 times the healthy one, so it falls outside the window and cannot drag the baseline up, as long as the baseline is less than 28 % high. The correction is an offset learned at one headroom, so a large change of input leaves it off in proportion to the inductor's error, and the interface specification bounds that error for boards whose input moves.
 
 Each slope confirmation also moves the phase's learned knee a step towards the confirming sample, which is what the peak limit and the pre-check use. Learning may only lower the knee to three quarters of the programmed KNEE_INIT, and a confirmation below that floor is taken for noise and ignored. An earlier design let every confirmation move the knee and stopped teaching once early samples reached it. One false confirmation then pulled the knee into the ripple, teaching was left to the cycles with low samples, and further false confirmations followed. Bounding the knee and taking it out of teaching breaks that loop.
 

@@ -753,12 +753,12 @@ The detection runs drew their input from 5.2 V up, so the board's lowest input w
    * - DR-118
      - At 8-bit samples and 5.0 V, after DR-113, ``detection_p2s8w4_5v`` cuts 0.145% of its clean cycles in the simulator and 0.147% under Verilator. There B is about 40 Q.4 and the teaching window of B / 4 on either side is about one standard deviation of the early slope (12 Q.4), so the correction wanders by about 3 Q.4 (8%) and runs of it below the healthy slope cut clean cycles. Five seeds at 5.0 V gave 0.048% to 1.041% false for p2s8w4, and four gave at most 0.097% for s8.
      - medium
-     - None. With the correction held (BASE_SHIFT 5 or more, whose rounded step is then zero at this scale) six seeds each gave no false cut for p2s8w4 and at most 0.033% for s8, but such a setting learns no inductor tolerance, so it is not recommended. Listed as a known issue together with the detection figure.
+     - Mended with DR-126. The correction keeps seven bits below the baseline's and the recommended BASE_SHIFT at this scale is 6. With the correction held instead (BASE_SHIFT 5 or more on the whole-unit correction, whose rounded step is then zero at this scale) six seeds each had given no false cut for p2s8w4 and at most 0.033% for s8, but that correction learned no inductor tolerance.
      - Top-level tests ``detection_s8_5v`` and ``detection_p2s8w4_5v`` in both simulators.
    * - DR-119
      - The capacity example at PERIOD 1500 gave cuts at 12.6 A, 12.7 A carried at 0.75 V and 20.0 A at the UVP threshold, and a rail out of PG_WIN at 12 A and UVP at 19 A. Those were the figures of PERSIST 2. At the recommended PERSIST 1 every slope cut comes a sample earlier.
      - low
-     - Text only. The cuts land at 11.3 A, six phases carry 8.4 A at 0.75 V and 15.9 A at the UVP threshold, and the test leaves PG_WIN at 9.3 A and trips UVP at 14.9 A of constant load in the simulator (9.0 A and 14.9 A under Verilator).
+     - Text only. The cuts land at 11.3 A, six phases carry 8.4 A at 0.75 V and 15.9 A at the UVP threshold, and the test leaves PG_WIN at 9.4 A and trips UVP at 14.4 A of constant load in the simulator (9.2 A and 14.8 A under Verilator).
      - Top-level tests ``capacity_limit_300k`` and ``capacity_limit_4m``.
    * - DR-120
      - In ``char_step_300k`` one phase was cut in every cycle and carried -6.5 A against a mean of 4.1 A after the step (258% from the mean), and in ``char_spread_300k`` two phases were. At 300 kHz and light load every ramp starts several amps under the -3.2 A floor of the testbench's sense, so its first post-blanking samples read code zero and then the ramp rises. The fit took that corner for a knee, and an early slope across it could not teach, so a phase whose slope lay above the ratio threshold before its correction had learned stayed cut and negative.
@@ -790,3 +790,53 @@ The detection runs drew their input from 5.2 V up, so the board's lowest input w
      - low
      - Text only. OCP_LIMIT and KNEE_INIT - KNEE_MARGIN stay at or under the trimmed full scale.
      - None. No test programs a limit above full scale.
+
+Review of the correction at coarse sense scales
+-----------------------------------------------
+
+The false-cut figures of the 8-bit builds came from the detection test, which runs at PERIOD 450 with a pinned loop. A regulating rail at PERIOD 1500 and 5 V offers about 50 decisions per pulse against 12 and cut several times as often. The top-level test ``clean_cut`` measures such a rail, and its runs at 16 seeds each (seeds 1 to 16 in the simulator, on the two-phase 8-bit build) found DR-126 and DR-127. Its reads of BASE found DR-128. The changed rule was reviewed once by a reviewer who had no part in it and had only the requirements and the plan, and its findings are DR-129 to DR-132.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 28 7 30 29
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-126
+     - Two phases with 8-bit samples at 5.0 V, PERIOD 1500 and the recommended settings of the time (BASE_SHIFT 3), 6 A and 1 S, no knee. Inductors at 120 nH and 180 nH cut 1,446 of 42,389 pulses (3.411%) over 16 seeds, 27.965% at worst, and two 150 nH inductors cut 362 of 42,460 (0.853%), 4.44% at worst. The teaching window of a quarter of B spans about one standard deviation of F here, so the taught mean barely follows the slope and the correction wandered as far as 11 Q.4 under it. A step in whole Q.4 units is also zero for every F within 4 of B, so only cycles at the window's edges moved the correction back. The 180 nH phase of the worst run sank to BASE -11 (B 22 against an E_p of 33) and cut 731 of its 1,299 pulses.
+     - high
+     - The correction keeps seven bits below the baseline's, and its step is taken in those units. The recommended BASE_SHIFT is 6 where a quarter of the lowest healthy slope is under two standard deviations of the early slope, which covers the 8-bit and 9-bit test boards. The two 150 nH inductors then cut none of 42,528 pulses, the 120 nH phase none of 21,264, and ``detection_p2s8w4_5v`` none of its clean cycles. Learning a tolerance takes six to ten times as long (interface specification, section Tests and confirmation).
+     - Top-level test ``clean_cut_p2s8w4_even`` (0.853% before the mend) and detector test ``learn_round_s8`` (the whole-unit correction stays at zero against a mismatch of 4.7 Q.4), and the 8-bit and 9-bit ``detection*`` runs, in both simulators.
+   * - DR-127
+     - After DR-126 the 180 nH phase of the same rail still cuts 266 of 21,251 pulses at PERIOD 1500 (1.25% of its own pulses, 0.626% of the rail's, 2.108% of the rail's at worst) and 218 of 71,160 at PERIOD 450 (0.154% of the rail's with the one cut of the 120 nH phase, 0.292% at worst). Its healthy slope is 2.1 LSB per sample, so RATIO 0x13 and SLOPE_MARGIN 0x18 lift the threshold 1.9 LSB per sample over it, while the four-sample slope of ±2 LSB noise on rounded samples reaches 2.0. The correction is not the cause. Held exactly at zero, which is right for a matched INV_L (the whole-unit correction at BASE_SHIFT 6, which cannot move here), the phase still cut 161 pulses over the 16 seeds. A cut can leave the phase several amps short for some cycles, and the two phase currents lie up to 121% apart over eight cycles in the run of the test list, against 5.2% on the 150 nH board.
+     - medium
+     - None in the design, and the recommendation stands. SLOPE_MARGIN 0x1C cut no pulse on 16 seeds at PERIOD 1500 and 8 at PERIOD 450, but it lowered detection within two samples in ``detection_p2s8w4``. On three seeds at 9.8 V to 11.0 V the runs fell from 92.55%, 93.71% and 94.18% to 88.56%, 91.01% and 91.74%, on one at 5.4 V from 63.22% to 49.24%, and on four pinned at 5.0 V from between 55.81% and 59.87% to between 42.61% and 46.04%. Both targets of the requirements are missed at this scale (section "Decision bound at 8-bit samples"), and the margin only trades one for the other. Listed as a known issue.
+     - Top-level tests ``clean_cut_p2s8w4_300k`` and ``clean_cut_p2s8w4_1m`` in both simulators, listed.
+   * - DR-128
+     - The reference model changed a phase's correction in the clock of the start that applies it, while the design's register takes it three clocks later, so a read of BASE in the three clocks after such a start mismatched. The tests had read BASE seldom enough to miss it, and ``clean_cut_300k``, which reads it every eight periods, hit it once.
+     - low
+     - Model only. BASE reads the correction before the update until four clocks after the start.
+     - Top-level test ``clean_cut_300k`` and every test that reads BASE.
+   * - DR-129
+     - The specification gave a time constant of about 64 teaching cycles at BASE_SHIFT 6. At a coarse scale the window also weakens the pull of each taught cycle, and a model of the teaching rule (four-sample fit, ±2 LSB of uniform noise, 200 runs) learns 63% of an INV_L 10% off in 630 cycles at h = 2.1 and 1,070 at h = 2.5, and 90% in 1,260 and 2,360. After a large change of input the correction is taught again as slowly.
+     - medium
+     - Text only. The specification gives these figures and the slow relearning after a change of input.
+     - None beyond ``learn_round_s8``. No test moves the input of a running 8-bit rail.
+   * - DR-130
+     - The rule for BASE_SHIFT named no output voltage and no inductance tolerance. The 9-bit board gives h = 5.04 at 0.75 V, 0.4% under the bound of 5.06, and 5.27 at 0.55 V.
+     - medium
+     - Text only. h is taken at the board's lowest Vin and highest Vout on its phase with the largest inductance, tolerance included, for FIT and SLOPE_MARGIN too, and the 9-bit board is named as lying at the bound, where either setting serves.
+     - The ``detection_s9*`` runs at BASE_SHIFT 6.
+   * - DR-131
+     - The text said that the finer correction moves by the mean of what it is taught. At a coarse scale that mean is itself biased, because F steps by 1.6 Q.4 against window edges in whole units, and the correction settles about 1 Q.4 low at a healthy slope of 34 and 0.4 high at 40.
+     - medium
+     - Text only. The specification states the bias. It adds to the margin shortfall of DR-127.
+     - Top-level tests ``clean_cut_p2s8w4_*``, whose BASE of the 180 nH phase stays between -2 and 1.
+   * - DR-132
+     - Three slips of the changed text: the floor's bias was given per step instead of at the settled correction (``2^(BASE_SHIFT-1) / 128`` Q.4), BASE_SHIFT zero ignored the clamp, and four sentences of the pre-check and the capacity text still wrote C for the correction rounded to Q.4.
+     - low
+     - Text only.
+     - None needed.

@@ -206,7 +206,7 @@ offset   name        type  contents                                             
 +0x08    INV_L       RW    [15:0] expected slope per volt code, see Baseline                    0
 +0x0C    KNEE_INIT   RW    [13:0] signed current                                                0x1FFF
 +0x10    KNEE        RO    [13:0] learned knee current                                          0x1FFF
-+0x14    BASE        RO    [15:0] signed baseline correction, Q.4                               0
++0x14    BASE        RO    [15:0] signed baseline correction rounded to Q.4                     0
 +0x18    AVG_TRIM    RO    [13:0] average current, [27:16] signed balance trim                  0
 +0x1C    COUNT       RC    [15:0] truncated cycles, [23:16] dropped samples; both stop at max;  0
                            ``pstrb[1:0]`` clears the first and ``pstrb[2]`` the second
@@ -331,7 +331,7 @@ So the baseline follows a rail that has sagged out of its window, where the refe
 
 At the code ceiling (e = 255), where R_p and F_p take V = 0, E_p takes the V that the formula gives for e = 255 instead. Vout lies at least that far down, so E_p can only come out low there, which costs false truncations rather than late ones. A cycle whose start takes such a sample does not teach the correction (below), because its E_p does not show Vout. For example, at 5 V in towards VREF 1800 (0.9 V) with ERR_SCALE 0x40 and INV_L 777, e = 255 gives V = 77 (0.385 V) and E_p = 175, where V = 0 would give 189, 8 % above the slope of a rail at that Vout.
 
-Each phase keeps a signed correction C_p, zero after reset. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
+Each phase keeps a signed correction in 1/128 of the Q.4 unit, ``c_p``, zero after reset. The baseline and everything else use it rounded to Q.4, ``C_p = floor((c_p + 64) / 128)``, which BASE reads. The baseline of a cycle is ``B = max(0, E_p + C_p)``, with E_p of the start clock and C_p after the update for the previous cycle (below). B is latched for the whole cycle.
 
 The early slope ``F`` of a cycle is the Q.4 slope readout at n = 3 (m = 4). A cycle teaches the correction when its slope tests were armed, its start did not take an error sample at the code ceiling under the error rule, its first four post-blanking conversions all arrived with no drop marker among them (drop markers of blanked or off-time conversions do not count) and are the samples n = 0 to 3 of one window (a conversion at code zero among them ends the window, and the cycle does not teach), the curvature test at n = 3 failed, and F lies within a quarter of the cycle's baseline:
 
@@ -341,11 +341,11 @@ The learned knee, the cycle's request and the ratio test take no part. The windo
 
 The sample at n = 3 must be on the lane before the clock of the phase's next start, or the cycle does not teach. At that start the correction becomes
 
-``C_p = clamp(C_p + floor((F - E_cycle - C_p + H) / 2^BASE_SHIFT), -BASE_BOUND, BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
+``c_p = clamp(c_p + floor((128 (F - E_cycle) - c_p + H) / 2^BASE_SHIFT), -128 BASE_BOUND, 128 BASE_BOUND)``, with ``H = 2^(BASE_SHIFT-1)`` (zero when BASE_SHIFT is zero),
 
-where E_cycle, BASE_SHIFT and BASE_BOUND are the values latched at the finished cycle's start, so a commit between the two starts does not change the update. BASE_BOUND above 32767 acts as 32767. The step is rounded to nearest, because a floor would leave the baseline low by about half of 2^BASE_SHIFT in Q.4 units, which at a coarse sense LSB is a few percent and costs false truncations. A phase that parks, or whose cycle a kill ends, keeps the teaching of its last cycle for its next start, however long it stays idle (after a hiccup, for example).
+where E_cycle, BASE_SHIFT and BASE_BOUND are the values latched at the finished cycle's start, so a commit between the two starts does not change the update. BASE_BOUND above 32767 acts as 32767. With BASE_SHIFT zero the correction becomes ``F - E_cycle`` at once, within its clamp. The step is rounded to nearest, because a floor would leave the correction low by about ``2^(BASE_SHIFT-1) / 128`` Q.4 on average. The correction keeps seven bits below the baseline's, because a step in whole Q.4 units is zero whenever F lies within ``2^(BASE_SHIFT-1)`` of B. At a coarse sense scale the teaching window is no wider than that: with 8-bit samples at 5 V B lies near 30 to 50, so from BASE_SHIFT 5 on no cycle could move the correction, and at BASE_SHIFT 3 only the cycles at the edges of the window moved it, which held it wherever it had wandered (-11 against a healthy 0 on a 180 nH phase at PERIOD 1500). The finer correction moves by the mean of what it is taught at every BASE_SHIFT. That mean carries a small bias of its own at a coarse scale, because F takes steps of 1.6 Q.4 against a window with whole-unit edges, and the correction settles up to about 1 Q.4 off the healthy slope (about 1 low at a healthy slope of 34 Q.4 and 0.4 high at 40). A phase that parks, or whose cycle a kill ends, keeps the teaching of its last cycle for its next start, however long it stays idle (after a hiccup, for example).
 
-The correction is an offset in Q.4 LSB per sample, so it holds only near the headroom at which it was learned. An inductor whose real slope lies a fraction s above E_p (s below zero for an inductor stiffer than its INV_L_p) needs ``C = s E_p``. When the input falls from 12 V to 5 V at 0.75 V out, E_p falls to 0.38 of its value, and a correction learned at 12 V leaves B about ``1.65 s`` of the healthy slope off until cycles at the new input have taught it again. Below about s = -0.11 (inductance 12 % above INV_L_p) B then lies so far under F that no cycle teaches, and clean cycles are cut. Above about s = 0.2 (inductance 17 % under INV_L_p) B lies 28 % or more above the healthy slope, cycles saturated from their first sample then teach, and B can climb towards the saturated slope. A board whose input can move that far while phases run or park must therefore program each INV_L_p within 10 % of its own inductor.
+The correction is an offset in Q.4 LSB per sample, so it holds only near the headroom at which it was learned. An inductor whose real slope lies a fraction s above E_p (s below zero for an inductor stiffer than its INV_L_p) needs ``C_p = s E_p``. When the input falls from 12 V to 5 V at 0.75 V out, E_p falls to 0.38 of its value, and a correction learned at 12 V leaves B about ``1.65 s`` of the healthy slope off until cycles at the new input have taught it again. Below about s = -0.11 (inductance 12 % above INV_L_p) B then lies so far under F that no cycle teaches, and clean cycles are cut. Above about s = 0.2 (inductance 17 % under INV_L_p) B lies 28 % or more above the healthy slope, cycles saturated from their first sample then teach, and B can climb towards the saturated slope. A board whose input can move that far while phases run or park must therefore program each INV_L_p within 10 % of its own inductor.
 
 Tests and confirmation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -371,7 +371,9 @@ At a coarse sense scale RATIO no longer lifts the threshold clear of the noise, 
 - ``SLOPE_MARGIN = round(48 * sigma_4)``, about 3 standard deviations, which is 0x1E for ±2 LSB;
 - RATIO keeps its value by WINDOW.
 
-Elsewhere FIT stays 0 and SLOPE_MARGIN is set as in the paragraph before. For example, an 8-bit sense of 100 mA per LSB on a 150 nH phase from 7 V to 1.1 V has h = 3.5. At WINDOW 6 (RATIO 0x11) RATIO adds only 0.22 LSB per sample, so the scale is coarse and FIT is 4 with SLOPE_MARGIN 0x1E. At WINDOW 4 (RATIO 0x13) it adds 0.66, so FIT stays 0 and SLOPE_MARGIN 0x18. At 10 bits h is 14, and FIT 0 and 0x18 hold at every window. RATIO is not raised to 0x13 with the shorter fit, because it would lift the threshold with the healthy slope and lose knees at high Vin, while the noise that the margin holds back does not grow with Vin. Together RATIO 0x11 and 0x1E lift the four-sample threshold by 2.1 LSB per sample at the lowest Vin, close to the 2.2 of WINDOW 4 with its own settings. Even so, at such a scale a knee of 1.6 cannot be told from noise within two samples at 0.1% false in 98% of cycles (see the design review, section "Decision bound at 8-bit samples").
+Elsewhere FIT stays 0 and SLOPE_MARGIN is set as in the paragraph before. A board takes h at its highest Vout and, where its inductors spread, on its phase with the largest inductance, whose slope is the lowest. For example, an 8-bit sense of 100 mA per LSB on a 150 nH phase from 7 V to 1.1 V has h = 3.5. At WINDOW 6 (RATIO 0x11) RATIO adds only 0.22 LSB per sample, so the scale is coarse and FIT is 4 with SLOPE_MARGIN 0x1E. At WINDOW 4 (RATIO 0x13) it adds 0.66, so FIT stays 0 and SLOPE_MARGIN 0x18. At 10 bits h is 14, and FIT 0 and 0x18 hold at every window. RATIO is not raised to 0x13 with the shorter fit, because it would lift the threshold with the healthy slope and lose knees at high Vin, while the noise that the margin holds back does not grow with Vin. Together RATIO 0x11 and 0x1E lift the four-sample threshold by 2.1 LSB per sample at the lowest Vin, close to the 2.2 of WINDOW 4 with its own settings. Even so, at such a scale a knee of 1.6 cannot be told from noise within two samples at 0.1% false in 98% of cycles (see the design review, section "Decision bound at 8-bit samples").
+
+BASE_SHIFT follows the same h, taken at the board's lowest Vin and highest Vout on its phase with the largest inductance, tolerance included. Where a quarter of h is less than two standard deviations of the early slope (``h < 8 sigma_4``, 5.1 LSB per sample for ±2 LSB), the teaching window of a quarter of B on either side holds only the middle of F's spread. The mean of the cycles it keeps then barely follows the slope, so the correction wanders by about ``16 sigma_4 / sqrt(2^(BASE_SHIFT+1))`` Q.4, 2.5 at BASE_SHIFT 3 and 0.9 at 6 for ±2 LSB. A baseline a few percent under the healthy slope lets noise pass the ratio test, and a long pulse offers many decisions: about 50 per pulse at 5 V in and PERIOD 1500 on an 8-bit board against 12 at PERIOD 450. There BASE_SHIFT is 6. Elsewhere it keeps its reset value 3, which learns eight times faster. The slower correction takes time to learn. The window also weakens the pull of each taught cycle at such a scale, and about one cycle in three teaches, so an INV_L 10 % off its inductor is 63 % learned after about 600 to 1,100 cycles and 90 % after 1,300 to 2,400 (2 to 8 ms at 300 kHz), against about 100 and 260 cycles at BASE_SHIFT 3, in a model of the teaching rule with ±2 LSB of uniform noise at h = 2.1 and 2.5. Clean cycles of an inductor softer than its INV_L may be cut meanwhile, and after a large change of input (see above) the correction is taught again as slowly. For example, the 8-bit board of the example above (h = 3.5) takes BASE_SHIFT 6. The test boards at 5 V in and 0.75 V out have h = 2.5 at 150 nH and 2.1 at 180 nH with 8-bit samples and 5.04 at 150 nH with 9-bit samples, so they take 6, and h = 10 at 150 nH with 10-bit samples, where BASE_SHIFT stays 3. The 9-bit board lies just under the bound at 0.75 V out and just over it at 0.55 V (5.27), where either setting serves.
 
 Peak test: a post-blanking sample with ``x >= KNEE - KNEE_MARGIN`` (compared as signed numbers one bit wider) requests truncation in peak mode, and also in slope mode when PEAK_BACKSTOP is set. KNEE is the learned knee current latched at the start. A sample cannot read above the trimmed full scale of the sense, so a limit above it is never reached, and a board that relies on the peak test keeps KNEE_INIT - KNEE_MARGIN at or under that full scale, as it does OCP_LIMIT.
 
@@ -407,7 +409,7 @@ For example, at 12 V in and 0.75 V out (VREF 1500, VREF_SCALE 102) with ERR_SCAL
 
 The error code stops at 255 (510 mV on the reference board), so a sample at 255 only says that Vout is at least that far below the reference. The formula would then give a V above Vout by any amount, and a V above Vout lowers R_p and raises F_p, which cuts late. For example, in a soft start at 5 V in and PERIOD 450 towards VREF_TARGET 1800 into a load above the capacity of the limit (UVP is masked in soft start), a rail at 0.25 V gives e = 255 and V = 0.39 V. With J + k about 36 the prediction comes out about 3 LSB low, and the cut lands about a clock late. A sample at the ceiling therefore takes V = 0, the steepest rise and no fall from Vout. The prediction is then high by the fall that Vout would give, so such a cycle can only cut early, at any depth of sag. D still counts, because the diode's drop adds to the fall at any Vout.
 
-A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether the error rule was on in its start clock. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. A cycle counts the fall when it is settled (below) and either is in the window or had the error rule on in its start clock. Its rise is ``R = max(0, R_s + 4 C)``, with C the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
+A cycle latches the R_p, F_p and D_p of its start clock as its R_s, F and D, and whether the error rule was on in its start clock. It is in the window when the newest error sample whose valid came before its start clock has ``e <= PG_WIN``, with the PG_WIN active in that sample's valid clock, that is when Vout was at most PG_WIN below the reference. Every error valid counts, accepted or not, and no cycle is in the window before the first error valid after reset. A cycle counts the fall when it is settled (below) and either is in the window or had the error rule on in its start clock. Its rise is ``R = max(0, R_s + 4 C_p)``, with C_p the correction that its baseline B uses, so R is four times B with the fraction of E_p kept and rounded up.
 
 With ERR_SCALE zero (its reset value) the error rule is never on and the pre-check works from the reference alone. The reference stands for Vout only while the rail is in its window. A rail that sags under a peak limit falls more slowly in the off-time than the reference says and rises faster in the on-time, so a prediction from the reference would come out low and cut late. For example, with the rail at 0.33 V against a 0.55 V reference, the fall over 14 clocks is over-counted by 2 LSB. A cycle out of the window therefore takes the sample itself as the current at the rise and counts no fall at all. This is safe but costly. The prediction is high by the whole fall, 4.3 to 5.6 LSB per pulse at 4 MHz and 12 V in on the reference board, so six knee-limited phases carry 0.65 to 0.85 A less than in the window. A rail that dips past PG_WIN under a load step inside that band then has every pulse cut short of the limit and climbs back slowly, if at all. The error rule gives such a cycle its fall back, counted with the rise at the Vout of its error sample. A rail above its reference stays in the window, because there the reference over-counts the rise and under-counts the fall, which can only cut early.
 
@@ -442,7 +444,7 @@ It is raised only when it shortens the pulse, that is when ``c <= r + TON - 2``,
 
 A pre-check request that is raised counts as raised in clock c. A peak hit whose request falls before c raises the cycle's request, and the pre-check then raises nothing. A peak hit whose request would fall in clock c or later raises nothing of its own, and a slope confirmation whose request falls in clock c is the same request and teaches the knee as any confirmation does. A peak hit during the pulse therefore still ends it early when the current rises faster than predicted. In a cycle whose pre-check raises no request, a slope-mode cycle whose request is withheld included, peak hits act as they would without the pre-check. A pre-check request that comes after the pulse has ended (after a kill, for example) counts in ``CNT_LATE`` like any other late request.
 
-For example, take the regulation board at 12 V in and 0.75 V out (Vin code 2400, VREF 1500, VREF_SCALE 102, INV_L 777), so REF = 149, P = 2251 * 777 = 1749027, R_s = 1709 and F = 113. With a correction C = 2 the rise is R = 1717, DT_LH is 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 256 * 179 - 128 + 113 * 14 = 47278. The pulse may run J = 27 clocks (1717 * 27 = 46359 is below G, while 1717 * 28 = 48076 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 1024) = 849, G = 48127 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
+For example, take the regulation board at 12 V in and 0.75 V out (Vin code 2400, VREF 1500, VREF_SCALE 102, INV_L 777), so REF = 149, P = 2251 * 777 = 1749027, R_s = 1709 and F = 113. With a correction C_p = 2 the rise is R = 1717, DT_LH is 8, ADC_LAT 4, L = 280 and TON = 28. An off-time sample x = 101 that was on the lane in clock s + 1 fell for k = 1 + 1 + 8 + 4 = 14 clocks, so with DIODE zero G = 256 * 179 - 128 + 113 * 14 = 47278. The pulse may run J = 27 clocks (1717 * 27 = 46359 is below G, while 1717 * 28 = 48076 is not), the request comes in clock r + 26 = s + 35, and the pulse delivers 27 of its 28 clocks. With DIODE 140 (0.7 V at 5 mV per code), D = floor(140 * 8 * 777 / 1024) = 849, G = 48127 and J = 28, so the pulse is left whole. With x = 300 instead, G is negative, J = 0 and the request in clock s + 8 cancels the pulse.
 
 The error of the prediction, counted in clocks of cut position, is the error of the predicted current divided by the rise per clock R / 256. The table is for cycles in the window. A prediction that is high cuts early and one that is low cuts late. A cut lands exactly in the clock in which the uncut pulse would have crossed L when the prediction is exact, and it comes ``ceil(e / (R / 256))`` clocks early at most for a prediction e LSB high. The table gives each term on the board of the load-step section with 10-bit samples (25 mA per LSB), 150 nH, DT_LH 8 and ADC_LAT 4, where the current rises by 6.7 LSB per clock at 12 V in and 0.75 V out and by 2.52 LSB per clock at 5 V in.
 
@@ -463,7 +465,7 @@ inductance off its INV_L by 20 %            20 % of F k            either  0.2  
 the same on the rise, until C has learned   0.2 J clocks           either  5.6 (J 28)       27 (J 135)
 ==========================================  =====================  ======  ===============  ===============
 
-The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most ``ceil(410 / R)`` clocks early (one clock where R is 410 or more) and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
+The rule's own rounding (the first four terms) adds at most about 1.6 LSB and always towards an early cut. With a noiseless sample, an inductor at its INV_L and DIODE matching the board, a cut therefore lands at most ``ceil(410 / R)`` clocks early (one clock where R is 410 or more) and never late, as long as the plant's own terms stay under about a clock. Three of them do not at long on-times. A 135-clock rise at 5 V in (a 300 kHz pulse held in peak mode by a long blanking time) is 1.5 to 2.9 LSB lower than R says through the resistive drop, so some cuts come two clocks early, and a rail PG_WIN below its reference in the window can make a cut one clock late. In normal operation such a pulse is in slope mode, where the pre-check acts only when the current starts near the limit. The inductance tolerance on the rise is the largest term until the correction C_p has learned the phase's real slope, and at 4 MHz a peak-mode phase never teaches it. A board whose inductors spread must therefore give the peak limit a margin. In peak mode KNEE_MARGIN must be at least the peak sense noise n, in LSB and rounded up, plus ``s / (1 - s) (R / 256) J`` for inductors that may lie a fraction s below the inductance of their INV_L, with J the longest peak-mode run. The second term is zero when every INV_L_p matches its own inductor. For example, ±2 LSB of noise and inductors at their INV_L give 2, and inductors at ±20 % (s / (1 - s) = 0.25) add about 12 LSB at 4 MHz and 12 V on the reference board. DIODE is set from the lowest drop that the body diode shows, because a setting above the real drop cuts late. With DIODE zero the body diode is a known bias towards early cuts, and at 5 V in with DT_LH 8 it alone can make a cut two clocks early. In a cycle that counts no fall (not settled, or out of the window with ERR_SCALE zero) the prediction is high by the whole fall, less what a sag adds to the rise, so its cuts come up to about a clock early at 12 V in and up to three clocks early at 5 V.
 
 This lets the peak limit act at high Vin, low Vout and 4 MHz, where the on-time is shorter than the truncation latency.
 
@@ -506,7 +508,7 @@ N such phases carry N times that mean, and it grows as Vout falls. A larger load
 On the reference board of the load-step section (150 nH, 3.6 mOhm, 0.7 V diodes, DT_LH and DT_HL 4) at 12 V in and 0.75 V out with every knee at 7 A:
 
 - At PERIOD 112 in peak mode with KNEE 280 and KNEE_MARGIN 0 (I_p = 7 A), a = 0.773 V, b = 11.23 V and dI = 1.28 A, so a phase carries 6.36 A and six carry 38.2 A. A pre-check cut one clock early lowers the peak by 0.17 A, so the figure lies between 37.2 and 38.2 A. In the top-level test ``capacity_limit_4m`` a constant load raised by 25 mA every 2,000 clocks takes the rail out of PG_WIN at 37.3 A, 38.0 A with the 1 S load, in both simulators (37.325 A and 38.04 A in the simulator, 37.300 A and 38.02 A under Verilator).
-- At PERIOD 1500 in slope mode, with the recommended PERSIST 1, the cuts land at 11.3 A to 11.4 A. At 11.3 A, with a = 0.755 V, the current spends 205 clocks above the knee and falls to -6.7 A, so a phase carries 1.40 A and six carry 8.4 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.632 V) the valley rises to -4.2 A and six phases carry 15.9 A. In the top-level test ``capacity_limit_300k``, with a constant load raised by 0.1 A every 6,000 clocks, the rail is out of PG_WIN at a constant load of 9.3 A and UVP trips at 14.9 A in the simulator, and at 9.0 A and 14.9 A under Verilator, each with the 1 S load besides (10.0 A and 15.5 A in all in the simulator, 9.7 A and 15.5 A under Verilator). The trip comes 0.5 A under the 16.0 A that the formula gives for the mean cut of 11.335 A in the simulator, and 0.6 A under the 16.1 A that it gives for the mean cut of 11.367 A under Verilator. The formula gives the mean of ideal ramps and takes the resistive drop at the mean current, while UVP acts on a Vout sample that the ripple of the output also moves. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
+- At PERIOD 1500 in slope mode, with the recommended PERSIST 1, the cuts land at 11.3 A to 11.4 A. At 11.3 A, with a = 0.755 V, the current spends 205 clocks above the knee and falls to -6.7 A, so a phase carries 1.40 A and six carry 8.4 A at 0.75 V. At the UVP threshold (0.622 V, a = 0.632 V) the valley rises to -4.2 A and six phases carry 15.9 A. In the top-level test ``capacity_limit_300k``, with a constant load raised by 0.1 A every 6,000 clocks, the rail is out of PG_WIN at a constant load of 9.4 A and UVP trips at 14.4 A in the simulator, and at 9.2 A and 14.8 A under Verilator, each with the 1 S load besides (10.1 A and 15.0 A in all in the simulator, 9.9 A and 15.4 A under Verilator). The trip comes 0.9 A under the 15.9 A that the formula gives for the mean cut of 11.308 A in the simulator, and 0.6 A under the 16.0 A that it gives for the mean cut of 11.334 A under Verilator. The formula gives the mean of ideal ramps and takes the resistive drop at the mean current, while UVP acts on a Vout sample that the ripple of the output also moves. A load of 24.75 A (24 A and the 1 S load at 0.75 V) therefore ends in UVP and hiccup on this rail.
 
 PWM
 ---
@@ -960,6 +962,9 @@ DIODE           the body-diode drop, 140 (0.7 V)        140
 ERR_SCALE       0x40 (4.0 reference codes)              0x40
 KNEE_MARGIN     2 (±2 LSB of sense noise)               2
 PERSIST         1                                       1
+BASE_SHIFT      3, and 6 where a quarter of the lowest      as in the low range
+                healthy slope is under two standard
+                deviations of the early slope
 BASE_BOUND      0x100 (samples of up to 10 bits),       as in the low range
                 0x200 (11 bits), 0x400 (12 bits)
 NEG_LIMIT       -2.5 A in sense codes (-100 at          as in the low range
@@ -972,9 +977,9 @@ ERR_SCALE is the board's error LSB over its reference code, 2 mV over 0.5 mV on 
 
 The balance gains are those of 25 mA per current code and 5 mV per Vin code. At another sense scale both gains scale with the current LSB over the Vin LSB, and BAL_SHIFT takes up the part that does not fit in eight bits.
 
-The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values with five exceptions. PERSIST is 1, because the target asks for the knee within two samples and every further sample of persistence spends one of them (at PERSIST 2 a knee of 1.6 times the baseline is often confirmed a sample late). RATIO follows WINDOW, and SLOPE_MARGIN and FIT follow the sense scale, all three as given under Tests and confirmation. BASE_BOUND is at least a third of the board's largest E_p, which on the reference board gives the values of the table by sample width. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
+The timing fields follow the period and the power stage rather than the input. DT_LH and DT_HL are those of the power stage (4 on the reference board), MIN_ON is 4, MIN_OFF is 8 and MAX_ON equals PERIOD. BLANK is 12 at PERIOD 225 and above, and 4 below it, where a 12-clock blanking would cover most of the on-time. ADC_LAT is the current converter's own latency and belongs to the board. The test boards carry a 4-clock converter, and the ones at PERIOD 112 a 1-clock converter. The detection fields keep their reset values with six exceptions. PERSIST is 1, because the target asks for the knee within two samples and every further sample of persistence spends one of them (at PERSIST 2 a knee of 1.6 times the baseline is often confirmed a sample late). RATIO follows WINDOW, and SLOPE_MARGIN, FIT and BASE_SHIFT follow the sense scale, all four as given under Tests and confirmation. BASE_BOUND is at least a third of the board's largest E_p, which on the reference board gives the values of the table by sample width. GAIN, OFFSET, INV_L and KNEE_INIT are the board's own.
 
-Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release).
+Every field not named here keeps its reset value. The reset values are safe to leave alone, with one exception. With the reset values of the loop and phase fields the rail regulates with either compensator set, only more slowly after a load step and with all phases on, and AW_SHIFT is reset to 3 for the reason given under Shortfall. The exception is a large load release, because RELEASE_TH resets to zero and leaves the brake off. Without it, a release of 7 A per phase at eight phases and PERIOD 1500 can reach the OVP threshold (see Load release). At a coarse sense scale the reset values of FIT, SLOPE_MARGIN and BASE_SHIFT are not a hazard, but they cost false truncations and detection until the scale's values are set.
 
 NL_THRESH must lie above RELEASE_TH. A release whose peak stays below NL_THRESH is then handled by the brake alone, and the nonlinear path, which would drive the command to zero while the output comes down from the peak, does not engage.
 

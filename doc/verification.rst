@@ -94,8 +94,9 @@ fit_w6               FIT 4 at window 6, every request and slope readout against 
 fit_random           FIT moved at random from 0 to 15 every 1,500 clocks at window 8, so cycles in flight keep the value of their start
 learn                knee learning and the load of learned knees
 learn_ceiling        the same with the rail sagging under the error rule, half the time to the error code's ceiling, whose cycles must not teach the correction (at least 20 held)
-learn_round          with dithered early slopes the correction settles within one Q.4 LSB of the mismatch at BASE_SHIFT 4
+learn_round          with dithered early slopes the correction, averaged over the taught cycles, lies within 2 Q.4 LSB of the mean mismatch at BASE_SHIFT 4
 learn_round_s5       the same at BASE_SHIFT 5
+learn_round_s8       the same with 8-bit samples at BASE_SHIFT 6, where a correction kept in whole Q.4 units stays at zero
 learn_steep          cycles saturated from their first sample stay out of teaching, and the correction stays within one LSB per sample of the healthy slope
 steep_run            the same with sense noise, through a run of about 3,200 such cycles after the correction has settled
 lock_in              knees confirmed at low currents against a KNEE_INIT inside the ramps: the knee stays above its floor, teaching goes on and false cuts stay within 0.1%
@@ -325,6 +326,7 @@ overload_4m             constant loads of 15 to 40 A at 4 MHz, 12 V in and 0.55 
 capacity_limit          a constant load raised in small steps on six 7 A knees at 12 V in. At PERIOD 1500 (``_300k``) the rail must leave PG_WIN and trip UVP within 10 % and 7 % of the capacity at the limit that the mean cut current gives, with every pulse cut in between, and at PERIOD 112 (``_4m``) it must leave PG_WIN between the capacities of a cut one clock early and a cut at the limit, with no trip
 learn_after_park        a phase whose correction is still climbing parks by leaving the mask, by EN cleared and by a UVP that cuts its pulse after its teaching sample. BASE must hold while it is parked and move at its first start after the return, and the scoreboard holds every read to the model
 floor_ramp              six phases at 12 V in and PERIOD 1500 with no constant load, so every ramp starts under the sense floor, and phase 0's INV_L 12 % low with its correction held at zero until the rail runs. After learning no pulse may be cut and the phase means must lie within 2 A
+clean_cut               false truncations of a regulating rail whose plant has no knee, at the recommended settings (see Clean cycles of a regulating rail)
 trace_repeat            a short run over every random source of the bench, run again with every trace and dump option, must give the same ports in every clock
 ======================  =======================================================================================
 
@@ -525,9 +527,9 @@ A board sizes its sense range to the knee current of its inductor, which is 10 A
 Detector settings
 ~~~~~~~~~~~~~~~~~
 
-``detection`` runs on the recommended settings of the interface specification, which it takes from the testbench's rail defaults, so that a change there moves this test with every other. It sets no detection field of its own but KNEE_INIT. RATIO follows WINDOW (0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8), PERSIST is 1, CURV_MIN, BASE_SHIFT and KNEE_SHIFT keep their reset values, and KNEE_MARGIN is 2 for the ±2 LSB of sense noise. BASE_BOUND is at least a third of the board's largest baseline, which is 0x100 up to 10-bit samples, 0x200 at 11 bits and 0x400 at 12 bits.
+``detection`` runs on the recommended settings of the interface specification, which it takes from the testbench's rail defaults, so that a change there moves this test with every other. It sets no detection field of its own but KNEE_INIT. RATIO follows WINDOW (0x13, 0x12, 0x11, 0x11 and 0x11 for WINDOW 4 to 8), PERSIST is 1, CURV_MIN and KNEE_SHIFT keep their reset values, and KNEE_MARGIN is 2 for the ±2 LSB of sense noise. BASE_BOUND is at least a third of the board's largest baseline, which is 0x100 up to 10-bit samples, 0x200 at 11 bits and 0x400 at 12 bits.
 
-SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section "Tests and confirmation"), taken at the board's lowest Vin of 5 V, the rail's 1.1 V and the nominal 150 nH. The healthy slope there is 2.3 LSB per sample at 8 bits and 4.6 at 9 bits, so ``detection_s8`` and ``detection_s9`` (WINDOW 6, RATIO 0x11) get FIT 4 and SLOPE_MARGIN 0x1E. In ``detection_p2s8w4`` RATIO 0x13 lifts the threshold by 0.43 LSB per sample, so it keeps FIT 0 and 0x18, as does every build of 10 bits or more. Apart from the knees that the test places, the plant's inductors stay linear up to 100 A, so their rating lies above every code and KNEE_INIT is loaded with the largest one. Its floor is then above every sample, so the knee never learns. A lower seed would be taught down by the placed knees, which move from pulse to pulse, and the pre-check, which also acts in slope-mode cycles, would then cut clean pulses at a limit that no inductor has (at a 10 A seed, 78.22% found and 30.6% false on seed 1). INV_L is set for the plant's nominal 150 nH.
+SLOPE_MARGIN and FIT follow the coarse-scale rule of the specification (section "Tests and confirmation"), taken at the board's lowest Vin of 5 V, the rail's 1.1 V and the nominal 150 nH. The healthy slope there is 2.3 LSB per sample at 8 bits and 4.6 at 9 bits, so ``detection_s8`` and ``detection_s9`` (WINDOW 6, RATIO 0x11) get FIT 4 and SLOPE_MARGIN 0x1E. In ``detection_p2s8w4`` RATIO 0x13 lifts the threshold by 0.43 LSB per sample, so it keeps FIT 0 and 0x18, as does every build of 10 bits or more. BASE_SHIFT follows the same slope. It is 6 at 8 and 9 bits, where a quarter of the slope lies under two standard deviations of the early slope (5.1 LSB per sample for ±2 LSB), and keeps its reset value 3 from 10 bits up. Apart from the knees that the test places, the plant's inductors stay linear up to 100 A, so their rating lies above every code and KNEE_INIT is loaded with the largest one. Its floor is then above every sample, so the knee never learns. A lower seed would be taught down by the placed knees, which move from pulse to pulse, and the pre-check, which also acts in slope-mode cycles, would then cut clean pulses at a limit that no inductor has (at a 10 A seed, 78.22% found and 30.6% false on seed 1). INV_L is set for the plant's nominal 150 nH.
 
 ``latency``, ``peak_fallback``, ``blank_knee``, ``sat_min_on`` and ``adc_lat_4mhz`` measure when a cut lands rather than how often. They also run at the recommended settings, PERSIST 1 included, and each sets only the fields its case needs:
 
@@ -576,34 +578,34 @@ The figures below come from the detection list (``dv/tb/tests_detect.txt``) on t
 test                   seed  Vin    simulator, within 2   simulator, false      Vin    Verilator, within 2   Verilator, false
 =====================  ====  =====  ====================  ====================  =====  ====================  ====================
 detection              1     11.03  1667/1667 (100.00 %)  0/6173 (0.000 %)      7.67   1639/1639 (100.00 %)  0/6184 (0.000 %)
-detection_seed2        2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1513/1513 (100.00 %)  0/6193 (0.000 %)
-detection_seed3        3     5.40   1550/1550 (100.00 %)  0/6152 (0.000 %)      7.20   1615/1615 (100.00 %)  0/6163 (0.000 %)
+detection_seed2        2     10.09  1679/1679 (100.00 %)  0/6161 (0.000 %)      5.92   1497/1497 (100.00 %)  0/6193 (0.000 %)
+detection_seed3        3     5.40   1529/1529 (100.00 %)  0/6152 (0.000 %)      7.20   1615/1615 (100.00 %)  0/6163 (0.000 %)
 detection_p1           41    10.17  325/325 (100.00 %)    0/2006 (0.000 %)      10.93  313/313 (100.00 %)    0/2020 (0.000 %)
-detection_p2           42    5.29   450/450 (100.00 %)    0/2079 (0.000 %)      6.33   550/550 (100.00 %)    0/2015 (0.000 %)
-detection_p3           43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   814/814 (100.00 %)    0/3065 (0.000 %)
+detection_p2           42    5.29   448/448 (100.00 %)    1/2080 (0.048 %)      6.33   558/558 (100.00 %)    0/2015 (0.000 %)
+detection_p3           43    11.26  437/437 (100.00 %)    0/3055 (0.000 %)      6.93   817/817 (100.00 %)    0/3065 (0.000 %)
 detection_p4           44    9.76   1110/1110 (100.00 %)  0/4110 (0.000 %)      11.45  335/335 (100.00 %)    0/4274 (0.000 %)
-detection_p5           45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1272/1272 (100.00 %)  1/5109 (0.020 %)
-detection_p7           46    6.70   1894/1894 (100.00 %)  0/7171 (0.000 %)      10.29  1953/1953 (100.00 %)  0/7188 (0.000 %)
-detection_p8           47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1993/1993 (100.00 %)  0/8224 (0.000 %)
-detection_s8           48    5.42   853/1418 (60.16 %)    32/6188 (0.517 %)     8.17   1473/1651 (89.22 %)   1/6183 (0.016 %)
-detection_s9           49    7.94   1587/1588 (99.94 %)   0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
-detection_s11          50    6.77   1631/1631 (100.00 %)  0/6118 (0.000 %)      7.15   1535/1535 (100.00 %)  0/6229 (0.000 %)
+detection_p5           45    11.52  413/413 (100.00 %)    0/5146 (0.000 %)      5.69   1274/1274 (100.00 %)  1/5109 (0.020 %)
+detection_p7           46    6.70   1901/1901 (100.00 %)  0/7171 (0.000 %)      10.29  1952/1952 (100.00 %)  0/7188 (0.000 %)
+detection_p8           47    9.70   2236/2236 (100.00 %)  0/8207 (0.000 %)      5.72   1994/1994 (100.00 %)  1/8224 (0.012 %)
+detection_s8           48    5.42   901/1447 (62.27 %)    0/6183 (0.000 %)      8.17   1484/1645 (90.21 %)   0/6183 (0.000 %)
+detection_s9           49    7.94   1592/1593 (99.94 %)   0/6196 (0.000 %)      9.07   1650/1650 (100.00 %)  0/6176 (0.000 %)
+detection_s11          50    6.77   1637/1637 (100.00 %)  0/6118 (0.000 %)      7.15   1522/1522 (100.00 %)  0/6229 (0.000 %)
 detection_s12          51    11.07  1715/1715 (100.00 %)  0/6125 (0.000 %)      11.05  1686/1686 (100.00 %)  0/6154 (0.000 %)
-detection_w4           52    8.25   1705/1705 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
-detection_w5           53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1456/1458 (99.86 %)   0/6157 (0.000 %)
-detection_w7           54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1510/1510 (100.00 %)  0/6172 (0.000 %)
-detection_w8           55    5.30   1533/1539 (99.61 %)   2/6194 (0.032 %)      8.49   1641/1641 (100.00 %)  0/6182 (0.000 %)
-detection_p2s8w4       56    9.82   494/542 (91.14 %)     0/2069 (0.000 %)      10.44  529/563 (93.96 %)     0/2050 (0.000 %)
-detection_p8s12w8      57    5.25   2061/2061 (100.00 %)  0/8147 (0.000 %)      5.78   2117/2118 (99.95 %)   1/8170 (0.012 %)
+detection_w4           52    8.25   1704/1704 (100.00 %)  0/6129 (0.000 %)      10.54  1658/1658 (100.00 %)  0/6182 (0.000 %)
+detection_w5           53    11.01  1727/1727 (100.00 %)  0/6113 (0.000 %)      5.26   1439/1441 (99.86 %)   0/6158 (0.000 %)
+detection_w7           54    11.24  857/857 (100.00 %)    0/6142 (0.000 %)      5.70   1492/1492 (100.00 %)  0/6172 (0.000 %)
+detection_w8           55    5.30   1533/1541 (99.48 %)   0/6192 (0.000 %)      8.49   1642/1642 (100.00 %)  0/6182 (0.000 %)
+detection_p2s8w4       56    9.82   497/537 (92.55 %)     0/2070 (0.000 %)      10.44  536/563 (95.20 %)     0/2050 (0.000 %)
+detection_p8s12w8      57    5.25   2055/2055 (100.00 %)  0/8147 (0.000 %)      5.78   2132/2133 (99.95 %)   1/8170 (0.012 %)
 detection_p1s10w5      4     10.29  303/303 (100.00 %)    0/2029 (0.000 %)      6.14   303/303 (100.00 %)    0/2058 (0.000 %)
-detection_5v           58    5.00   1459/1459 (100.00 %)  0/6169 (0.000 %)      5.00   1391/1391 (100.00 %)  1/6195 (0.016 %)
-detection_s8_5v        59    5.00   710/1407 (50.46 %)    9/6166 (0.146 %)      5.00   712/1445 (49.27 %)    1/6111 (0.016 %)
-detection_s9_5v        60    5.00   1338/1439 (92.98 %)   2/6124 (0.033 %)      5.00   1244/1343 (92.63 %)   3/6174 (0.049 %)
-detection_w4_5v        61    5.00   1275/1276 (99.92 %)   0/6065 (0.000 %)      5.00   1285/1286 (99.92 %)   0/6151 (0.000 %)
-detection_p2s8w4_5v    62    5.00   239/464 (51.51 %)     3/2062 (0.145 %)      5.00   227/478 (47.49 %)     3/2035 (0.147 %)
+detection_5v           58    5.00   1370/1370 (100.00 %)  1/6144 (0.016 %)      5.00   1386/1386 (100.00 %)  0/6195 (0.000 %)
+detection_s8_5v        59    5.00   736/1390 (52.95 %)    1/6168 (0.016 %)      5.00   780/1411 (55.28 %)    1/6173 (0.016 %)
+detection_s9_5v        60    5.00   1340/1436 (93.31 %)   1/6126 (0.016 %)      5.00   1263/1337 (94.47 %)   0/6166 (0.000 %)
+detection_w4_5v        61    5.00   1249/1252 (99.76 %)   0/6062 (0.000 %)      5.00   1327/1329 (99.85 %)   1/6177 (0.016 %)
+detection_p2s8w4_5v    62    5.00   264/473 (55.81 %)     0/2057 (0.000 %)      5.00   263/462 (56.93 %)     0/2050 (0.000 %)
 =====================  ====  =====  ====================  ====================  =====  ====================  ====================
 
-Every run of 10 bits or more meets both figures in both simulators, from 5.0 V to 11.52 V, and the lowest is 99.61% within two samples (``detection_w8`` at 5.30 V in the simulator) with at most 0.032% false, in the same run. At 9 bits ``detection_s9`` meets both at 7.94 V and 9.07 V, but at 5.0 V ``detection_s9_5v`` finds 92.98% and 92.63% of the knees (simulator, then Verilator), with at most 0.049% false. At 8 bits every run misses the detection figure. ``detection_s8`` finds 60.16% at 5.42 V and 89.22% at 8.17 V, ``detection_p2s8w4`` 91.14% at 9.82 V and 93.96% at 10.44 V, and at 5.0 V ``detection_s8_5v`` finds 50.46% and 49.27% and ``detection_p2s8w4_5v`` 51.51% and 47.49%. The false figure is missed in the simulator by ``detection_s8`` (0.517%) and ``detection_s8_5v`` (0.146%), and by ``detection_p2s8w4_5v`` in both (0.145% and 0.147%). The same two runs cut 0.016% under Verilator, and ``detection_p2s8w4`` cuts no clean cycle. The design review (section "Decision bound at 8-bit samples", and DR-117 and DR-118) shows that no decision of the requirements' form reaches 98% within two samples at these sense scales at the low end of the input range, and why the correction wanders there. Every miss is listed in the known issues.
+Every run meets the false figure in both simulators, with at most 0.048% (``detection_p2`` at 5.29 V in the simulator). Every run of 10 bits or more meets the detection figure too, from 5.0 V to 11.52 V, and the lowest is 99.48% within two samples (``detection_w8`` at 5.30 V in the simulator). At 9 bits ``detection_s9`` meets both at 7.94 V and 9.07 V, but at 5.0 V ``detection_s9_5v`` finds 93.31% and 94.47% of the knees (simulator, then Verilator). At 8 bits every run misses the detection figure. ``detection_s8`` finds 62.27% at 5.42 V and 90.21% at 8.17 V, ``detection_p2s8w4`` 92.55% at 9.82 V and 95.20% at 10.44 V, and at 5.0 V ``detection_s8_5v`` finds 52.95% and 55.28% and ``detection_p2s8w4_5v`` 55.81% and 56.93%. The design review (section "Decision bound at 8-bit samples", and DR-117) shows that no decision of the requirements' form reaches 98% within two samples at these sense scales at the low end of the input range. The 8-bit and 9-bit runs take BASE_SHIFT 6, which keeps their correction from wandering (DR-126). Every miss is listed in the known issues.
 
 Truncation latency is the worst over every phase and cut of the leg, in clocks from the confirming sample's valid to ``hs_on`` low, at 300 kHz, 1 MHz and 4 MHz. The target is 6.
 
@@ -646,6 +648,25 @@ peak_fallback_p8  2     26986 of 42852 cut, 0 uncut at the knee, uncut peak 5.97
 With the prediction from the current at the rise, the rail of this test sags far below its 0.55 V reference at the top of the sweep (to 0.25 V and lower), so most cycles are out of the window and take the sample itself as the current at the rise. About two thirds of the pulses are then cut, against a fifth with the earlier rule, and none reaches the knee.
 
 In ``overload_4m`` no pulse passes the knee at any load, in either simulator and with or without PEAK_BACKSTOP, and KNEE stays 240 on every phase. The rail regulates at 15, 25 and 31 A (mean 0.547, 0.544 and 0.510 V over the 12,000 clocks). At 35 A it falls to the UVP threshold and trips after 6,724 clocks in the simulator (6,521 under Verilator), and at 40 A after 2,552 (2,773), as the capacity at the limit predicts. The scoreboard finds no mismatch. The test judged 4,190 pulses in the simulator and 4,196 under Verilator.
+
+Clean cycles of a regulating rail
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detection test runs at PERIOD 450 with a pinned loop, and a long pulse offers more decisions to noise, about 50 per pulse at 5 V in and PERIOD 1500 against 12. ``clean_cut`` therefore measures false truncations on a regulating rail whose plant has no knee (KNEE_INIT at the largest code), so every cut is false. The rail makes 0.75 V from 5.0 V (``+CLEAN_VIN``) at PERIOD 1500 (``+PERIOD``) with every built phase in the mask, a load of 30 % of 10 A per phase and the 1 S load, and the testbench's ±2 LSB of sense noise. The inductors and their resistances are spread by 20 % (``+SPREAD``), each INV_L matches its own inductor (``+INV_L_SHARE`` scales them all, for probes that no listed run makes), and the settings that follow the sense scale are taken on the largest inductance. The sense floor lies at -8 A, under every valley, so no ramp starts under it. After the rail has settled for 100,000 clocks the test counts the pulses of 2,000,000 clocks and fails when more than 0.1 % are cut. Every eight periods it also reads each BASE and the phase currents, and it reports the range of each correction and the worst spread of the phase currents over eight cycles, which it does not bound.
+
+=====================  =======  ======  ======  =====================  =====================  ======================
+test                   build    PERIOD  spread  simulator, cut         Verilator, cut         worst spread, 8 cycles
+=====================  =======  ======  ======  =====================  =====================  ======================
+clean_cut_300k         default  1500    20 %    2 of 7,980 (0.025 %)   0 of 7,980 (0.000 %)   125.32 %, 4.77 %
+clean_cut_s8_300k      s8       1500    20 %    1 of 7,980 (0.013 %)   0 of 7,980 (0.000 %)   69.95 %, 13.70 %
+clean_cut_p2s8w4_300k  p2s8w4   1500    20 %    25 of 2,658 (0.941 %)  28 of 2,658 (1.053 %)  120.70 %, 168.02 %
+clean_cut_p2s8w4_1m    p2s8w4   450     20 %    19 of 8,895 (0.214 %)  15 of 8,895 (0.169 %)  29.39 %, 19.11 %
+clean_cut_p2s8w4_even  p2s8w4   1500    none    0 of 2,658 (0.000 %)   0 of 2,658 (0.000 %)   5.19 %, 5.27 %
+=====================  =======  ======  ======  =====================  =====================  ======================
+
+The two-phase 8-bit rail with 120 nH and 180 nH inductors misses the limit at both periods in both simulators, and every cut falls on the 180 nH phase. Its healthy slope is 2.1 LSB per sample, so RATIO 0x13 and SLOPE_MARGIN 0x18 lift the threshold by 1.9 LSB per sample, and the four-sample slope of ±2 LSB of noise on rounded samples reaches 2.0. Over seeds 1 to 16 in the simulator the rail cut 0.626 % of its pulses at PERIOD 1500 (2.108 % at worst) and 0.154 % at PERIOD 450 (0.292 % at worst). Before the correction kept its finer bits and BASE_SHIFT 6 was recommended at this scale, the same 16 seeds cut 3.411 % at PERIOD 1500 (27.965 % at worst), and two 150 nH inductors cut 0.853 % (4.44 % at worst), where they now cut none (design review, DR-126 and DR-127).
+
+The spread of the phase currents mostly follows the cuts. At 5 V in a false cut can end the pulse after a sixth of its on-time, which leaves its phase several amps under the others for some cycles while the balance and the loop take it back. The two cuts of ``clean_cut_300k`` in the simulator put its phase currents up to 125 % apart over eight cycles, against 4.8 % in the Verilator run, which cut none, and the 8-bit rail with the 180 nH phase reaches 121 % and 168 %, against 5.2 % and 5.3 % on the 150 nH board.
 
 Pre-check cut position
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -701,14 +722,14 @@ The figures were measured with ``make test`` and ``make coverage`` on these test
 ===================  =========  =====================================  ============================  =====================================================
 test                 run in     result                                 Vout mean                     Vout range, and highest phase current or cuts pending
 ===================  =========  =====================================  ============================  =====================================================
-regulate_trunc       simulator  pass                                   0.7505                        0.6718 to 0.7555 V, 10.383 A
-                     Verilator  pass                                   0.7503                        0.6705 to 0.7550 V, 10.384 A
+regulate_trunc       simulator  pass                                   0.7505                        0.6718 to 0.7558 V, 10.383 A
+                     Verilator  pass                                   0.7507                        0.6705 to 0.7564 V, 10.384 A
 regulate_trunc_4m    simulator  pass                                   0.5517                        0.4972 to 0.5617 V, 5.086 A
                      Verilator  pass                                   0.5520                        0.4976 to 0.5632 V, 5.088 A
 regulate_trunc_300k  simulator  pass                                   0.7528                        0.6450 to 0.7862 V, 16.271 A
                      Verilator  pass                                   0.7530                        0.6465 to 0.7862 V, 16.222 A
-freq_change_pending  simulator  pass                                   4 MHz 0.7492, 300 kHz 0.7509  0.6874 to 0.7861 V
-                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7510  0.6850 to 0.7850 V
+freq_change_pending  simulator  pass                                   4 MHz 0.7493, 300 kHz 0.7508  0.6874 to 0.7804 V
+                     Verilator  pass                                   4 MHz 0.7492, 300 kHz 0.7511  0.6850 to 0.7863 V
 freq_pending_down    simulator  pass                                   300 kHz 0.7516                1 cut pending, 0.6919 to 0.7858 V
                      Verilator  pass                                   300 kHz 0.7526                1 cut pending, 0.6914 to 0.7867 V
 ===================  =========  =====================================  ============================  =====================================================
