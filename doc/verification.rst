@@ -657,11 +657,11 @@ The detection test runs at PERIOD 450 with a pinned loop, and a long pulse offer
 =====================  =======  ======  ======  =====================  =====================  ======================
 test                   build    PERIOD  spread  simulator, cut         Verilator, cut         worst spread, 8 cycles
 =====================  =======  ======  ======  =====================  =====================  ======================
-clean_cut_300k         default  1500    20 %    2 of 7,980 (0.025 %)   0 of 7,980 (0.000 %)   125.32 %, 4.77 %
-clean_cut_s8_300k      s8       1500    20 %    1 of 7,980 (0.013 %)   0 of 7,980 (0.000 %)   69.95 %, 13.70 %
+clean_cut_300k         default  1500    20 %    2 of 7,980 (0.025 %)   0 of 7,980 (0.000 %)   125.32 %, 4.82 %
+clean_cut_s8_300k      s8       1500    20 %    1 of 7,980 (0.013 %)   0 of 7,980 (0.000 %)   70.13 %, 13.79 %
 clean_cut_p2s8w4_300k  p2s8w4   1500    20 %    25 of 2,658 (0.941 %)  28 of 2,658 (1.053 %)  120.70 %, 168.02 %
-clean_cut_p2s8w4_1m    p2s8w4   450     20 %    19 of 8,895 (0.214 %)  15 of 8,895 (0.169 %)  29.39 %, 19.11 %
-clean_cut_p2s8w4_even  p2s8w4   1500    none    0 of 2,658 (0.000 %)   0 of 2,658 (0.000 %)   5.19 %, 5.27 %
+clean_cut_p2s8w4_1m    p2s8w4   450     20 %    19 of 8,895 (0.214 %)  15 of 8,895 (0.169 %)  29.36 %, 19.11 %
+clean_cut_p2s8w4_even  p2s8w4   1500    none    0 of 2,658 (0.000 %)   0 of 2,658 (0.000 %)   5.19 %, 5.25 %
 =====================  =======  ======  ======  =====================  =====================  ======================
 
 The two-phase 8-bit rail with 120 nH and 180 nH inductors misses the limit at both periods in both simulators, and every cut falls on the 180 nH phase. Its healthy slope is 2.1 LSB per sample, so RATIO 0x13 and SLOPE_MARGIN 0x18 lift the threshold by 1.9 LSB per sample, and the four-sample slope of ±2 LSB of noise on rounded samples reaches 2.0. Over seeds 1 to 16 in the simulator the rail cut 0.626 % of its pulses at PERIOD 1500 (2.108 % at worst) and 0.154 % at PERIOD 450 (0.292 % at worst). Before the correction kept its finer bits and BASE_SHIFT 6 was recommended at this scale, the same 16 seeds cut 3.411 % at PERIOD 1500 (27.965 % at worst), and two 150 nH inductors cut 0.853 % (4.44 % at worst), where they now cut none (design review, DR-126 and DR-127).

@@ -2924,13 +2924,8 @@
       for (block = 0; block < blocks; block++) begin
         env.clear_window();
         wait_clocks(8 * period);
-        mean = 0.0;
-        for (int p = 0; p < num_phases; p++) mean += env.phase_mean(p) / real'(num_phases);
-        unbalance = 0.0;
+        unbalance = phase_spread(env, (1 << num_phases) - 1, mean);
         for (int p = 0; p < num_phases; p++) begin
-          real off = env.phase_mean(p) - mean;
-          if (off < 0.0) off = -off;
-          if (mean > 0.0 && off / mean > unbalance) unbalance = off / mean;
           regs.read_phase(p, PH_BASE, raw);
           if ($signed(raw[15:0]) < base_low[p]) base_low[p] = $signed(raw[15:0]);
           if ($signed(raw[15:0]) > base_high[p]) base_high[p] = $signed(raw[15:0]);
