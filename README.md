@@ -97,7 +97,7 @@ Figures come from the make target named with them, on the default build unless a
 | layout of the whole top, both corners | all nets routed, no DRC, no negative slack | met, table below | `make pnr` |
 | equivalence of the routed top with the RTL | proved | the synthesized top equal to the RTL and the routed top equal to the synthesized one | `make eq` |
 | synthesized netlist from X | control outputs known after reset, regulation with truncation and detection pass | every control output known after 21 reset clocks; `regulate`, `regulate_trunc` (0.7505 V after the step), `sat_min_on` and `detection` at the recommended settings (11.03 V, 1,667 of 1,667 knees within 2 samples, no false cut in 6,173 clean cycles) pass | `make gls` |
-| the whole check on 8 cores | near half an hour | not met: 2,671 s for `make check` in one `.ci/run` on a clean clone of the final RTL and tests (2,689 s with the installs): lint on 18 builds, elab, formal, `make test` (375 passed, 0 failed, 19 listed known issues, and `nl_step_1m` and `step_12v_300k_s2` reported as listed tests that passed), `make mutants` (49 passed, 0 failed) and `make coverage` (422 passed, 0 failed, 20 listed known issues under Verilator, and `step_12v_300k` reported as passed); `.ci/run` ended with 866 passed, 0 failed. Under Verilator the longest single tests are `clean_cut_300k` (301 s) and `balance_step` (266 s), and the Verilator builds take 4,059 s of the cores | `make check` |
+| the whole check on 8 cores | near half an hour | not met: 3,601 s for `make check` in one `.ci/run` on a clean clone of the final commit (3,621 s with the installs), and 2,671 s in a run of the same RTL and tests an hour earlier, so the machine's speed varied by a third: lint on 18 builds, elab, formal, `make test` (375 passed, 0 failed, 19 listed known issues, and `nl_step_1m` and `step_12v_300k_s2` reported as listed tests that passed), `make mutants` (49 passed, 0 failed) and `make coverage` (422 passed, 0 failed, 20 listed known issues under Verilator, and `step_12v_300k` reported as passed); `.ci/run` ended with 866 passed, 0 failed both times. Under Verilator the longest single tests are `clean_cut_300k` (301 s and 475 s) and `balance_step` | `make check` |
 The routed top from `make pnr`, on the RTL of this revision (slack in ps against the 2,222 ps clock, with the parasitics extracted from the layout; WC is the slow corner, BC the fast one; cells and area without tap and filler cells). Hold is timed with 20 ps of clock uncertainty and setup with 50 ps, for the reason `syn/fg_top.sdc` gives.
 
 | cells | of them hold buffers | area (um2) | utilization | setup WC | hold WC | setup BC | hold BC |
@@ -119,7 +119,7 @@ Each failing test below runs in `make check`, is listed in `dv/known_issues.txt`
 - `top.sf_gap` puts 24.75 A on six 7 A knees at 12 V in, beyond the capacity at the limit that the specification states (8.4 A at 0.75 V and 15.9 A at the UVP threshold, with the cuts at 11.3 A that the recommended PERSIST 1 gives, and 15.0 A and 15.4 A in all at the trip of `top.capacity_limit_300k` in the simulator and under Verilator), so UVP and hiccup are its specified outcome. `top.freq_change_commit` was written for the earlier loss rule and is kept as written. `sf_gap_all` and `freq_change_commit_all` test the same cases under the present rule and pass.
 - The baseline correction is an offset learned at one headroom. After the input moves from 12 V to 5 V, an inductor with more than about 12% more or 17% less inductance than its INV_L leaves the baseline outside the teaching window, so clean cycles are cut or, with half the cycles saturated from their first sample, the baseline climbs towards the saturated slope. The specification asks such a board to keep each INV_L within 10% of its inductor. No test moves the input of a running rail that far (DR-116).
 - Current balance at 30% load and 300 kHz misses 5%: `top.balance_step_light` leaves the worst phase 7.77% from the mean in the simulator and 8.04% under Verilator. Each valley lies near -4.8 A, under the -3.2 A floor of the testbench's current sense, and the clipped samples raise the cycle average of a phase with more ripple more, so equal averages leave unequal currents. The specification asks a board to place its sense floor below the lowest valley of the balance range (DR-121).
-- The whole check takes 2,671 s on 8 cores against the aim of half an hour. Coverage reruns every test under Verilator after building each test configuration, and those builds alone take 4,059 s of the cores. The five `clean_cut` runs add about 790 s of the cores under Verilator and 140 s in the simulator.
+- The whole check takes 2,671 s to 3,601 s on 8 cores against the aim of half an hour. Coverage reruns every test under Verilator after building each test configuration, and those builds alone take 4,059 s to 6,616 s of the cores. The five `clean_cut` runs add 790 s to 1,090 s of the cores under Verilator and about 150 s in the simulator.
 - Weaknesses of the checks. The gate-level runs are zero-delay, and in them the scoreboard's truncation counts differ in two places (one truncation seen where none is predicted on one phase of `regulate`, and more on-time requests than truncations seen in `sat_min_on`) while every port matches in every clock. The cover task of the shadow-register proof keeps the bus quiet after its first 16 clocks and the other units idle. The detection test pins the loop, so its phases wander and its rail sags 0.1 V to 0.35 V when the knees start cutting, and it leaves unscored a pulse whose ramp was saturated before its knee sample or read full scale of the current sense by two samples after it. At PERIOD 450 its on-time leaves no scoreable knee from about 11.6 V up, so the top of the input range is not measured (the highest run is at 11.52 V). Top-level rails that do not test starts use SS_INTERVAL 48 without the taper to fit their clock budgets. No top-level test leaves FAULT_WAIT or clears EN while an OVP discharge still runs (the sequencer unit test `discharge` does).
 
 ## Release 1.0
