@@ -2869,9 +2869,7 @@
     task body();
       bit ok;
       int block, blocks;
-      int pulses, cut;
-      int phase_pulses[8];
-      int phase_cut[8];
+      int pulses, cut, shown;
       int base_low[8];
       int base_high[8];
       real unbalance, worst_unbalance, mean, l_max;
@@ -2895,8 +2893,6 @@
         env.plant.isat_nominal[p] = 100.0;
         base_low[p] = 32767;
         base_high[p] = -32768;
-        phase_pulses[p] = 0;
-        phase_cut[p] = 0;
       end
       env.plant.iload = 0.3 * share_amps * real'(num_phases);
       env.plant.gload = 1.0;
@@ -2919,8 +2915,7 @@
       blocks = measure_clocks / (8 * period);
       worst_unbalance = 0.0;
       worst_clock = 0;
-      pulses = 0;
-      cut = 0;
+      shown = 0;
       for (block = 0; block < blocks; block++) begin
         env.clear_window();
         wait_clocks(8 * period);
@@ -2936,22 +2931,20 @@
         end
         foreach (env.mon.pulses[k]) begin
           fg_pulse_t pulse = env.mon.pulses[k];
-          pulses++;
-          phase_pulses[pulse.phase]++;
-          if (pulse.truncated) begin
-            cut++;
-            phase_cut[pulse.phase]++;
-            if (cut <= 5)
-              note($sformatf("cut without a knee: %s request, phase %0d rise %0d width %0d, peak %.2f A",
-                             pulse.cut.name(), pulse.phase, pulse.rise, pulse.width, pulse.peak));
+          if (pulse.truncated && shown < 5) begin
+            shown++;
+            note($sformatf("cut without a knee: %s request, phase %0d rise %0d width %0d, peak %.2f A",
+                           pulse.cut.name(), pulse.phase, pulse.rise, pulse.width, pulse.peak));
           end
         end
         env.mon.pulses.delete();
       end
+      pulses = env.mon.total(env.mon.n_pulses);
+      cut = env.mon.total(env.mon.n_truncated);
       for (int p = 0; p < num_phases; p++)
         note($sformatf("phase %0d: L %.1f nH, INV_L %0d, %0d pulses, %0d cut, BASE %0d to %0d",
-                       p, 1.0e9 * env.plant.l0[p], cfg.inv_l[p], phase_pulses[p], phase_cut[p],
-                       base_low[p], base_high[p]));
+                       p, 1.0e9 * env.plant.l0[p], cfg.inv_l[p], env.mon.n_pulses[p],
+                       env.mon.n_truncated[p], base_low[p], base_high[p]));
       note($sformatf(
            "%0d pulses, %0d cut (%.3f%%), worst spread of the phase currents over eight cycles %.2f%% (clock %0d)",
            pulses, cut, pulses > 0 ? 100.0 * real'(cut) / real'(pulses) : 0.0,
